@@ -1,0 +1,119 @@
+Design review
+=============
+
+The plan of the channel was reviewed before any RTL by reviewers who had no part in it and were given only the requirements and the plan. They worked concrete cases through it and reported faults shown with a failing case. A second round on the revised plan added the R rows. Each row gives the failing case, its severity, the fix taken and the test or run that covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR1
+     - A partial write takes a dependency on write W in the cycle W is granted. The clear has already fired, so the dependency never clears and the channel deadlocks.
+     - serious
+     - The queue clears a dependency on W for an entry inserted in the grant cycle or the cycle after.
+     - pending
+   * - DR2
+     - After a forward pins W1 and a newer full write W2 is queued, a read matches both entries and may take W1's stale data.
+     - serious
+     - A newest-for-line bit qualifies every write compare, so one entry per line matches.
+     - pending
+   * - DR3
+     - A write's beats arrive late, its target line is granted and drained first, and the data is lost or lands in a reused line.
+     - serious
+     - The target entry is fill-pending until both beats and the mask are written and is not eligible meanwhile.
+     - pending
+   * - DR4
+     - The scrub RMW reads a mask word nobody wrote, so stale bytes are written back with good check bits.
+     - serious
+     - Superseded by R1: the scrub correction writes both mask words with zeros when it is allocated.
+     - pending
+   * - DR5
+     - The one-cycle scan, grant and hit-bit loop does not fit the clock, and registering the broadcast lets a stale hit bit admit a miss behind a just-granted miss.
+     - serious
+     - Registered one-hot grant, granted bank masked from the next scan, insert compare against the next-state tail row, ACT or PRE decided from the bank's own open-row state.
+     - pending
+   * - DR6
+     - Two credit returns of one class in one cycle; a one-bit pulse drops one.
+     - moderate
+     - Credits are returned as a count per cycle.
+     - pending
+   * - DR7
+     - A read time-out or stray atom shifts the in-order issued-read FIFO and every later read returns shifted data.
+     - serious
+     - Channel read fault: reads stop, atoms are dropped for the PHY's maximum latency, outstanding reads complete with the error flag, tags are released, the fault is logged.
+     - pending
+   * - DR8
+     - The APB toggle handshake replays an old write after a core reset alone, or applies a write answered with PSLVERR.
+     - serious
+     - Either reset clears both halves; PSLVERR until the core is seen out of reset.
+     - pending
+   * - DR9
+     - Under saturating traffic a long training window or forced self-refresh entry misses a refresh deadline.
+     - serious
+     - Early refresh when a bank closes anyway, every quiesce pays all positive debt, the longest PHY window is stated.
+     - pending
+   * - DR10
+     - Without the guard, a bank one below the RFM threshold activates twice before the RFMpb.
+     - moderate
+     - At the threshold the bank issues no further ACT.
+     - pending
+   * - DR11
+     - After a timing-set update a running counter still holds the old value and the next command is early.
+     - moderate
+     - Every running interval restarts with the larger of its remaining time and its new value.
+     - pending
+   * - DR12
+     - The budget omitted the 512-bit register stages and the scrubber and undercounted the queues.
+     - serious
+     - Register stages cut to the DFI registers, macro outputs used as stages, bottom-up count in the specification.
+     - pending
+   * - DR13
+     - Rounded timings and refresh lower the random-read ceiling to about 70%, and RFM at a low threshold to about 62%.
+     - moderate
+     - Refresh order by load; the RFM default threshold triggers nothing below 80 activations per bank per tREFI.
+     - pending
+   * - DR14
+     - A hit misses the guard window while the head finishes, and the empty bank queue admits an older miss first.
+     - moderate
+     - While a bank's row is open and a hit for it waits within the streak limit, the bank's misses are masked.
+     - pending
+   * - DR15
+     - tREFIpb rounded up falls one refresh behind every 1,755 intervals.
+     - serious
+     - Maximum intervals round down.
+     - pending
+   * - R1
+     - A write coalesces into a queued scrub correction, whose forced-zero merge mask lets old DRAM data overwrite it. A read linked to the correction merges under unwritten mask words.
+     - serious
+     - The scrub correction writes zeros to both mask words when allocated and merges like any partial write.
+     - pending
+   * - R2
+     - A forwarded beat stalled by the slice changes when a drain reads the shared write-data port.
+     - serious
+     - A 512-bit hold register keeps a stalled beat stable.
+     - pending
+   * - R3
+     - With ECC, partial writes to never-written DRAM read a double-bit error and stay poisoned for good.
+     - serious
+     - Initialization fills the array with zeros and valid check bits before upstream ready rises. The fill range is a register that software may lower during the power-up waits.
+     - pending
+   * - R4
+     - After a core reset alone the slice still holds a write beat and has lost its credits, and cannot tell the reset from backpressure.
+     - serious
+     - ``up_init_busy`` is high from core reset until initialization ends. The slice then drops outstanding requests and beats and reloads its credits.
+     - pending
+   * - R5
+     - An APB reset alone clears the core half of the handshake asynchronously and corrupts a register being written.
+     - serious
+     - Each reset enters the other domain as a synchronized level that clears the handshake synchronously.
+     - pending
+   * - R6
+     - The hazard compare needs column bits that the plan kept in a macro.
+     - serious
+     - The column bits of every entry are kept in flops and compared.
+     - pending
