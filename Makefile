@@ -1,0 +1,168 @@
+SHELL := /bin/bash
+.SHELLFLAGS := -o pipefail -c
+.DEFAULT_GOAL := all
+
+BUILD := build
+JOBS ?= $(shell nproc)
+SIM_BUILD_JOBS ?= 1
+
+# file lists
+RTL_FILELIST := rtl/lbn.f
+MODEL_FILELIST := rtl/lbn_models.f
+CHECKER_FILELIST := rtl/lbn_chk.f
+LINT_WAIVERS := rtl/lint_waivers.vlt
+MACRO_MODEL_FILES := $(addprefix rtl/,$(shell cat $(MODEL_FILELIST)))
+BUILDS := default no_ecc no_guard no_rfm no_counters
+build_filelist = $(if $(FILELIST),$(FILELIST),rtl/builds/$(1).f)
+
+include syn/synth.mk
+include tools/tools.mk
+
+# Until the group top is listed in rtl/lbn.f every listed module is linted and elaborated
+# as its own top, on the default build only, because the omissions are parameters of the group.
+GROUP_TOP := lbn_group
+RTL_MODULES := $(filter-out %_pkg,$(basename $(notdir $(shell cat $(RTL_FILELIST)))))
+ifeq ($(origin TOP),undefined)
+  CHECK_TOPS := $(if $(filter $(GROUP_TOP),$(RTL_MODULES)),$(GROUP_TOP),$(RTL_MODULES))
+  SYNTH_TOP := lbn_channel
+else
+  CHECK_TOPS := $(TOP)
+  SYNTH_TOP := $(TOP)
+endif
+CHECK_BUILDS ?= $(if $(filter $(GROUP_TOP),$(CHECK_TOPS)),$(BUILDS),default)
+CHECK_PAIRS := $(foreach build,$(CHECK_BUILDS),$(addprefix $(build)/,$(CHECK_TOPS)))
+pair_build = $(firstword $(subst /, ,$(1)))
+pair_top = $(lastword $(subst /, ,$(1)))
+
+.PHONY: all lint elab test sim sim-check sim-verilator sim-fourstate model synth coverage formal mutants pnr tools clean
+
+all: lint elab test
+
+# lint
+VERILATOR_LINT_FLAGS := --lint-only --quiet -Wall +define+LBN_RAM_MACROS
+SLANG_LINT_FLAGS := -q -Wextra -Werror --error-limit=0 -DLBN_RAM_MACROS
+LINT_TARGETS := $(addprefix lint/,$(CHECK_PAIRS))
+
+lint: $(LINT_TARGETS)
+	@echo "lint: $(words $(LINT_TARGETS)) runs clean"
+
+.PHONY: $(LINT_TARGETS)
+$(LINT_TARGETS): lint/%:
+	@echo "lint $*"
+	@verilator $(VERILATOR_LINT_FLAGS) --top-module $(call pair_top,$*) $(LINT_WAIVERS) \
+		-F $(call build_filelist,$(call pair_build,$*)) -F $(MODEL_FILELIST)
+	@slang $(SLANG_LINT_FLAGS) --top $(call pair_top,$*) \
+		-F $(call build_filelist,$(call pair_build,$*)) -F $(MODEL_FILELIST) -F $(CHECKER_FILELIST)
+
+# elaboration checks of synthesis, with the clock gate as a black box
+ELAB_TARGETS := $(filter-out %/$(CLOCK_GATE_MODULE),$(addprefix elab/,$(CHECK_PAIRS)))
+
+elab: $(ELAB_TARGETS)
+	@echo "elab: $(words $(ELAB_TARGETS)) runs clean"
+
+.PHONY: $(ELAB_TARGETS)
+$(ELAB_TARGETS): elab/%:
+	@echo "elab $*"
+	@$(call elab_run,$(call pair_top,$*),$(call build_filelist,$(call pair_build,$*)))
+
+# tests from dv/tests.list
+test:
+	@python3 scripts/run_tests --jobs $(JOBS) $(if $(TESTS),--only '$(TESTS)')
+
+# one testbench: make sim TB=dv/unit/fifo SIM=verilator|fourstate SEED=1
+TB ?=
+SIM ?= verilator
+SEED ?= 1
+TB_TOP ?= tb
+DEFINES ?=
+PLUSARGS ?=
+OUT ?= $(if $(TEST_OUT),$(TEST_OUT),$(BUILD)/sim/$(notdir $(TB))_$(SIM))
+SIM_FILELISTS = $(RTL_FILELIST) $(MODEL_FILELIST) $(CHECKER_FILELIST) $(TB)/tb.f
+VERILATOR_SIM_FLAGS := --binary --timing --assert --x-initial unique --x-assign unique
+VERILATOR_SIM_FLAGS += -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O1
+# A mutant only has to simulate, so its warnings do not stop the build.
+VERILATOR_SIM_FLAGS += $(if $(MUTANT),-Wno-fatal)
+VERILATOR_RUN_FLAGS := +verilator+rand+reset+2
+ifdef COVERAGE
+  VERILATOR_SIM_FLAGS += --coverage-line --coverage-user
+  VERILATOR_RUN_FLAGS += +verilator+coverage+file+$(OUT)/coverage.dat
+endif
+
+sim: sim-$(SIM)
+
+sim-check:
+	@test -n "$(TB)" -a -f "$(TB)/tb.f" || { echo "sim: TB must name a folder with tb.f"; exit 1; }
+	@mkdir -p $(OUT)
+
+sim-verilator: sim-check
+	@verilator $(VERILATOR_SIM_FLAGS) --top-module $(TB_TOP) --Mdir $(OUT)/verilator \
+		--build-jobs $(SIM_BUILD_JOBS) $(addprefix +define+,$(DEFINES)) $(addprefix -F ,$(SIM_FILELISTS)) \
+		> $(OUT)/build.log 2>&1 || { cat $(OUT)/build.log; exit 1; }
+	@echo "BUILD OK"
+	@$(OUT)/verilator/V$(TB_TOP) $(VERILATOR_RUN_FLAGS) +verilator+seed+$(SEED) +seed=$(SEED) $(PLUSARGS)
+
+sim-fourstate: sim-check
+	@$(call fourstate_build,$(OUT),$(TB_TOP),$(SIM_FILELISTS),$(DEFINES)) \
+		> $(OUT)/build.log 2>&1 || { cat $(OUT)/build.log; exit 1; }
+	@echo "BUILD OK"
+	@$(call fourstate_run,$(OUT),$(TB_TOP),$(SIM_FILELISTS),$(DEFINES),$(SEED),$(PLUSARGS))
+
+# Murphi models, outside CI
+MODELS := $(wildcard model/*.m)
+MODEL_SECONDS ?= 300
+
+model:
+	@test -n "$(MODELS)" || { echo "model: no models in model/"; exit 1; }
+	@mkdir -p $(BUILD)/model
+	@for model in $(MODELS); do \
+		name=$$(basename $$model .m); \
+		echo "model $$name"; \
+		rumur --output $(BUILD)/model/$$name.c $$model || exit 1; \
+		cc -std=c11 -O2 -mcx16 -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c -lpthread || exit 1; \
+		timeout $(MODEL_SECONDS) $(BUILD)/model/$$name > $(BUILD)/model/$$name.log 2>&1; \
+		status=$$?; tail -n 12 $(BUILD)/model/$$name.log; \
+		test $$status -eq 0 || { echo "model $$name failed ($$status)"; exit 1; }; \
+	done
+
+# synthesis: make synth [TOP=lbn_fifo] [PARAMS="DEPTH=8 WIDTH=32"] [BUILD_NAME=no_ecc]
+BUILD_NAME ?= default
+PARAMS ?=
+SYNTH_THREADS ?= $(JOBS)
+SYNTH_OUT = $(BUILD)/synth/$(SYNTH_TOP)
+
+synth:
+	@mkdir -p $(SYNTH_OUT)
+	@$(call synth_run,$(SYNTH_TOP),$(call build_filelist,$(BUILD_NAME)),$(SYNTH_OUT),$(addprefix -G,$(PARAMS))) \
+		> $(SYNTH_OUT)/synth.log 2>&1 || { tail -n 30 $(SYNTH_OUT)/synth.log; exit 1; }
+	@cat $(SYNTH_OUT)/summary.txt
+
+# formal proofs
+FORMAL_JOBS := $(wildcard formal/*.sby)
+
+formal:
+	@test -n "$(FORMAL_JOBS)" || { echo "formal: not yet provided (no formal/*.sby)"; exit 1; }
+	@mkdir -p $(BUILD)/formal
+	@for job in $(FORMAL_JOBS); do \
+		sby -f -d $(BUILD)/formal/$$(basename $$job .sby) $$job || exit 1; \
+	done
+
+# mutants from dv/mutants/table.tsv
+mutants:
+	@python3 scripts/mutants_run --jobs $(JOBS) $(if $(IDS),--ids '$(IDS)')
+
+# line and branch coverage of the Verilator runs
+COVERAGE_MIN ?= 90
+
+coverage:
+	@rm -f $(BUILD)/tests/*/coverage.dat
+	@COVERAGE=1 python3 scripts/run_tests --jobs $(JOBS) $(if $(TESTS),--only '$(TESTS)') || true
+	@python3 scripts/coverage_report --min $(COVERAGE_MIN)
+
+pnr:
+	@echo "pnr: not yet provided"; exit 1
+
+tools:
+	@$(tools_check)
+
+clean:
+	rm -rf $(BUILD)

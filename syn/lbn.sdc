@@ -1,0 +1,45 @@
+# ASAP7 Liberty time unit is 1 ps
+
+set core_period 2222
+set apb_period 10000
+
+set input_max_share 0.30
+set input_min_share 0.05
+set output_max_share 0.30
+set output_min_share 0.05
+
+# clocks
+create_clock -name clk -period $core_period [get_ports clk]
+
+set apb_clock_ports [get_ports -quiet pclk]
+if {[llength $apb_clock_ports] > 0} {
+  create_clock -name pclk -period $apb_period $apb_clock_ports
+  # The APB bridge crosses into the core domain only through synchronizers.
+  set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks pclk]
+}
+
+# core ports
+set core_inputs [all_inputs -no_clocks]
+set core_outputs [all_outputs]
+set_input_delay -max [expr {$core_period * $input_max_share}] -clock clk $core_inputs
+set_input_delay -min [expr {$core_period * $input_min_share}] -clock clk $core_inputs
+set_output_delay -max [expr {$core_period * $output_max_share}] -clock clk $core_outputs
+set_output_delay -min [expr {$core_period * $output_min_share}] -clock clk $core_outputs
+
+# APB ports, whose delays replace the core ones
+set apb_inputs [get_ports -quiet {psel penable pwrite paddr* pwdata* pstrb* pprot*}]
+set apb_outputs [get_ports -quiet {prdata* pready pslverr}]
+if {[llength $apb_clock_ports] > 0} {
+  set_input_delay -max [expr {$apb_period * $input_max_share}] -clock pclk $apb_inputs
+  set_input_delay -min [expr {$apb_period * $input_min_share}] -clock pclk $apb_inputs
+  set_output_delay -max [expr {$apb_period * $output_max_share}] -clock pclk $apb_outputs
+  set_output_delay -min [expr {$apb_period * $output_min_share}] -clock pclk $apb_outputs
+}
+
+set reset_ports [get_ports -quiet {rst_n presetn}]
+
+# Resets assert asynchronously and are released through the reset synchronizers,
+# so only their release inside the block is timed.
+if {[llength $reset_ports] > 0} {
+  set_false_path -from $reset_ports
+}
