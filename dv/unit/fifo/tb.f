@@ -1,0 +1,2 @@
+fifo_check.sv
+tb.sv

@@ -1,0 +1,2 @@
+ram_check.sv
+tb.sv

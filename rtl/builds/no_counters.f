@@ -1,0 +1,2 @@
+-F ../lbn.f
+-GCOUNTERS_EN=0

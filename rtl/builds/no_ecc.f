@@ -1,0 +1,2 @@
+-F ../lbn.f
+-GECC_EN=0

@@ -1,0 +1,2 @@
+-F ../lbn.f
+-GGUARD_EN=0

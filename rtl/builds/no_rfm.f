@@ -1,0 +1,2 @@
+-F ../lbn.f
+-GRFM_EN=0

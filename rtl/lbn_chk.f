@@ -1,0 +1,2 @@
+chk/lbn_ram_1r1w_chk.sv
+chk/lbn_fifo_chk.sv

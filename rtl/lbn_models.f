@@ -1,0 +1,2 @@
+macro/fakeregfile_64x64.sv
+macro/fakeregfile_128x64.sv
