@@ -4,3 +4,7 @@ lbn_sync.sv
 lbn_reset_sync.sv
 lbn_ram_1r1w.sv
 lbn_fifo.sv
+lbn_txq_scan.sv
+lbn_txq_entries.sv
+lbn_txq_core.sv
+lbn_txn_queue.sv

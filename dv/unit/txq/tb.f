@@ -1,0 +1,3 @@
++incdir+.
+txq_model_pkg.sv
+tb.sv

@@ -1,0 +1,477 @@
+  function automatic void set_config(int high, int low, int age, int drain, int streak);
+    cfg.wq_high_mark = 6'(high);
+    cfg.wq_low_mark = 6'(low);
+    cfg.wq_age_max = 10'(age);
+    cfg.drain_max = 6'(drain);
+    cfg.streak_max = 4'(streak);
+    model.high_mark = high;
+    model.low_mark = low;
+    model.age_max = age;
+    model.drain_max = drain;
+    model.streak_max = streak;
+  endfunction
+
+  task automatic issue(request_t request);
+    script.push_back(request);
+  endtask
+
+  // run until the script and held request are taken
+  task automatic run_script(int limit);
+    for (int k = 0; k < limit && (script.size() != 0 || held_valid); k++) @(cycle_done);
+    checks++;
+    if (script.size() != 0 || held_valid) fail("script not taken");
+  endtask
+
+  function automatic int count_pushes(bit write, int bank, int row, int col);
+    int found = 0;
+    foreach (push_log[k]) begin
+      if ((push_log[k].entry.kind != TXN_READ) == write &&
+            int'(push_log[k].entry.addr.bank) == bank && int'(push_log[k].entry.addr.row) == row &&
+            int'(push_log[k].entry.addr.col) == col) begin
+        found++;
+      end
+    end
+    return found;
+  endfunction
+
+  task automatic expect_pushed(string what, int found);
+    checks++;
+    if (found < 0) fail($sformatf("%s never pushed", what));
+  endtask
+
+  // long random traffic with a reset in the middle of it
+  task automatic test_random();
+    int high = $urandom_range(8, 30);
+    set_config(high, $urandom_range(high - 1), $urandom_range(20, 600), $urandom_range(1, 20),
+               $urandom_range(6));
+    random_requests = 1;
+    request_percent = $urandom_range(40, 95);
+    write_percent = $urandom_range(15, 60);
+    pinned_percent = $urandom_range(60);
+    full_percent = 50;
+    rows_per_bank = $urandom_range(1, 4);
+    banks_used = $urandom_range(1, NUM_BANKS);
+    fill_delay_max = $urandom_range(8);
+    pop_percent = $urandom_range(10, 80);
+    clear_percent = $urandom_range(20);
+    block_percent = $urandom_range(30);
+    stop_percent = $urandom_range(10);
+    $display("random: marks %0d/%0d age %0d drain %0d streak %0d, %0d%% writes, %0d banks",
+             cfg.wq_high_mark, cfg.wq_low_mark, cfg.wq_age_max, cfg.drain_max, cfg.streak_max,
+             write_percent, banks_used);
+    run(5000);
+
+    // reset in mid-traffic, with a request in the first cycle after it
+    apply_reset(2);
+    random_requests = 1;
+    issue(make_request(1'b0, 0, 0, 0));
+    run(3000);
+    drain_all(20000);
+  endtask
+
+  // DR1: dependencies inserted in the grant cycle and the push cycle clear
+  task automatic test_dr1();
+    request_t request;
+    int first_line = 0;
+    int second_line = 2;
+
+    // a write inserted in the cycle the write it depends on is granted
+    request = make_request(1'b1, 2, 5, 1);
+    request.fill_delay = 3;
+    issue(request);
+    request = make_request(1'b1, 2, 5, 1);
+    request.when = WHEN_WRITE_GRANTED;
+    request.when_index = first_line;
+    issue(request);
+    run_script(50);
+
+    // a read inheriting a dependency in the cycle the write is pushed
+    request = make_request(1'b1, 3, 7, 2);
+    request.fill_delay = 3;
+    issue(request);
+    request = make_request(1'b1, 3, 7, 2);
+    request.full = 1'b0;
+    issue(request);
+    request = make_request(1'b0, 3, 7, 2);
+    request.when = WHEN_WRITE_PUSHED;
+    request.when_index = second_line;
+    issue(request);
+    run_script(50);
+
+    // and one inheriting it in the grant cycle
+    request = make_request(1'b1, 4, 9, 3);
+    request.fill_delay = 3;
+    issue(request);
+    request = make_request(1'b1, 4, 9, 3);
+    request.full = 1'b0;
+    issue(request);
+    request = make_request(1'b0, 4, 9, 3);
+    request.when = WHEN_WRITE_GRANTED;
+    request.when_index = 4;
+    issue(request);
+    run_script(50);
+
+    run(40);
+    expect_equal("writes to the first line", count_pushes(1'b1, 2, 5, 1), 2);
+    expect_pushed("read inserted in the push cycle", find_push(1'b0, 3, 7, 2, 0));
+    expect_pushed("read inserted in the grant cycle", find_push(1'b0, 4, 9, 3, 0));
+    expect_equal("pushes", pushed, 8);
+    drain_all(200);
+  endtask
+
+  // DR5: a hit to the old row arriving as a miss is granted must wait
+  task automatic test_dr5();
+    int release_cycle;
+    int found;
+
+    issue(make_request(1'b0, 4, 1, 0));
+    issue(make_request(1'b0, 5, 1, 0));
+    run_script(10);
+    run(10);
+
+    bank_hold[4] = 1;
+    bank_hold[5] = 1;
+    // hit inserted in the grant cycle of the miss
+    issue(make_request(1'b0, 4, 2, 0));
+    issue(make_request(1'b0, 4, 1, 1));
+    run_script(10);
+    // and one inserted in the push cycle
+    issue(make_request(1'b0, 5, 2, 0));
+    issue(make_request(1'b0, 0, 3, 0));
+    issue(make_request(1'b0, 5, 1, 1));
+    run_script(10);
+    run(30);
+    checks++;
+    if (find_push(1'b0, 4, 1, 1, 0) >= 0 || find_push(1'b0, 5, 1, 1, 0) >= 0) begin
+      fail("old-row read admitted behind a miss");
+    end
+
+    release_cycle = cycle;
+    bank_hold[4]  = 0;
+    bank_hold[5]  = 0;
+    run(20);
+    found = find_push(1'b0, 4, 1, 1, release_cycle);
+    expect_pushed("bank 4 old-row read", found);
+    found = find_push(1'b0, 5, 1, 1, release_cycle);
+    expect_pushed("bank 5 old-row read", found);
+    drain_all(200);
+  endtask
+
+  // DR14: A, M, H; the hit goes ahead of the older miss on an open row
+  task automatic test_dr14();
+    int hit_cycle;
+    int miss_cycle;
+
+    issue(make_request(1'b0, 6, 1, 0));
+    run_script(10);
+    run(10);
+
+    // B holds read entry 0 so that M and H take entries 1 and 2, with the
+    // pointer at 1: plain round robin would grant M first
+    block_forced[6] = 1;
+    block_forced[7] = 1;
+    issue(make_request(1'b0, 7, 3, 0));
+    issue(make_request(1'b0, 6, 2, 0));
+    issue(make_request(1'b0, 6, 1, 1));
+    run_script(10);
+    run(5);
+    block_forced[6] = 0;
+    run(30);
+    hit_cycle  = find_push(1'b0, 6, 1, 1, 0);
+    miss_cycle = find_push(1'b0, 6, 2, 0, 0);
+    expect_pushed("hit", hit_cycle);
+    expect_pushed("miss", miss_cycle);
+    checks++;
+    if (hit_cycle >= miss_cycle) fail("miss granted ahead of the waiting hit");
+    drain_all(200);
+  endtask
+
+  // streak limit: a waiting miss sees at most streak_max hits
+  task automatic test_streak();
+    int miss_cycle;
+    int hits_before;
+    int release_cycle;
+
+    set_config(24, 8, 1023, 16, 3);
+    issue(make_request(1'b0, 1, 1, 0));
+    run_script(10);
+    run(10);
+
+    block_forced[1] = 1;
+    issue(make_request(1'b0, 1, 2, 0));
+    for (int k = 0; k < 8; k++) issue(make_request(1'b0, 1, 1, k % 4));
+    run_script(20);
+    run(3);
+    block_forced[1] = 0;
+    release_cycle   = cycle;
+    run(60);
+    miss_cycle = find_push(1'b0, 1, 2, 0, 0);
+    expect_pushed("miss", miss_cycle);
+    hits_before = 0;
+    foreach (push_log[k]) begin
+      if (push_log[k].cycle < miss_cycle && push_log[k].entry.addr.bank == 1 &&
+            push_log[k].entry.addr.row == 1 && push_log[k].cycle >= release_cycle) begin
+        hits_before++;
+      end
+    end
+    expect_equal("hits admitted ahead of the miss", hits_before, 3);
+    drain_all(200);
+  endtask
+
+  // an urgent queue whose only waiting miss is new: the streak must not stop
+  // the old hits, or nothing in the bank can go
+  task automatic test_streak_urgent();
+    set_config(24, 8, 30, 16, 1);
+    issue(make_request(1'b0, 0, 0, 0));
+    run_script(10);
+    run(10);
+
+    // X keeps the first epoch open until both hits are waiting
+    block_forced[0] = 1;
+    block_forced[3] = 1;
+    issue(make_request(1'b0, 3, 5, 0));
+    issue(make_request(1'b0, 0, 0, 1));
+    issue(make_request(1'b0, 0, 0, 2));
+    run_script(10);
+    run(5);
+    block_forced[3] = 0;
+    run(6);
+
+    // the miss arrives after the hits became old, then the epoch ages out
+    issue(make_request(1'b0, 0, 1, 0));
+    run_script(10);
+    run(40);
+    checks++;
+    if (!model.urgent[ReadQueue]) fail("read queue not urgent");
+    block_forced[0] = 0;
+    drain_all(200);
+    expect_equal("hits pushed", count_pushes(1'b0, 0, 0, 1) + count_pushes(1'b0, 0, 0, 2), 2);
+  endtask
+
+  // queue full and empty
+  task automatic test_full_empty();
+    request_t request;
+
+    stop_forced = 1;
+    for (int k = 0; k < 31; k++) issue(make_request(1'b1, k % 8, k / 8, k % 4));
+    request = make_request(1'b1, 3, 9, 1);
+    request.scrub = 1'b1;
+    issue(request);
+    for (int k = 0; k < 32; k++) issue(make_request(1'b0, k % 8, 8 + k / 8, k % 4));
+    run_script(200);
+    run(2);
+    expect_equal("rq_count when full", rq_count, 32);
+    expect_equal("wq_count when full", wq_count, 32);
+    expect_equal("rd_space when full", rd_space, 0);
+    expect_equal("empty when full", empty, 0);
+
+    // one more read waits for space
+    issue(make_request(1'b0, 2, 12, 0));
+    run(5);
+    expect_equal("read held while full", held_valid, 1);
+    stop_forced = 0;
+    drain_all(400);
+    expect_equal("rq_count when empty", rq_count, 0);
+    expect_equal("wq_count when empty", wq_count, 0);
+    expect_equal("pushes", pushed, 65);
+  endtask
+
+  // drain mode at the high and low watermarks
+  task automatic test_drain_marks();
+    int start;
+    int leading_writes;
+    int first_write;
+    int reads_before;
+
+    set_config(24, 8, 1023, 63, 4);
+
+    // below the high mark the reads go first
+    stop_forced = 1;
+    for (int k = 0; k < 23; k++) issue(make_request(1'b1, k % 8, 1, k % 4));
+    for (int k = 0; k < 30; k++) issue(make_request(1'b0, k % 8, 0, k % 4));
+    run_script(200);
+    start = cycle;
+    stop_forced = 0;
+    run(150);
+    first_write  = -1;
+    reads_before = 0;
+    foreach (push_log[k]) begin
+      if (push_log[k].cycle < start) continue;
+      if (push_log[k].entry.kind != TXN_READ) begin
+        first_write = k;
+        break;
+      end
+      reads_before++;
+    end
+    checks++;
+    if (reads_before < 20)
+      fail($sformatf("write drained below the high mark after %0d reads", reads_before));
+    drain_all(400);
+
+    // at the high mark the writes go until the low mark
+    stop_forced = 1;
+    for (int k = 0; k < 24; k++) issue(make_request(1'b1, k % 8, 2, k % 4));
+    for (int k = 0; k < 30; k++) issue(make_request(1'b0, k % 8, 3, k % 4));
+    run_script(200);
+    start = cycle;
+    stop_forced = 0;
+    run(150);
+    leading_writes = 0;
+    foreach (push_log[k]) begin
+      if (push_log[k].cycle < start) continue;
+      if (push_log[k].entry.kind == TXN_READ) break;
+      leading_writes++;
+    end
+    checks++;
+    if (leading_writes < 16 || leading_writes > 18) begin
+      fail($sformatf("drain from 24 to 8 pushed %0d writes before a read", leading_writes));
+    end
+    drain_all(400);
+  endtask
+
+  // write-age timer starts a drain under a steady read stream; the reads
+  // rotate over seven banks so that exactly one is eligible in every cycle
+  task automatic test_age();
+    int write_cycle;
+    int insert_cycle;
+
+    set_config(24, 8, 60, 16, 4);
+    random_requests = 1;
+    request_percent = 100;
+    write_percent = 0;
+    rows_per_bank = 1;
+    banks_used = 7;
+    rotate_banks = 1;
+    run(20);
+    issue(make_request(1'b1, 7, 0, 3));
+    run_script(20);
+    insert_cycle = cycle - 1;
+    run(120);
+    write_cycle = find_push(1'b1, 7, 0, 3, 0);
+    expect_pushed("aged write", write_cycle);
+    checks++;
+    if (write_cycle < insert_cycle + 60 || write_cycle > insert_cycle + 70) begin
+      fail($sformatf("aged write inserted at %0d pushed at %0d", insert_cycle, write_cycle));
+    end
+    drain_all(400);
+  endtask
+
+  // a drain ends after drain_max writes while reads wait
+  task automatic test_drain_limit();
+    int run_length;
+    int longest;
+    int full_runs;
+    int reads_seen;
+    int start;
+
+    set_config(24, 8, 1023, 5, 4);
+    stop_forced = 1;
+    for (int k = 0; k < 30; k++) issue(make_request(1'b1, k % 8, 1, k % 4));
+    for (int k = 0; k < 30; k++) issue(make_request(1'b0, k % 8, 0, k % 4));
+    run_script(200);
+    start = cycle;
+    stop_forced = 0;
+    run(200);
+    run_length = 0;
+    longest = 0;
+    full_runs = 0;
+    reads_seen = 0;
+    foreach (push_log[k]) begin
+      if (push_log[k].cycle < start) continue;
+      if (push_log[k].entry.kind == TXN_READ) begin
+        if (run_length == 5) full_runs++;
+        run_length = 0;
+        reads_seen++;
+        if (reads_seen == 30) break;
+      end else begin
+        run_length++;
+        if (run_length > longest) longest = run_length;
+      end
+    end
+    checks++;
+    if (longest > 5) fail($sformatf("%0d writes in a row while reads waited", longest));
+    checks++;
+    if (full_runs < 2) fail($sformatf("only %0d drains reached the limit", full_runs));
+    drain_all(400);
+
+    // reads that wait on a blocked bank still end the drain, so they go
+    // first once the bank opens
+    block_forced[0] = 1;
+    stop_forced = 1;
+    for (int k = 0; k < 10; k++) issue(make_request(1'b0, 0, 4, k % 4));
+    for (int k = 0; k < 30; k++) issue(make_request(1'b1, k % 7 + 1, 5, k % 4));
+    run_script(200);
+    stop_forced = 0;
+    run(14);
+    block_forced[0] = 0;
+    start = cycle;
+    run(6);
+    reads_seen = 0;
+    foreach (push_log[k]) begin
+      if (push_log[k].cycle > start && push_log[k].cycle <= start + 3 &&
+            push_log[k].entry.kind == TXN_READ) begin
+        reads_seen++;
+      end
+    end
+    checks++;
+    if (reads_seen == 0) fail("drain went on while reads waited on a blocked bank");
+    drain_all(400);
+  endtask
+
+  // a coalescing write in the grant cycle cancels the push
+  task automatic test_cancel();
+    request_t request;
+    int pushes;
+
+    request = make_request(1'b1, 2, 3, 0);
+    request.fill_delay = 2;
+    issue(request);
+    request = make_request(1'b1, 2, 3, 0);
+    request.pinned = 1'b0;
+    request.fill_delay = 6;
+    request.when = WHEN_WRITE_GRANTED;
+    request.when_index = 0;
+    issue(request);
+    run_script(30);
+    run(30);
+    expect_equal("cancelled grants", cancelled, 1);
+    pushes = 0;
+    foreach (push_log[k]) if (push_log[k].entry.kind != TXN_READ) pushes++;
+    expect_equal("write pushes", pushes, 1);
+    drain_all(200);
+  endtask
+
+  // without the guard a miss joins a non-empty bank queue
+  task automatic test_no_guard();
+    int hold_cycle;
+
+    issue(make_request(1'b0, 0, 1, 0));
+    run_script(10);
+    run(5);
+    bank_hold[0] = 1;
+    hold_cycle   = cycle;
+    issue(make_request(1'b0, 0, 1, 1));
+    issue(make_request(1'b0, 0, 2, 0));
+    run_script(10);
+    run(10);
+    expect_pushed("miss behind a queued line", find_push(1'b0, 0, 2, 0, hold_cycle));
+    drain_all(200);
+  endtask
+
+  task automatic run_test(string name);
+    case (name)
+      "random": test_random();
+      "dr1": test_dr1();
+      "dr5": test_dr5();
+      "dr14": test_dr14();
+      "streak": test_streak();
+      "streak_urgent": test_streak_urgent();
+      "full_empty": test_full_empty();
+      "drain_marks": test_drain_marks();
+      "age": test_age();
+      "drain_limit": test_drain_limit();
+      "cancel": test_cancel();
+      "no_guard": test_no_guard();
+      default: fail({"unknown test ", name});
+    endcase
+  endtask

@@ -1,0 +1,240 @@
+module lbn_txn_queue_chk #(
+    parameter int unsigned RQ_DEPTH = 32,
+    parameter int unsigned WQ_DEPTH = 32,
+    parameter int unsigned NUM_BANKS = 8,
+    parameter int unsigned ROW_W = 16,
+    parameter bit GUARD_EN = 1'b1,
+    localparam int unsigned RqIndexWidth = RQ_DEPTH > 1 ? unsigned'($clog2(RQ_DEPTH)) : 1,
+    localparam int unsigned WqIndexWidth = WQ_DEPTH > 1 ? unsigned'($clog2(WQ_DEPTH)) : 1,
+    localparam int unsigned BankWidth = NUM_BANKS > 1 ? unsigned'($clog2(NUM_BANKS)) : 1,
+    localparam int unsigned RqCountWidth = unsigned'($clog2(RQ_DEPTH + 1)),
+    localparam int unsigned WqCountWidth = unsigned'($clog2(WQ_DEPTH + 1))
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                    read_insert,
+    input logic [RqIndexWidth-1:0] read_insert_index,
+    input logic                    write_insert,
+    input logic [WqIndexWidth-1:0] write_insert_index,
+    input logic                    insert_dep_valid,
+    input logic [WqIndexWidth-1:0] insert_dep_index,
+    input logic                    fill_set_valid,
+    input logic [WqIndexWidth-1:0] fill_set_index,
+    input logic                    fill_done_valid,
+    input logic [WqIndexWidth-1:0] fill_done_index,
+    input logic                    rd_space,
+
+    input logic [    RQ_DEPTH-1:0] read_valid,
+    input logic [    WQ_DEPTH-1:0] write_valid,
+    input logic [    RQ_DEPTH-1:0] read_eligible,
+    input logic [    WQ_DEPTH-1:0] write_eligible,
+    input logic [    RQ_DEPTH-1:0] read_hit,
+    input logic [    WQ_DEPTH-1:0] write_hit,
+    input logic [       ROW_W-1:0] read_row      [RQ_DEPTH],
+    input logic [       ROW_W-1:0] write_row     [WQ_DEPTH],
+    input logic [   BankWidth-1:0] read_bank     [RQ_DEPTH],
+    input logic [   BankWidth-1:0] write_bank    [WQ_DEPTH],
+    input logic [RqCountWidth-1:0] read_count,
+    input logic [WqCountWidth-1:0] write_count,
+
+    input logic [    RQ_DEPTH-1:0] read_pick_onehot,
+    input logic [    WQ_DEPTH-1:0] write_pick_onehot,
+    input logic                    read_grant,
+    input logic                    write_grant,
+    input logic [RqIndexWidth-1:0] read_pointer,
+    input logic [WqIndexWidth-1:0] write_pointer,
+    input logic [   NUM_BANKS-1:0] granted_bank,
+    input logic [   NUM_BANKS-1:0] bank_empty,
+
+    input logic                 push_valid,
+    input logic                 push_write,
+    input logic [ RQ_DEPTH-1:0] grant_read_onehot_q,
+    input logic [ WQ_DEPTH-1:0] grant_write_onehot_q,
+    input logic [BankWidth-1:0] push_bank,
+    input logic [    ROW_W-1:0] push_row,
+    input logic [NUM_BANKS-1:0] tail_clear
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  logic [ RQ_DEPTH-1:0] read_granted;
+  logic [ WQ_DEPTH-1:0] write_granted;
+  logic [ RQ_DEPTH-1:0] read_pushed;
+  logic [ WQ_DEPTH-1:0] write_pushed;
+  logic [ RQ_DEPTH-1:0] read_owned_q;
+  logic [ WQ_DEPTH-1:0] write_owned_q;
+  logic [NUM_BANKS-1:0] tail_valid_q;
+  logic [    ROW_W-1:0] tail_row_q    [NUM_BANKS];
+
+  assign read_granted  = read_pick_onehot & {RQ_DEPTH{read_grant}};
+  assign write_granted = write_pick_onehot & {WQ_DEPTH{write_grant}};
+  assign read_pushed   = grant_read_onehot_q & {RQ_DEPTH{push_valid && !push_write}};
+  assign write_pushed  = grant_write_onehot_q & {WQ_DEPTH{push_valid && push_write}};
+
+  // shadow occupancy: set by an insert, cleared by exactly one push
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_owned_q  <= '0;
+      write_owned_q <= '0;
+    end else begin
+      read_owned_q <= (read_owned_q & ~read_pushed) | (RQ_DEPTH'(read_insert) << read_insert_index);
+      write_owned_q <= (write_owned_q & ~write_pushed) |
+          (WQ_DEPTH'(write_insert) << write_insert_index);
+    end
+  end
+
+  // shadow tail rows
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_tail
+    logic pushed_here;
+
+    assign pushed_here = push_valid && push_bank == BankWidth'(bank);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        tail_valid_q[bank] <= 1'b0;
+      end else if (pushed_here || tail_clear[bank]) begin
+        tail_valid_q[bank] <= pushed_here;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (pushed_here) tail_row_q[bank] <= push_row;
+    end
+  end
+
+  // inputs the queue relies on
+  read_insert_has_space_a :
+  assert property (read_insert |-> rd_space);
+
+  write_insert_free_entry_a :
+  assert property (write_insert |-> !write_owned_q[write_insert_index]);
+
+  insert_dep_names_write_a :
+  assert property (insert_dep_valid |-> write_owned_q[insert_dep_index]);
+
+  fill_set_names_write_a :
+  assert property (fill_set_valid |-> write_owned_q[fill_set_index]);
+
+  fill_done_names_write_a :
+  assert property (fill_done_valid |-> write_owned_q[fill_done_index]);
+
+  // nothing lost or duplicated
+  read_valid_tracks_inserts_a :
+  assert property (read_valid == read_owned_q);
+
+  write_valid_tracks_inserts_a :
+  assert property (write_valid == write_owned_q);
+
+  read_push_once_a :
+  assert property ((read_pushed & ~read_owned_q) == '0);
+
+  write_push_once_a :
+  assert property ((write_pushed & ~write_owned_q) == '0);
+
+  read_count_a :
+  assert property (32'(read_count) == $countones(read_valid));
+
+  write_count_a :
+  assert property (32'(write_count) == $countones(write_valid));
+
+  // one grant per cycle, only of eligible entries
+  one_grant_a :
+  assert property ($onehot0({read_granted, write_granted}));
+
+  read_grant_eligible_a :
+  assert property ((read_granted & ~read_eligible) == '0);
+
+  write_grant_eligible_a :
+  assert property ((write_granted & ~write_eligible) == '0);
+
+  // pointers move only on a grant of their queue
+  read_pointer_a :
+  assert property (!read_grant |=> $stable(read_pointer));
+
+  write_pointer_a :
+  assert property (!write_grant |=> $stable(write_pointer));
+
+  // hit bits follow the tail rows, and the guard admits a miss only to an
+  // empty bank queue and nothing to the bank granted in the previous cycle
+  for (genvar entry = 0; entry < RQ_DEPTH; entry++) begin : g_read
+    read_hit_current_a :
+    assert property (read_valid[entry] |-> read_hit[entry] ==
+        (tail_valid_q[read_bank[entry]] && read_row[entry] == tail_row_q[read_bank[entry]]));
+
+    read_not_regranted_bank_a :
+    assert property (read_granted[entry] |-> !granted_bank[read_bank[entry]]);
+
+    if (GUARD_EN) begin : g_guard
+      read_miss_to_empty_a :
+      assert property (read_granted[entry] && !read_hit[entry] |-> bank_empty[read_bank[entry]]);
+    end
+  end
+
+  for (genvar entry = 0; entry < WQ_DEPTH; entry++) begin : g_write
+    write_hit_current_a :
+    assert property (write_valid[entry] |-> write_hit[entry] ==
+        (tail_valid_q[write_bank[entry]] && write_row[entry] == tail_row_q[write_bank[entry]]));
+
+    write_not_regranted_bank_a :
+    assert property (write_granted[entry] |-> !granted_bank[write_bank[entry]]);
+
+    if (GUARD_EN) begin : g_guard
+      write_miss_to_empty_a :
+      assert property (write_granted[entry] && !write_hit[entry] |-> bank_empty[write_bank[entry]]);
+    end
+  end
+
+endmodule
+
+bind lbn_txq_core lbn_txn_queue_chk #(
+    .RQ_DEPTH (RQ_DEPTH),
+    .WQ_DEPTH (WQ_DEPTH),
+    .NUM_BANKS(NUM_BANKS),
+    .ROW_W    (ROW_W),
+    .GUARD_EN (GUARD_EN)
+) txq_chk (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .read_insert         (read_insert),
+    .read_insert_index   (read_free_index),
+    .write_insert        (write_insert),
+    .write_insert_index  (ing_txq_ins_wr_line_s1),
+    .insert_dep_valid    (insert_dep_valid),
+    .insert_dep_index    (ing_txq_ins_dep_idx_s1),
+    .fill_set_valid      (ing_txq_fill_set_valid),
+    .fill_set_index      (ing_txq_fill_set_idx),
+    .fill_done_valid     (ing_txq_fill_done_valid),
+    .fill_done_index     (ing_txq_fill_done_idx),
+    .rd_space            (txq_ing_rd_space),
+    .read_valid          (read_valid),
+    .write_valid         (write_valid_unused),
+    .read_eligible       (read_eligible),
+    .write_eligible      (write_eligible),
+    .read_hit            (u_read_entries.hit_q),
+    .write_hit           (u_write_entries.hit_q),
+    .read_row            (u_read_entries.row_q),
+    .write_row           (u_write_entries.row_q),
+    .read_bank           (u_read_entries.bank_q),
+    .write_bank          (u_write_entries.bank_q),
+    .read_count          (read_count_q),
+    .write_count         (write_count_q),
+    .read_pick_onehot    (read_pick_onehot),
+    .write_pick_onehot   (write_pick_onehot),
+    .read_grant          (read_grant),
+    .write_grant         (write_grant),
+    .read_pointer        (u_read_scan.pointer_q),
+    .write_pointer       (u_write_scan.pointer_q),
+    .granted_bank        (granted_bank),
+    .bank_empty          (bke_txq_bank_empty),
+    .push_valid          (push_valid),
+    .push_write          (grant_write_q),
+    .grant_read_onehot_q (grant_read_onehot_q),
+    .grant_write_onehot_q(grant_write_onehot_q),
+    .push_bank           (push_bank),
+    .push_row            (push_row),
+    .tail_clear          (bke_txq_tail_clear)
+);

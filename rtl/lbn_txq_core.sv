@@ -1,0 +1,553 @@
+module lbn_txq_core #(
+    parameter int unsigned RQ_DEPTH = lbn_pkg::RQ_DEPTH,
+    parameter int unsigned WQ_DEPTH = lbn_pkg::WQ_DEPTH,
+    parameter int unsigned NUM_BANKS = lbn_pkg::NUM_BANKS,
+    parameter int unsigned ROW_W = lbn_pkg::ROW_W,
+    parameter int unsigned COL_W = lbn_pkg::LCOL_W,
+    parameter int unsigned PAYLOAD_W = 12,
+    parameter bit GUARD_EN = 1'b1,
+    parameter bit PAYLOAD_MACRO = 1'b1,
+    localparam int unsigned RqIndexWidth = RQ_DEPTH > 1 ? unsigned'($clog2(RQ_DEPTH)) : 1,
+    localparam int unsigned WqIndexWidth = WQ_DEPTH > 1 ? unsigned'($clog2(WQ_DEPTH)) : 1,
+    localparam int unsigned BankWidth = NUM_BANKS > 1 ? unsigned'($clog2(NUM_BANKS)) : 1,
+    localparam int unsigned RqCountWidth = unsigned'($clog2(RQ_DEPTH + 1)),
+    localparam int unsigned WqCountWidth = unsigned'($clog2(WQ_DEPTH + 1)),
+    localparam int unsigned MarkWidth = 6,
+    localparam int unsigned AgeWidth = 10,
+    localparam int unsigned DrainWidth = 6,
+    localparam int unsigned StreakWidth = 4
+) (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic [  MarkWidth-1:0] cfg_wq_high_mark,
+    input logic [  MarkWidth-1:0] cfg_wq_low_mark,
+    input logic [   AgeWidth-1:0] cfg_wq_age_max,
+    input logic [ DrainWidth-1:0] cfg_drain_max,
+    input logic [StreakWidth-1:0] cfg_streak_max,
+
+    input  logic [       ROW_W-1:0] ing_txq_lookup_row_s1,
+    input  logic [   BankWidth-1:0] ing_txq_lookup_bank_s1,
+    input  logic [       COL_W-1:0] ing_txq_lookup_col_s1,
+    output logic [    RQ_DEPTH-1:0] txq_ing_rd_match_s1,
+    output logic [    WQ_DEPTH-1:0] txq_ing_wr_match_s1,
+    output logic                    txq_ing_wr_dep_valid_s1,
+    output logic [WqIndexWidth-1:0] txq_ing_wr_dep_idx_s1,
+    output logic                    txq_ing_wr_full_s1,
+    output logic                    txq_ing_rd_space,
+    output logic                    txq_ing_rd_free,
+
+    input logic                    ing_txq_ins_valid_s1,
+    input logic                    ing_txq_ins_write_s1,
+    input logic [       ROW_W-1:0] ing_txq_ins_row_s1,
+    input logic [   BankWidth-1:0] ing_txq_ins_bank_s1,
+    input logic [       COL_W-1:0] ing_txq_ins_col_s1,
+    input logic [WqIndexWidth-1:0] ing_txq_ins_wr_line_s1,
+    input logic                    ing_txq_ins_dep_valid_s1,
+    input logic [WqIndexWidth-1:0] ing_txq_ins_dep_idx_s1,
+    input logic [   PAYLOAD_W-1:0] ing_txq_ins_payload_s1,
+
+    input logic                    ing_txq_fill_set_valid,
+    input logic [WqIndexWidth-1:0] ing_txq_fill_set_idx,
+    input logic                    ing_txq_fill_done_valid,
+    input logic [WqIndexWidth-1:0] ing_txq_fill_done_idx,
+    input logic                    ing_txq_fill_done_full,
+
+    output logic                    txq_bke_push_valid,
+    output logic                    txq_bke_push_write,
+    output logic [       ROW_W-1:0] txq_bke_push_row,
+    output logic [   BankWidth-1:0] txq_bke_push_bank,
+    output logic [       COL_W-1:0] txq_bke_push_col,
+    output logic [WqIndexWidth-1:0] txq_bke_push_wr_line,
+    output logic                    txq_bke_push_full,
+    output logic [   PAYLOAD_W-1:0] txq_bke_push_payload,
+    output logic [   NUM_BANKS-1:0] txq_bke_pend_hit,
+    output logic [   NUM_BANKS-1:0] txq_bke_pend_miss,
+
+    input logic [NUM_BANKS-1:0] bke_txq_bank_empty,
+    input logic [NUM_BANKS-1:0] bke_txq_bank_full,
+    input logic [NUM_BANKS-1:0] bke_txq_tail_clear,
+    input logic [NUM_BANKS-1:0] bke_txq_bank_block,
+    input logic                 mnt_txq_stop,
+
+    output logic [RqCountWidth-1:0] txq_crg_rq_count,
+    output logic [WqCountWidth-1:0] txq_crg_wq_count,
+    output logic                    txq_mnt_empty
+);
+
+  localparam logic [StreakWidth-1:0] StreakLast = '1;
+
+  // stage 2 grant register
+  logic                    grant_valid_q;
+  logic                    grant_write_q;
+  logic [    RQ_DEPTH-1:0] grant_read_onehot_q;
+  logic [    WQ_DEPTH-1:0] grant_write_onehot_q;
+  logic [WqIndexWidth-1:0] grant_write_index_q;
+
+  // stage 3 push
+  logic                    push_cancel;
+  logic                    push_valid;
+  logic                    read_push;
+  logic                    write_push;
+  logic [       ROW_W-1:0] push_row;
+  logic [   BankWidth-1:0] push_bank;
+  logic [       COL_W-1:0] push_col;
+  logic                    push_hit;
+  logic [   NUM_BANKS-1:0] push_bank_onehot;
+  logic [   NUM_BANKS-1:0] granted_bank;
+  logic [   NUM_BANKS-1:0] tail_clear;
+
+  // bank tail rows
+  logic [   NUM_BANKS-1:0] tail_valid_q;
+  logic [       ROW_W-1:0] tail_row_q                   [NUM_BANKS];
+  logic                    insert_tail_valid;
+  logic [       ROW_W-1:0] insert_tail_row;
+  logic                    insert_hit;
+
+  // insert
+  logic                    read_insert;
+  logic                    write_insert;
+  logic                    insert_dep_valid;
+  logic [RqIndexWidth-1:0] read_free_index;
+
+  // entry arrays
+  logic [    RQ_DEPTH-1:0] read_valid;
+  logic [    RQ_DEPTH-1:0] read_eligible;
+  logic [   NUM_BANKS-1:0] read_hit_pending;
+  logic [   NUM_BANKS-1:0] read_miss_pending;
+  logic [   NUM_BANKS-1:0] read_hit_ready;
+  logic [   NUM_BANKS-1:0] read_miss_ready;
+  logic [   NUM_BANKS-1:0] write_miss_ready;
+  logic                    read_any_ready;
+  logic                    read_urgent_unused;
+  logic                    write_any_ready_unused;
+  logic                    read_lookup_dep_valid_unused;
+  logic [WqIndexWidth-1:0] read_lookup_dep_index_unused;
+  logic                    read_lookup_full_unused;
+  logic [    RQ_DEPTH-1:0] read_fill_pending_unused;
+  logic                    read_selected_full_unused;
+  logic [       ROW_W-1:0] read_selected_row;
+  logic [   BankWidth-1:0] read_selected_bank;
+  logic [       COL_W-1:0] read_selected_col;
+  logic                    read_selected_hit;
+  logic [    WQ_DEPTH-1:0] write_valid_unused;
+  logic [    WQ_DEPTH-1:0] write_eligible;
+  logic [    WQ_DEPTH-1:0] write_fill_pending;
+  logic [   NUM_BANKS-1:0] write_hit_pending;
+  logic [   NUM_BANKS-1:0] write_miss_pending;
+  logic [   NUM_BANKS-1:0] write_hit_ready;
+  logic                    write_urgent;
+  logic [       ROW_W-1:0] write_selected_row;
+  logic [   BankWidth-1:0] write_selected_bank;
+  logic [       COL_W-1:0] write_selected_col;
+  logic                    write_selected_hit;
+  logic                    write_selected_full;
+
+  // admission
+  logic [   NUM_BANKS-1:0] bank_accepts;
+  logic [   NUM_BANKS-1:0] hit_admit;
+  logic [   NUM_BANKS-1:0] miss_admit;
+
+  // scans and grant select
+  logic                    read_found;
+  logic [    RQ_DEPTH-1:0] read_pick_onehot;
+  logic [RqIndexWidth-1:0] read_pick_index;
+  logic                    write_found;
+  logic [    WQ_DEPTH-1:0] write_pick_onehot;
+  logic [WqIndexWidth-1:0] write_pick_index;
+  logic                    choose_write;
+  logic                    read_grant;
+  logic                    write_grant;
+
+  // drain mode
+  logic                    write_mode_q;
+  logic                    read_owed_q;
+  logic [  DrainWidth-1:0] drain_count_q;
+  logic [  DrainWidth-1:0] drain_next;
+  logic                    drain_reached_q;
+  logic                    drain_limit;
+  logic                    write_turn;
+
+  // counts
+  logic [RqCountWidth-1:0] read_count_q;
+  logic [WqCountWidth-1:0] write_count_q;
+
+  // stage 3: push the granted entry unless a coalescing write made it
+  // fill-pending in the grant cycle, in which case it stays queued
+  assign push_cancel = grant_write_q && |(grant_write_onehot_q & write_fill_pending);
+  assign push_valid = grant_valid_q && !push_cancel;
+  assign read_push = push_valid && !grant_write_q;
+  assign write_push = push_valid && grant_write_q;
+
+  assign push_row = grant_write_q ? write_selected_row : read_selected_row;
+  assign push_bank = grant_write_q ? write_selected_bank : read_selected_bank;
+  assign push_col = grant_write_q ? write_selected_col : read_selected_col;
+  assign push_hit = grant_write_q ? write_selected_hit : read_selected_hit;
+
+  assign granted_bank = grant_valid_q ? NUM_BANKS'(1) << push_bank : '0;
+  assign push_bank_onehot = granted_bank & {NUM_BANKS{push_valid}};
+  assign tail_clear = bke_txq_tail_clear & ~push_bank_onehot;
+
+  assign txq_bke_push_valid = push_valid;
+  assign txq_bke_push_write = grant_write_q;
+  assign txq_bke_push_row = push_row;
+  assign txq_bke_push_bank = push_bank;
+  assign txq_bke_push_col = push_col;
+  assign txq_bke_push_wr_line = grant_write_index_q;
+  assign txq_bke_push_full = write_selected_full;
+  assign txq_ing_rd_free = read_push;
+
+  // tail rows, a push wins over a clear
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_tail
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        tail_valid_q[bank] <= 1'b0;
+      end else if (push_bank_onehot[bank] || tail_clear[bank]) begin
+        tail_valid_q[bank] <= push_bank_onehot[bank];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (push_bank_onehot[bank]) tail_row_q[bank] <= push_row;
+    end
+  end
+
+  // insert compares against the tail row as it will be after this cycle
+  assign insert_tail_valid = push_bank_onehot[ing_txq_ins_bank_s1] ||
+      (tail_valid_q[ing_txq_ins_bank_s1] && !tail_clear[ing_txq_ins_bank_s1]);
+  assign insert_tail_row = push_bank_onehot[ing_txq_ins_bank_s1] ?
+      push_row : tail_row_q[ing_txq_ins_bank_s1];
+  assign insert_hit = insert_tail_valid && ing_txq_ins_row_s1 == insert_tail_row;
+
+  assign read_insert = ing_txq_ins_valid_s1 && !ing_txq_ins_write_s1;
+  assign write_insert = ing_txq_ins_valid_s1 && ing_txq_ins_write_s1;
+
+  // a dependency on the write being pushed is already satisfied
+  assign insert_dep_valid = ing_txq_ins_dep_valid_s1 &&
+      !(write_push && ing_txq_ins_dep_idx_s1 == grant_write_index_q);
+
+  // read entry allocation
+  always_comb begin
+    read_free_index = '0;
+    for (int index = RQ_DEPTH - 1; index >= 0; index--) begin
+      if (!read_valid[index]) read_free_index = RqIndexWidth'(index);
+    end
+  end
+
+  assign txq_ing_rd_space = !(&read_valid);
+
+  lbn_txq_entries #(
+      .DEPTH    (RQ_DEPTH),
+      .NUM_BANKS(NUM_BANKS),
+      .ROW_W    (ROW_W),
+      .COL_W    (COL_W),
+      .DEP_W    (WqIndexWidth),
+      .WRITE    (1'b0)
+  ) u_read_entries (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .age_max           (cfg_wq_age_max),
+      .lookup_row        (ing_txq_lookup_row_s1),
+      .lookup_bank       (ing_txq_lookup_bank_s1),
+      .lookup_col        (ing_txq_lookup_col_s1),
+      .lookup_match      (txq_ing_rd_match_s1),
+      .lookup_dep_valid  (read_lookup_dep_valid_unused),
+      .lookup_dep_index  (read_lookup_dep_index_unused),
+      .lookup_full       (read_lookup_full_unused),
+      .insert_valid      (read_insert),
+      .insert_index      (read_free_index),
+      .insert_row        (ing_txq_ins_row_s1),
+      .insert_bank       (ing_txq_ins_bank_s1),
+      .insert_col        (ing_txq_ins_col_s1),
+      .insert_hit        (insert_hit),
+      .insert_dep_valid  (insert_dep_valid),
+      .insert_dep_index  (ing_txq_ins_dep_idx_s1),
+      .newest_clear_valid(1'b0),
+      .newest_clear_index('0),
+      .fill_set_valid    (1'b0),
+      .fill_set_index    ('0),
+      .fill_done_valid   (1'b0),
+      .fill_done_index   ('0),
+      .fill_done_full    (1'b0),
+      .grant_q           (grant_read_onehot_q),
+      .push_valid        (read_push),
+      .dep_clear_valid   (write_push),
+      .dep_clear_index   (grant_write_index_q),
+      .broadcast_valid   (push_valid),
+      .broadcast_bank    (push_bank),
+      .broadcast_row     (push_row),
+      .tail_clear        (tail_clear),
+      .hit_admit         (hit_admit),
+      .miss_admit        (miss_admit),
+      .valid             (read_valid),
+      .eligible          (read_eligible),
+      .fill_pending      (read_fill_pending_unused),
+      .hit_pending       (read_hit_pending),
+      .miss_pending      (read_miss_pending),
+      .hit_ready         (read_hit_ready),
+      .miss_ready        (read_miss_ready),
+      .any_ready         (read_any_ready),
+      .urgent            (read_urgent_unused),
+      .selected_row      (read_selected_row),
+      .selected_bank     (read_selected_bank),
+      .selected_col      (read_selected_col),
+      .selected_hit      (read_selected_hit),
+      .selected_full     (read_selected_full_unused)
+  );
+
+  lbn_txq_entries #(
+      .DEPTH    (WQ_DEPTH),
+      .NUM_BANKS(NUM_BANKS),
+      .ROW_W    (ROW_W),
+      .COL_W    (COL_W),
+      .DEP_W    (WqIndexWidth),
+      .WRITE    (1'b1)
+  ) u_write_entries (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .age_max           (cfg_wq_age_max),
+      .lookup_row        (ing_txq_lookup_row_s1),
+      .lookup_bank       (ing_txq_lookup_bank_s1),
+      .lookup_col        (ing_txq_lookup_col_s1),
+      .lookup_match      (txq_ing_wr_match_s1),
+      .lookup_dep_valid  (txq_ing_wr_dep_valid_s1),
+      .lookup_dep_index  (txq_ing_wr_dep_idx_s1),
+      .lookup_full       (txq_ing_wr_full_s1),
+      .insert_valid      (write_insert),
+      .insert_index      (ing_txq_ins_wr_line_s1),
+      .insert_row        (ing_txq_ins_row_s1),
+      .insert_bank       (ing_txq_ins_bank_s1),
+      .insert_col        (ing_txq_ins_col_s1),
+      .insert_hit        (insert_hit),
+      .insert_dep_valid  (insert_dep_valid),
+      .insert_dep_index  (ing_txq_ins_dep_idx_s1),
+      .newest_clear_valid(write_insert && ing_txq_ins_dep_valid_s1),
+      .newest_clear_index(ing_txq_ins_dep_idx_s1),
+      .fill_set_valid    (ing_txq_fill_set_valid),
+      .fill_set_index    (ing_txq_fill_set_idx),
+      .fill_done_valid   (ing_txq_fill_done_valid),
+      .fill_done_index   (ing_txq_fill_done_idx),
+      .fill_done_full    (ing_txq_fill_done_full),
+      .grant_q           (grant_write_onehot_q),
+      .push_valid        (write_push),
+      .dep_clear_valid   (write_push),
+      .dep_clear_index   (grant_write_index_q),
+      .broadcast_valid   (push_valid),
+      .broadcast_bank    (push_bank),
+      .broadcast_row     (push_row),
+      .tail_clear        (tail_clear),
+      .hit_admit         (hit_admit),
+      .miss_admit        (miss_admit),
+      .valid             (write_valid_unused),
+      .eligible          (write_eligible),
+      .fill_pending      (write_fill_pending),
+      .hit_pending       (write_hit_pending),
+      .miss_pending      (write_miss_pending),
+      .hit_ready         (write_hit_ready),
+      .miss_ready        (write_miss_ready),
+      .any_ready         (write_any_ready_unused),
+      .urgent            (write_urgent),
+      .selected_row      (write_selected_row),
+      .selected_bank     (write_selected_bank),
+      .selected_col      (write_selected_col),
+      .selected_hit      (write_selected_hit),
+      .selected_full     (write_selected_full)
+  );
+
+  assign txq_bke_pend_hit = read_hit_pending | write_hit_pending;
+  assign txq_bke_pend_miss = read_miss_pending | write_miss_pending;
+
+  // bank admission, with the bank granted last cycle masked because its
+  // hit bits and bank-queue state are one cycle behind
+  assign bank_accepts = ~bke_txq_bank_full & ~bke_txq_bank_block & ~granted_bank;
+
+  if (GUARD_EN) begin : g_guard
+    logic [StreakWidth-1:0] streak_q     [NUM_BANKS];
+    logic [  NUM_BANKS-1:0] miss_waiting;
+    logic [  NUM_BANKS-1:0] hit_waiting;
+    logic [  NUM_BANKS-1:0] streak_full;
+
+    // the queue being served decides whether a hit masks misses; a miss that
+    // is not ready cannot take the hits' place, so it does not stop them
+    assign miss_waiting = write_turn ? write_miss_ready : read_miss_ready;
+    assign hit_waiting  = write_turn ? write_hit_ready : read_hit_ready;
+
+    for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
+      logic [StreakWidth-1:0] streak_next;
+      logic                   streak_reached_q;
+
+      // cleared while no miss waits or when a miss goes, counts hits otherwise
+      always_comb begin
+        streak_next = streak_q[bank];
+        if (!miss_waiting[bank] || (push_bank_onehot[bank] && !push_hit)) begin
+          streak_next = '0;
+        end else if (push_bank_onehot[bank] && streak_q[bank] != StreakLast) begin
+          streak_next = streak_q[bank] + StreakWidth'(1);
+        end
+      end
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          streak_q[bank]   <= '0;
+          streak_reached_q <= 1'b0;
+        end else begin
+          streak_q[bank]   <= streak_next;
+          streak_reached_q <= streak_next >= cfg_streak_max;
+        end
+      end
+
+      assign streak_full[bank] = miss_waiting[bank] && streak_reached_q;
+    end
+
+    assign hit_admit  = bank_accepts & ~streak_full;
+    assign miss_admit = bank_accepts & bke_txq_bank_empty & ~(hit_waiting & ~streak_full);
+  end else begin : g_no_guard
+    logic guard_unused;
+
+    assign hit_admit = bank_accepts;
+    assign miss_admit = bank_accepts;
+    assign guard_unused = ^{
+        bke_txq_bank_empty,
+        read_hit_ready,
+        write_hit_ready,
+        read_miss_ready,
+        write_miss_ready,
+        push_hit,
+        cfg_streak_max
+    };
+  end
+
+  // round-robin scans
+  lbn_txq_scan #(
+      .DEPTH(RQ_DEPTH)
+  ) u_read_scan (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .eligible   (read_eligible),
+      .advance    (read_grant),
+      .found      (read_found),
+      .pick_onehot(read_pick_onehot),
+      .pick_index (read_pick_index)
+  );
+
+  lbn_txq_scan #(
+      .DEPTH(WQ_DEPTH)
+  ) u_write_scan (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .eligible   (write_eligible),
+      .advance    (write_grant),
+      .found      (write_found),
+      .pick_onehot(write_pick_onehot),
+      .pick_index (write_pick_index)
+  );
+
+  // one grant per cycle, from the queue the drain mode serves first. The
+  // stop acts on the grant alone, which keeps it off the scan path.
+  assign choose_write = write_turn ? write_found : !read_found;
+  assign read_grant   = read_found && !choose_write && !mnt_txq_stop;
+  assign write_grant  = write_found && choose_write && !mnt_txq_stop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant_valid_q        <= 1'b0;
+      grant_write_q        <= 1'b0;
+      grant_read_onehot_q  <= '0;
+      grant_write_onehot_q <= '0;
+    end else begin
+      grant_valid_q        <= read_grant || write_grant;
+      grant_write_q        <= write_grant;
+      grant_read_onehot_q  <= read_pick_onehot & {RQ_DEPTH{read_grant}};
+      grant_write_onehot_q <= write_pick_onehot & {WQ_DEPTH{write_grant}};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_grant) grant_write_index_q <= write_pick_index;
+  end
+
+  // read payload, read at the scan pick in every cycle and used only after
+  // a grant, so the macro's read-clock gate stays off the scan path
+  lbn_ram_1r1w #(
+      .DEPTH    (RQ_DEPTH),
+      .WIDTH    (PAYLOAD_W),
+      .USE_MACRO(PAYLOAD_MACRO)
+  ) u_payload (
+      .clk          (clk),
+      .write_enable (read_insert),
+      .write_address(read_free_index),
+      .write_data   (ing_txq_ins_payload_s1),
+      .write_mask   ('1),
+      .read_enable  (1'b1),
+      .read_address (read_pick_index),
+      .read_data    (txq_bke_push_payload)
+  );
+
+  // drain mode, with the limit compare registered from the next count
+  assign drain_limit = drain_reached_q;
+  assign write_turn  = write_mode_q && !drain_limit;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_mode_q <= 1'b0;
+    end else if (write_mode_q) begin
+      write_mode_q <= !(drain_limit || (32'(write_count_q) <= 32'(cfg_wq_low_mark) &&
+          !write_urgent));
+    end else begin
+      write_mode_q <= !read_owed_q && (32'(write_count_q) >= 32'(cfg_wq_high_mark) || write_urgent);
+    end
+  end
+
+  always_comb begin
+    drain_next = drain_count_q;
+    if (!write_mode_q || read_grant) begin
+      drain_next = '0;
+    end else if (write_grant && write_turn && read_any_ready) begin
+      drain_next = drain_count_q + DrainWidth'(1);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_count_q   <= '0;
+      drain_reached_q <= 1'b0;
+    end else begin
+      drain_count_q   <= drain_next;
+      drain_reached_q <= drain_next >= cfg_drain_max;
+    end
+  end
+
+  // a drain cut short by its limit owes the reads a grant before the next one
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_owed_q <= 1'b0;
+    end else if (read_push || read_count_q == '0) begin
+      read_owed_q <= 1'b0;
+    end else if (write_mode_q && drain_limit) begin
+      read_owed_q <= 1'b1;
+    end
+  end
+
+  // occupancy
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_count_q <= '0;
+    end else if (read_insert != read_push) begin
+      read_count_q <= read_insert ? read_count_q + RqCountWidth'(1) :
+          read_count_q - RqCountWidth'(1);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_count_q <= '0;
+    end else if (write_insert != write_push) begin
+      write_count_q <= write_insert ? write_count_q + WqCountWidth'(1) :
+          write_count_q - WqCountWidth'(1);
+    end
+  end
+
+  assign txq_crg_rq_count = read_count_q;
+  assign txq_crg_wq_count = write_count_q;
+  assign txq_mnt_empty = read_count_q == '0 && write_count_q == '0;
+
+endmodule

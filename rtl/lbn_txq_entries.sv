@@ -1,0 +1,292 @@
+module lbn_txq_entries #(
+    parameter int unsigned DEPTH = 32,
+    parameter int unsigned NUM_BANKS = 8,
+    parameter int unsigned ROW_W = 16,
+    parameter int unsigned COL_W = 2,
+    parameter int unsigned DEP_W = 5,
+    parameter bit WRITE = 1'b0,
+    localparam int unsigned IndexWidth = DEPTH > 1 ? unsigned'($clog2(DEPTH)) : 1,
+    localparam int unsigned BankWidth = NUM_BANKS > 1 ? unsigned'($clog2(NUM_BANKS)) : 1,
+    localparam int unsigned AgeWidth = 10
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [AgeWidth-1:0] age_max,
+
+    input  logic [    ROW_W-1:0] lookup_row,
+    input  logic [BankWidth-1:0] lookup_bank,
+    input  logic [    COL_W-1:0] lookup_col,
+    output logic [    DEPTH-1:0] lookup_match,
+    output logic                 lookup_dep_valid,
+    output logic [    DEP_W-1:0] lookup_dep_index,
+    output logic                 lookup_full,
+
+    input logic                  insert_valid,
+    input logic [IndexWidth-1:0] insert_index,
+    input logic [     ROW_W-1:0] insert_row,
+    input logic [ BankWidth-1:0] insert_bank,
+    input logic [     COL_W-1:0] insert_col,
+    input logic                  insert_hit,
+    input logic                  insert_dep_valid,
+    input logic [     DEP_W-1:0] insert_dep_index,
+
+    input logic                  newest_clear_valid,
+    input logic [IndexWidth-1:0] newest_clear_index,
+    input logic                  fill_set_valid,
+    input logic [IndexWidth-1:0] fill_set_index,
+    input logic                  fill_done_valid,
+    input logic [IndexWidth-1:0] fill_done_index,
+    input logic                  fill_done_full,
+
+    input logic [DEPTH-1:0] grant_q,
+    input logic             push_valid,
+    input logic             dep_clear_valid,
+    input logic [DEP_W-1:0] dep_clear_index,
+
+    input logic                 broadcast_valid,
+    input logic [BankWidth-1:0] broadcast_bank,
+    input logic [    ROW_W-1:0] broadcast_row,
+    input logic [NUM_BANKS-1:0] tail_clear,
+
+    input logic [NUM_BANKS-1:0] hit_admit,
+    input logic [NUM_BANKS-1:0] miss_admit,
+
+    output logic [    DEPTH-1:0] valid,
+    output logic [    DEPTH-1:0] eligible,
+    output logic [    DEPTH-1:0] fill_pending,
+    output logic [NUM_BANKS-1:0] hit_pending,
+    output logic [NUM_BANKS-1:0] miss_pending,
+    output logic [NUM_BANKS-1:0] hit_ready,
+    output logic [NUM_BANKS-1:0] miss_ready,
+    output logic                 any_ready,
+    output logic                 urgent,
+
+    output logic [    ROW_W-1:0] selected_row,
+    output logic [BankWidth-1:0] selected_bank,
+    output logic [    COL_W-1:0] selected_col,
+    output logic                 selected_hit,
+    output logic                 selected_full
+);
+
+  localparam logic [AgeWidth-1:0] AgeLast = '1;
+
+  // entry flops, of which only valid is reset because it qualifies the rest
+  logic [    DEPTH-1:0] valid_q;
+  logic [    ROW_W-1:0] row_q         [DEPTH];
+  logic [BankWidth-1:0] bank_q        [DEPTH];
+  logic [    COL_W-1:0] col_q         [DEPTH];
+  logic [    DEPTH-1:0] hit_q;
+  logic [    DEPTH-1:0] dep_valid_q;
+  logic [    DEP_W-1:0] dep_index_q   [DEPTH];
+  logic [    DEPTH-1:0] fill_q;
+  logic [    DEPTH-1:0] full_q;
+  logic [    DEPTH-1:0] newest_q;
+  logic [    DEPTH-1:0] old_q;
+  logic [ AgeWidth-1:0] age_q;
+  logic [ AgeWidth-1:0] age_next;
+  logic                 age_reached_q;
+
+  logic [    DEPTH-1:0] insert_here;
+  logic [    DEPTH-1:0] pushing;
+  logic [    DEPTH-1:0] live;
+  logic [    DEPTH-1:0] waiting;
+  logic [    DEPTH-1:0] ready;
+  logic [NUM_BANKS-1:0] bank_onehot   [DEPTH];
+  logic                 old_any;
+
+  always_comb begin
+    for (int unsigned index = 0; index < DEPTH; index++) begin
+      insert_here[index] = insert_valid && insert_index == IndexWidth'(index);
+      bank_onehot[index] = NUM_BANKS'(1) << bank_q[index];
+    end
+  end
+
+  assign pushing = grant_q & {DEPTH{push_valid}};
+  assign live = valid_q & ~pushing;
+
+  // per-entry state
+  for (genvar entry = 0; entry < DEPTH; entry++) begin : g_entry
+    logic hit_enable;
+    logic hit_next;
+    logic dep_enable;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        valid_q[entry] <= 1'b0;
+      end else if (insert_here[entry] || pushing[entry]) begin
+        valid_q[entry] <= insert_here[entry];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (insert_here[entry]) begin
+        row_q[entry]  <= insert_row;
+        bank_q[entry] <= insert_bank;
+        col_q[entry]  <= insert_col;
+      end
+    end
+
+    // row-hit bit follows its bank's tail row
+    always_comb begin
+      hit_enable = 1'b1;
+      if (insert_here[entry]) begin
+        hit_next = insert_hit;
+      end else if (broadcast_valid && bank_q[entry] == broadcast_bank) begin
+        hit_next = row_q[entry] == broadcast_row;
+      end else if (tail_clear[bank_q[entry]]) begin
+        hit_next = 1'b0;
+      end else begin
+        hit_enable = 1'b0;
+        hit_next   = hit_q[entry];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (hit_enable) hit_q[entry] <= hit_next;
+    end
+
+    // dependency on a write entry
+    assign dep_enable = insert_here[entry] ||
+        (dep_clear_valid && dep_index_q[entry] == dep_clear_index);
+
+    always_ff @(posedge clk) begin
+      if (dep_enable) dep_valid_q[entry] <= insert_here[entry] && insert_dep_valid;
+    end
+
+    always_ff @(posedge clk) begin
+      if (insert_here[entry]) dep_index_q[entry] <= insert_dep_index;
+    end
+  end
+
+  // write-only fields
+  if (WRITE) begin : g_write
+    for (genvar entry = 0; entry < DEPTH; entry++) begin : g_write_entry
+      logic fill_set_here;
+      logic fill_done_here;
+      logic newest_clear_here;
+
+      assign fill_set_here = fill_set_valid && fill_set_index == IndexWidth'(entry);
+      assign fill_done_here = fill_done_valid && fill_done_index == IndexWidth'(entry);
+      assign newest_clear_here = newest_clear_valid && newest_clear_index == IndexWidth'(entry);
+
+      // a coalescing write wins over a fill finishing in the same cycle
+      always_ff @(posedge clk) begin
+        if (insert_here[entry] || fill_set_here || fill_done_here) begin
+          fill_q[entry] <= insert_here[entry] || fill_set_here;
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (insert_here[entry] || fill_done_here) begin
+          full_q[entry] <= !insert_here[entry] && (full_q[entry] || fill_done_full);
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (insert_here[entry] || newest_clear_here) newest_q[entry] <= insert_here[entry];
+      end
+    end
+  end else begin : g_read
+    logic inputs_unused;
+
+    assign fill_q = '0;
+    assign full_q = '0;
+    assign newest_q = '1;
+    assign inputs_unused = ^{
+        newest_clear_valid,
+        newest_clear_index,
+        fill_set_valid,
+        fill_set_index,
+        fill_done_valid,
+        fill_done_index,
+        fill_done_full
+    };
+  end
+
+  // age epoch: the entries waiting unblocked when it starts are old, and once
+  // the epoch is older than age_max only old entries stay eligible
+  assign waiting = valid_q & ~fill_q & ~dep_valid_q;
+  assign old_any = |(old_q & waiting);
+
+  always_ff @(posedge clk) begin
+    old_q <= (old_any ? old_q : waiting) & ~pushing;
+  end
+
+  // the limit compare is registered from the next age, off the scan path
+  assign age_next = !old_any ? '0 : age_q == AgeLast ? age_q : age_q + AgeWidth'(1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      age_q <= '0;
+      age_reached_q <= 1'b0;
+    end else begin
+      age_q <= age_next;
+      age_reached_q <= age_next >= age_max;
+    end
+  end
+
+  assign urgent = old_any && age_reached_q;
+
+  // eligibility
+  assign ready = waiting & (old_q | {DEPTH{!urgent}});
+  assign any_ready = |ready;
+
+  always_comb begin
+    for (int unsigned index = 0; index < DEPTH; index++) begin
+      eligible[index] = ready[index] &&
+          (hit_q[index] ? hit_admit[bank_q[index]] : miss_admit[bank_q[index]]);
+    end
+  end
+
+  // per-bank summaries
+  always_comb begin
+    hit_pending  = '0;
+    miss_pending = '0;
+    hit_ready    = '0;
+    miss_ready   = '0;
+    for (int unsigned index = 0; index < DEPTH; index++) begin
+      hit_pending = hit_pending | (bank_onehot[index] & {NUM_BANKS{live[index] && hit_q[index]}});
+      miss_pending = miss_pending |
+          (bank_onehot[index] & {NUM_BANKS{live[index] && !hit_q[index]}});
+      hit_ready = hit_ready | (bank_onehot[index] & {NUM_BANKS{ready[index] && hit_q[index]}});
+      miss_ready = miss_ready | (bank_onehot[index] & {NUM_BANKS{ready[index] && !hit_q[index]}});
+    end
+  end
+
+  // line compare
+  always_comb begin
+    for (int unsigned index = 0; index < DEPTH; index++) begin
+      lookup_match[index] = live[index] && newest_q[index] && row_q[index] == lookup_row &&
+          bank_q[index] == lookup_bank && col_q[index] == lookup_col;
+    end
+  end
+
+  always_comb begin
+    lookup_dep_index = '0;
+    for (int unsigned index = 0; index < DEPTH; index++) begin
+      lookup_dep_index = lookup_dep_index | (dep_index_q[index] & {DEP_W{lookup_match[index]}});
+    end
+  end
+
+  assign lookup_dep_valid = |(lookup_match & dep_valid_q);
+  assign lookup_full = |(lookup_match & full_q);
+
+  // granted entry
+  always_comb begin
+    selected_row  = '0;
+    selected_bank = '0;
+    selected_col  = '0;
+    for (int unsigned index = 0; index < DEPTH; index++) begin
+      selected_row  = selected_row | (row_q[index] & {ROW_W{grant_q[index]}});
+      selected_bank = selected_bank | (bank_q[index] & {BankWidth{grant_q[index]}});
+      selected_col  = selected_col | (col_q[index] & {COL_W{grant_q[index]}});
+    end
+  end
+
+  assign selected_hit = |(grant_q & hit_q);
+  assign selected_full = |(grant_q & full_q);
+
+  assign valid = valid_q;
+  assign fill_pending = fill_q;
+
+endmodule
