@@ -8,3 +8,5 @@ lbn_txq_scan.sv
 lbn_txq_entries.sv
 lbn_txq_core.sv
 lbn_txn_queue.sv
+lbn_hazard.sv
+lbn_ingress.sv

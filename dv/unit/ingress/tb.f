@@ -1,0 +1,2 @@
+ingress_ref.sv
+tb.sv
