@@ -50,14 +50,24 @@ module lbn_ram_1r1w #(
       assign write_row = RowWidth'(write_address >> TileAddressWidth);
       assign read_row = RowWidth'(read_address >> TileAddressWidth);
     end else begin : g_one_row
-      assign tile_write_address = TileAddressWidth'(write_address);
-      assign tile_read_address = TileAddressWidth'(read_address);
+      if (TileAddressWidth > AddressWidth) begin : g_pad_address
+        assign tile_write_address = {{(TileAddressWidth - AddressWidth) {1'b0}}, write_address};
+        assign tile_read_address = {{(TileAddressWidth - AddressWidth) {1'b0}}, read_address};
+      end else begin : g_same_address
+        assign tile_write_address = write_address;
+        assign tile_read_address = read_address;
+      end
       assign write_row = '0;
       assign read_row = '0;
     end
 
-    assign padded_write_data = PaddedWidth'(write_data);
-    assign padded_write_mask = PaddedWidth'(write_mask);
+    if (PaddedWidth > WIDTH) begin : g_pad_write
+      assign padded_write_data = {{(PaddedWidth - WIDTH) {1'b0}}, write_data};
+      assign padded_write_mask = {{(PaddedWidth - WIDTH) {1'b0}}, write_mask};
+    end else begin : g_no_pad_write
+      assign padded_write_data = write_data;
+      assign padded_write_mask = write_mask;
+    end
 
     // The macro's rdata_out is timed from every rclk edge, with or without ren_in,
     // so each row gets its read clock gated by its read enable to hold the data.
