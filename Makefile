@@ -117,7 +117,7 @@ model:
 	@for model in $(MODELS); do \
 		name=$$(basename $$model .m); \
 		echo "model $$name"; \
-		rumur --output $(BUILD)/model/$$name.c $$model || exit 1; \
+		rumur --threads 2 --output $(BUILD)/model/$$name.c $$model || exit 1; \
 		cc -std=c11 -O2 -mcx16 -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c -lpthread || exit 1; \
 		timeout $(MODEL_SECONDS) $(BUILD)/model/$$name > $(BUILD)/model/$$name.log 2>&1; \
 		status=$$?; tail -n 12 $(BUILD)/model/$$name.log; \

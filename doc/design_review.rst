@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan of the channel was reviewed before any RTL by reviewers who had no part in it and were given only the requirements and the plan. They worked concrete cases through it and reported faults shown with a failing case. A second round on the revised plan added the R rows. Each row gives the failing case, its severity, the fix taken and the test or run that covers it.
+The plan of the channel was reviewed before any RTL by reviewers who had no part in it and were given only the requirements and the plan. They worked concrete cases through it and reported faults shown with a failing case. A second round on the revised plan added the R rows, and the Murphi models of the ordering rules added the M rows. Each row gives the failing case, its severity, the fix taken and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -117,3 +117,13 @@ The plan of the channel was reviewed before any RTL by reviewers who had no part
      - serious
      - The column bits of every entry are kept in flops and compared.
      - pending
+   * - M1
+     - A write decided while the older write to its line is being granted takes no dependency, and both entries keep the newest-for-line bit for one cycle.
+     - moderate
+     - The newest-for-line bit of the matched entry is cleared on every same-line write insert.
+     - ``model/lbn_order_pipe.m``, directed case ``grant_meets_newest``
+   * - M2
+     - A coalesce, a drained unpinned line and a last pin release return three write credits in one cycle, and a 0 to 2 count loses one.
+     - moderate
+     - ``up_wr_credit`` counts 0 to 3.
+     - ``model/lbn_order_msg.m``, directed case ``write_credit_triple``
