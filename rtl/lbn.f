@@ -1,5 +1,9 @@
 lbn_pkg.sv
 lbn_clock_gate.sv
+lbn_slot_timer.sv
+lbn_timing.sv
+lbn_cmd_sched.sv
+lbn_bank_engine.sv
 lbn_sync.sv
 lbn_reset_sync.sv
 lbn_ram_1r1w.sv

@@ -1,0 +1,2 @@
+dfi_timing_check.sv
+tb.sv
