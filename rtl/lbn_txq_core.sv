@@ -15,7 +15,9 @@ module lbn_txq_core #(
     localparam int unsigned MarkWidth = 6,
     localparam int unsigned AgeWidth = 10,
     localparam int unsigned DrainWidth = 6,
-    localparam int unsigned StreakWidth = 4
+    localparam int unsigned StreakWidth = 4,
+    localparam int unsigned SlotCount = RQ_DEPTH + WQ_DEPTH,
+    localparam int unsigned SlotWidth = unsigned'($clog2(SlotCount))
 ) (
     input logic                   clk,
     input logic                   rst_n,
@@ -75,101 +77,109 @@ module lbn_txq_core #(
 );
 
   localparam logic [StreakWidth-1:0] StreakLast = '1;
+  localparam logic [SlotWidth-1:0] WriteSlotBase = SlotWidth'(RQ_DEPTH);
+
+  typedef struct packed {
+    logic [ROW_W-1:0]     row;
+    logic [BankWidth-1:0] bank;
+    logic [COL_W-1:0]     col;
+    logic [PAYLOAD_W-1:0] payload;
+  } slot_t;
 
   // stage 2 grant register
-  logic                    grant_valid_q;
-  logic                    grant_write_q;
-  logic [    RQ_DEPTH-1:0] grant_read_onehot_q;
-  logic [    WQ_DEPTH-1:0] grant_write_onehot_q;
-  logic [WqIndexWidth-1:0] grant_write_index_q;
+  logic                     grant_valid_q;
+  logic                     grant_write_q;
+  logic  [    RQ_DEPTH-1:0] grant_read_onehot_q;
+  logic  [    WQ_DEPTH-1:0] grant_write_onehot_q;
+  logic  [WqIndexWidth-1:0] grant_write_index_q;
 
   // stage 3 push
-  logic                    push_cancel;
-  logic                    push_valid;
-  logic                    read_push;
-  logic                    write_push;
-  logic [       ROW_W-1:0] push_row;
-  logic [   BankWidth-1:0] push_bank;
-  logic [       COL_W-1:0] push_col;
-  logic                    push_hit;
-  logic [   NUM_BANKS-1:0] push_bank_onehot;
-  logic [   NUM_BANKS-1:0] granted_bank;
-  logic [   NUM_BANKS-1:0] tail_clear;
+  logic                     push_cancel;
+  logic                     push_valid;
+  logic                     read_push;
+  logic                     write_push;
+  logic  [       ROW_W-1:0] push_row;
+  logic  [   BankWidth-1:0] push_bank;
+  logic  [       COL_W-1:0] push_col;
+  logic                     push_hit;
+  logic  [   NUM_BANKS-1:0] push_bank_onehot;
+  logic  [   NUM_BANKS-1:0] granted_bank;
+  logic  [   NUM_BANKS-1:0] tail_clear;
 
   // bank tail rows
-  logic [   NUM_BANKS-1:0] tail_valid_q;
-  logic [       ROW_W-1:0] tail_row_q                   [NUM_BANKS];
-  logic                    insert_tail_valid;
-  logic [       ROW_W-1:0] insert_tail_row;
-  logic                    insert_hit;
+  logic  [   NUM_BANKS-1:0] tail_valid_q;
+  logic  [       ROW_W-1:0] tail_row_q                   [NUM_BANKS];
+  logic                     insert_tail_valid;
+  logic  [       ROW_W-1:0] insert_tail_row;
+  logic                     insert_hit;
 
   // insert
-  logic                    read_insert;
-  logic                    write_insert;
-  logic                    insert_dep_valid;
-  logic [RqIndexWidth-1:0] read_free_index;
+  logic                     read_insert;
+  logic                     write_insert;
+  logic                     insert_dep_valid;
+  logic  [RqIndexWidth-1:0] read_free_index;
+
+  // slot memory
+  logic  [   SlotWidth-1:0] insert_slot;
+  logic  [   SlotWidth-1:0] pick_slot;
+  slot_t                    insert_data;
+  slot_t                    push_data;
 
   // entry arrays
-  logic [    RQ_DEPTH-1:0] read_valid;
-  logic [    RQ_DEPTH-1:0] read_eligible;
-  logic [   NUM_BANKS-1:0] read_hit_pending;
-  logic [   NUM_BANKS-1:0] read_miss_pending;
-  logic [   NUM_BANKS-1:0] read_hit_ready;
-  logic [   NUM_BANKS-1:0] read_miss_ready;
-  logic [   NUM_BANKS-1:0] write_miss_ready;
-  logic                    read_any_ready;
-  logic                    read_urgent_unused;
-  logic                    write_any_ready_unused;
-  logic                    read_lookup_dep_valid_unused;
-  logic [WqIndexWidth-1:0] read_lookup_dep_index_unused;
-  logic                    read_lookup_full_unused;
-  logic [    RQ_DEPTH-1:0] read_fill_pending_unused;
-  logic                    read_selected_full_unused;
-  logic [       ROW_W-1:0] read_selected_row;
-  logic [   BankWidth-1:0] read_selected_bank;
-  logic [       COL_W-1:0] read_selected_col;
-  logic                    read_selected_hit;
-  logic [    WQ_DEPTH-1:0] write_valid_unused;
-  logic [    WQ_DEPTH-1:0] write_eligible;
-  logic [    WQ_DEPTH-1:0] write_fill_pending;
-  logic [   NUM_BANKS-1:0] write_hit_pending;
-  logic [   NUM_BANKS-1:0] write_miss_pending;
-  logic [   NUM_BANKS-1:0] write_hit_ready;
-  logic                    write_urgent;
-  logic [       ROW_W-1:0] write_selected_row;
-  logic [   BankWidth-1:0] write_selected_bank;
-  logic [       COL_W-1:0] write_selected_col;
-  logic                    write_selected_hit;
-  logic                    write_selected_full;
+  logic  [    RQ_DEPTH-1:0] read_valid;
+  logic  [    RQ_DEPTH-1:0] read_eligible;
+  logic  [   NUM_BANKS-1:0] read_hit_pending;
+  logic  [   NUM_BANKS-1:0] read_miss_pending;
+  logic  [   NUM_BANKS-1:0] read_hit_ready;
+  logic  [   NUM_BANKS-1:0] read_miss_ready;
+  logic  [   NUM_BANKS-1:0] write_miss_ready;
+  logic                     read_any_ready;
+  logic                     read_urgent_unused;
+  logic                     write_any_ready_unused;
+  logic                     read_lookup_dep_valid_unused;
+  logic  [WqIndexWidth-1:0] read_lookup_dep_index_unused;
+  logic                     read_lookup_full_unused;
+  logic  [    RQ_DEPTH-1:0] read_fill_pending_unused;
+  logic                     read_selected_full_unused;
+  logic                     read_selected_hit;
+  logic  [    WQ_DEPTH-1:0] write_valid_unused;
+  logic  [    WQ_DEPTH-1:0] write_eligible;
+  logic  [    WQ_DEPTH-1:0] write_fill_pending;
+  logic  [   NUM_BANKS-1:0] write_hit_pending;
+  logic  [   NUM_BANKS-1:0] write_miss_pending;
+  logic  [   NUM_BANKS-1:0] write_hit_ready;
+  logic                     write_urgent;
+  logic                     write_selected_hit;
+  logic                     write_selected_full;
 
   // admission
-  logic [   NUM_BANKS-1:0] bank_accepts;
-  logic [   NUM_BANKS-1:0] hit_admit;
-  logic [   NUM_BANKS-1:0] miss_admit;
+  logic  [   NUM_BANKS-1:0] bank_accepts;
+  logic  [   NUM_BANKS-1:0] hit_admit;
+  logic  [   NUM_BANKS-1:0] miss_admit;
 
   // scans and grant select
-  logic                    read_found;
-  logic [    RQ_DEPTH-1:0] read_pick_onehot;
-  logic [RqIndexWidth-1:0] read_pick_index;
-  logic                    write_found;
-  logic [    WQ_DEPTH-1:0] write_pick_onehot;
-  logic [WqIndexWidth-1:0] write_pick_index;
-  logic                    choose_write;
-  logic                    read_grant;
-  logic                    write_grant;
+  logic                     read_found;
+  logic  [    RQ_DEPTH-1:0] read_pick_onehot;
+  logic  [RqIndexWidth-1:0] read_pick_index;
+  logic                     write_found;
+  logic  [    WQ_DEPTH-1:0] write_pick_onehot;
+  logic  [WqIndexWidth-1:0] write_pick_index;
+  logic                     choose_write;
+  logic                     read_grant;
+  logic                     write_grant;
 
   // drain mode
-  logic                    write_mode_q;
-  logic                    read_owed_q;
-  logic [  DrainWidth-1:0] drain_count_q;
-  logic [  DrainWidth-1:0] drain_next;
-  logic                    drain_reached_q;
-  logic                    drain_limit;
-  logic                    write_turn;
+  logic                     write_mode_q;
+  logic                     read_owed_q;
+  logic  [  DrainWidth-1:0] drain_count_q;
+  logic  [  DrainWidth-1:0] drain_next;
+  logic                     drain_reached_q;
+  logic                     drain_limit;
+  logic                     write_turn;
 
   // counts
-  logic [RqCountWidth-1:0] read_count_q;
-  logic [WqCountWidth-1:0] write_count_q;
+  logic  [RqCountWidth-1:0] read_count_q;
+  logic  [WqCountWidth-1:0] write_count_q;
 
   // stage 3: push the granted entry unless a coalescing write made it
   // fill-pending in the grant cycle, in which case it stays queued
@@ -178,9 +188,9 @@ module lbn_txq_core #(
   assign read_push = push_valid && !grant_write_q;
   assign write_push = push_valid && grant_write_q;
 
-  assign push_row = grant_write_q ? write_selected_row : read_selected_row;
-  assign push_bank = grant_write_q ? write_selected_bank : read_selected_bank;
-  assign push_col = grant_write_q ? write_selected_col : read_selected_col;
+  assign push_row = push_data.row;
+  assign push_bank = push_data.bank;
+  assign push_col = push_data.col;
   assign push_hit = grant_write_q ? write_selected_hit : read_selected_hit;
 
   assign granted_bank = grant_valid_q ? NUM_BANKS'(1) << push_bank : '0;
@@ -198,6 +208,9 @@ module lbn_txq_core #(
 
   // tail rows, a push wins over a clear
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_tail
+    logic             tail_clk;
+    logic [ROW_W-1:0] row_q;
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         tail_valid_q[bank] <= 1'b0;
@@ -206,9 +219,17 @@ module lbn_txq_core #(
       end
     end
 
-    always_ff @(posedge clk) begin
-      if (push_bank_onehot[bank]) tail_row_q[bank] <= push_row;
+    lbn_clock_gate u_tail_gate (
+        .clk      (clk),
+        .enable   (push_bank_onehot[bank]),
+        .gated_clk(tail_clk)
+    );
+
+    always_ff @(posedge tail_clk) begin
+      row_q <= push_row;
     end
+
+    assign tail_row_q[bank] = row_q;
   end
 
   // insert compares against the tail row as it will be after this cycle
@@ -287,9 +308,6 @@ module lbn_txq_core #(
       .miss_ready        (read_miss_ready),
       .any_ready         (read_any_ready),
       .urgent            (read_urgent_unused),
-      .selected_row      (read_selected_row),
-      .selected_bank     (read_selected_bank),
-      .selected_col      (read_selected_col),
       .selected_hit      (read_selected_hit),
       .selected_full     (read_selected_full_unused)
   );
@@ -346,9 +364,6 @@ module lbn_txq_core #(
       .miss_ready        (write_miss_ready),
       .any_ready         (write_any_ready_unused),
       .urgent            (write_urgent),
-      .selected_row      (write_selected_row),
-      .selected_bank     (write_selected_bank),
-      .selected_col      (write_selected_col),
       .selected_hit      (write_selected_hit),
       .selected_full     (write_selected_full)
   );
@@ -465,26 +480,41 @@ module lbn_txq_core #(
     if (write_grant) grant_write_index_q <= write_pick_index;
   end
 
-  // read payload, read at the scan pick in every cycle and used only after
-  // a grant, so the macro's read-clock gate stays off the scan path
+  // line and read payload of every entry, write entries above the reads
+  // The slot of the scan pick is read in every cycle and used only after a
+  // grant, which keeps the macro's read-clock gate off the scan path.
+  assign insert_slot = ing_txq_ins_write_s1 ? WriteSlotBase + SlotWidth'(ing_txq_ins_wr_line_s1) :
+      SlotWidth'(read_free_index);
+  assign pick_slot = choose_write ? WriteSlotBase + SlotWidth'(write_pick_index) :
+      SlotWidth'(read_pick_index);
+
+  assign insert_data = '{
+          row: ing_txq_ins_row_s1,
+          bank: ing_txq_ins_bank_s1,
+          col: ing_txq_ins_col_s1,
+          payload: ing_txq_ins_payload_s1
+      };
+
   lbn_ram_1r1w #(
-      .DEPTH    (RQ_DEPTH),
-      .WIDTH    (PAYLOAD_W),
+      .DEPTH    (SlotCount),
+      .WIDTH    ($bits(slot_t)),
       .USE_MACRO(PAYLOAD_MACRO)
-  ) u_payload (
+  ) u_slot_memory (
       .clk          (clk),
-      .write_enable (read_insert),
-      .write_address(read_free_index),
-      .write_data   (ing_txq_ins_payload_s1),
+      .write_enable (ing_txq_ins_valid_s1),
+      .write_address(insert_slot),
+      .write_data   (insert_data),
       .write_mask   ('1),
       .read_enable  (1'b1),
-      .read_address (read_pick_index),
-      .read_data    (txq_bke_push_payload)
+      .read_address (pick_slot),
+      .read_data    (push_data)
   );
+
+  assign txq_bke_push_payload = push_data.payload;
 
   // drain mode, with the limit compare registered from the next count
   assign drain_limit = drain_reached_q;
-  assign write_turn  = write_mode_q && !drain_limit;
+  assign write_turn = write_mode_q && !drain_limit;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -61,38 +61,43 @@ module lbn_txq_entries #(
     output logic                 any_ready,
     output logic                 urgent,
 
-    output logic [    ROW_W-1:0] selected_row,
-    output logic [BankWidth-1:0] selected_bank,
-    output logic [    COL_W-1:0] selected_col,
-    output logic                 selected_hit,
-    output logic                 selected_full
+    output logic selected_hit,
+    output logic selected_full
 );
 
   localparam logic [AgeWidth-1:0] AgeLast = '1;
 
-  // entry flops, of which only valid is reset because it qualifies the rest
-  logic [    DEPTH-1:0] valid_q;
-  logic [    ROW_W-1:0] row_q         [DEPTH];
-  logic [BankWidth-1:0] bank_q        [DEPTH];
-  logic [    COL_W-1:0] col_q         [DEPTH];
-  logic [    DEPTH-1:0] hit_q;
-  logic [    DEPTH-1:0] dep_valid_q;
-  logic [    DEP_W-1:0] dep_index_q   [DEPTH];
-  logic [    DEPTH-1:0] fill_q;
-  logic [    DEPTH-1:0] full_q;
-  logic [    DEPTH-1:0] newest_q;
-  logic [    DEPTH-1:0] old_q;
-  logic [ AgeWidth-1:0] age_q;
-  logic [ AgeWidth-1:0] age_next;
-  logic                 age_reached_q;
+  typedef struct packed {
+    logic [ROW_W-1:0]     row;
+    logic [BankWidth-1:0] bank;
+    logic [COL_W-1:0]     col;
+    logic [DEP_W-1:0]     dep_index;
+  } fields_t;
 
-  logic [    DEPTH-1:0] insert_here;
-  logic [    DEPTH-1:0] pushing;
-  logic [    DEPTH-1:0] live;
-  logic [    DEPTH-1:0] waiting;
-  logic [    DEPTH-1:0] ready;
-  logic [NUM_BANKS-1:0] bank_onehot   [DEPTH];
-  logic                 old_any;
+  // entry flops, of which only valid is reset because it qualifies the rest
+  logic    [    DEPTH-1:0] valid_q;
+  logic    [    ROW_W-1:0] row_q         [DEPTH];
+  logic    [BankWidth-1:0] bank_q        [DEPTH];
+  logic    [    COL_W-1:0] col_q         [DEPTH];
+  logic    [    DEPTH-1:0] hit_q;
+  logic    [    DEPTH-1:0] dep_valid_q;
+  logic    [    DEP_W-1:0] dep_index_q   [DEPTH];
+  logic    [    DEPTH-1:0] fill_q;
+  logic    [    DEPTH-1:0] full_q;
+  logic    [    DEPTH-1:0] newest_q;
+  logic    [    DEPTH-1:0] old_q;
+  logic    [ AgeWidth-1:0] age_q;
+  logic    [ AgeWidth-1:0] age_next;
+  logic                    age_reached_q;
+
+  fields_t                 insert_fields;
+  logic    [    DEPTH-1:0] insert_here;
+  logic    [    DEPTH-1:0] pushing;
+  logic    [    DEPTH-1:0] live;
+  logic    [    DEPTH-1:0] waiting;
+  logic    [    DEPTH-1:0] ready;
+  logic    [NUM_BANKS-1:0] bank_onehot   [DEPTH];
+  logic                    old_any;
 
   always_comb begin
     for (int unsigned index = 0; index < DEPTH; index++) begin
@@ -101,11 +106,20 @@ module lbn_txq_entries #(
     end
   end
 
+  assign insert_fields = '{
+          row: insert_row,
+          bank: insert_bank,
+          col: insert_col,
+          dep_index: insert_dep_index
+      };
+
   assign pushing = grant_q & {DEPTH{push_valid}};
   assign live = valid_q & ~pushing;
 
   // per-entry state
   for (genvar entry = 0; entry < DEPTH; entry++) begin : g_entry
+    logic    entry_clk;
+    fields_t fields_q;
     logic hit_enable;
     logic hit_next;
     logic dep_enable;
@@ -118,13 +132,21 @@ module lbn_txq_entries #(
       end
     end
 
-    always_ff @(posedge clk) begin
-      if (insert_here[entry]) begin
-        row_q[entry]  <= insert_row;
-        bank_q[entry] <= insert_bank;
-        col_q[entry]  <= insert_col;
-      end
+    // insert-only fields behind the entry's clock gate
+    lbn_clock_gate u_entry_gate (
+        .clk      (clk),
+        .enable   (insert_here[entry]),
+        .gated_clk(entry_clk)
+    );
+
+    always_ff @(posedge entry_clk) begin
+      fields_q <= insert_fields;
     end
+
+    assign row_q[entry] = fields_q.row;
+    assign bank_q[entry] = fields_q.bank;
+    assign col_q[entry] = fields_q.col;
+    assign dep_index_q[entry] = fields_q.dep_index;
 
     // row-hit bit follows its bank's tail row
     always_comb begin
@@ -151,10 +173,6 @@ module lbn_txq_entries #(
 
     always_ff @(posedge clk) begin
       if (dep_enable) dep_valid_q[entry] <= insert_here[entry] && insert_dep_valid;
-    end
-
-    always_ff @(posedge clk) begin
-      if (insert_here[entry]) dep_index_q[entry] <= insert_dep_index;
     end
   end
 
@@ -272,17 +290,6 @@ module lbn_txq_entries #(
   assign lookup_full = |(lookup_match & full_q);
 
   // granted entry
-  always_comb begin
-    selected_row  = '0;
-    selected_bank = '0;
-    selected_col  = '0;
-    for (int unsigned index = 0; index < DEPTH; index++) begin
-      selected_row  = selected_row | (row_q[index] & {ROW_W{grant_q[index]}});
-      selected_bank = selected_bank | (bank_q[index] & {BankWidth{grant_q[index]}});
-      selected_col  = selected_col | (col_q[index] & {COL_W{grant_q[index]}});
-    end
-  end
-
   assign selected_hit = |(grant_q & hit_q);
   assign selected_full = |(grant_q & full_q);
 

@@ -16,18 +16,22 @@ module lbn_txq_scan #(
   logic [IndexWidth-1:0] pointer_q;
   logic [     DEPTH-1:0] from_pointer;
   logic [     DEPTH-1:0] upper_eligible;
-  logic [     DEPTH-1:0] candidates;
+  logic [     DEPTH-1:0] upper_pick;
+  logic [     DEPTH-1:0] wrap_pick;
 
-  // entries at or above the pointer first, then wrap
+  // The pointer holds the last granted entry and the scan starts above it,
+  // which keeps an increment off the scan path. Reset to the last entry
+  // starts the first scan at entry 0.
   always_comb begin
     for (int unsigned index = 0; index < DEPTH; index++) begin
-      from_pointer[index] = IndexWidth'(index) >= pointer_q;
+      from_pointer[index] = IndexWidth'(index) > pointer_q;
     end
   end
 
   assign upper_eligible = eligible & from_pointer;
-  assign candidates = |upper_eligible ? upper_eligible : eligible;
-  assign pick_onehot = candidates & (~candidates + {{(DEPTH - 1) {1'b0}}, 1'b1});
+  assign upper_pick = upper_eligible & (~upper_eligible + {{(DEPTH - 1) {1'b0}}, 1'b1});
+  assign wrap_pick = eligible & (~eligible + {{(DEPTH - 1) {1'b0}}, 1'b1});
+  assign pick_onehot = |upper_eligible ? upper_pick : wrap_pick;
   assign found = |eligible;
 
   always_comb begin
@@ -37,12 +41,11 @@ module lbn_txq_scan #(
     end
   end
 
-  // pointer moves past the granted entry
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pointer_q <= '0;
+      pointer_q <= LastIndex;
     end else if (advance) begin
-      pointer_q <= pick_index == LastIndex ? '0 : pick_index + IndexWidth'(1);
+      pointer_q <= pick_index;
     end
   end
 
