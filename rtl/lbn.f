@@ -1,4 +1,5 @@
 lbn_pkg.sv
+lbn_ecc_pkg.sv
 lbn_clock_gate.sv
 lbn_slot_timer.sv
 lbn_timing.sv
@@ -8,6 +9,16 @@ lbn_sync.sv
 lbn_reset_sync.sv
 lbn_ram_1r1w.sv
 lbn_fifo.sv
+lbn_ram_fifo.sv
+lbn_ecc_enc.sv
+lbn_ecc_dec.sv
+lbn_wbuf.sv
+lbn_dfi_data.sv
+lbn_read_capture.sv
+lbn_read_output.sv
+lbn_read_return.sv
+lbn_scrub.sv
+lbn_datapath.sv
 lbn_txq_scan.sv
 lbn_txq_entries.sv
 lbn_txq_core.sv

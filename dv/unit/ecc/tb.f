@@ -1,0 +1,2 @@
+ecc_model_pkg.sv
+tb.sv

@@ -1,0 +1,2 @@
+../ecc/ecc_model_pkg.sv
+tb.sv

@@ -1,0 +1,120 @@
+module lbn_read_capture_chk
+  import lbn_pkg::*;
+#(
+    parameter bit ECC_EN = 1'b1
+) (
+    input logic      clk,
+    input logic      rst_n,
+    input logic      bke_dp_rd_start_valid,
+    input rd_issue_t bke_dp_rd_start,
+    input logic      dfi_rddata_valid,
+    input logic      issued_in_ready,
+    input logic      head_valid,
+    input logic      head_pop,
+    input logic      issued_empty,
+    input logic      dp_bke_rd_block,
+    input logic      done_valid,
+    input logic      buffer_write_valid,
+    input logic      merge_write_valid,
+    input logic      dp_bke_rmw_done_valid,
+    input logic      dp_crg_rd_fault,
+    input logic      capture_busy
+);
+
+  logic [1:0] block_history_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      block_history_q <= '0;
+    end else begin
+      block_history_q <= {block_history_q[0], dp_bke_rd_block};
+    end
+  end
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // known values
+  control_known_a :
+  assert property (!$isunknown(
+      {
+        bke_dp_rd_start_valid,
+        dfi_rddata_valid,
+        head_valid,
+        head_pop,
+        dp_bke_rd_block,
+        done_valid,
+        buffer_write_valid,
+        merge_write_valid,
+        dp_bke_rmw_done_valid,
+        dp_crg_rd_fault,
+        capture_busy
+      }
+  ));
+
+  start_known_a :
+  assert property (bke_dp_rd_start_valid |-> !$isunknown(bke_dp_rd_start));
+
+  // issued-read fifo
+  issued_no_overflow_a :
+  assert property (bke_dp_rd_start_valid |-> issued_in_ready);
+
+  issued_no_underflow_a :
+  assert property (head_pop |-> head_valid);
+
+  // Lines start at least two cycles apart, and only reads, rmw reads and scrub reads return data.
+  start_spacing_a :
+  assert property (bke_dp_rd_start_valid |=> !bke_dp_rd_start_valid);
+
+  start_kind_a :
+  assert property (bke_dp_rd_start_valid |-> bke_dp_rd_start.kind == TXN_READ
+      || (ECC_EN && bke_dp_rd_start.kind inside {TXN_RMW, TXN_SCRUB}));
+
+  // The bank engine sees the block a cycle late and may still start the line it picked meanwhile.
+  blocked_start_a :
+  assert property (dp_bke_rd_block && &block_history_q |-> !bke_dp_rd_start_valid);
+
+  // one write per cycle from the read data register
+  single_write_a :
+  assert property (!(buffer_write_valid && merge_write_valid));
+
+  if (!ECC_EN) begin : g_no_ecc
+    no_merge_a :
+    assert property (!merge_write_valid && !dp_bke_rmw_done_valid);
+  end
+
+  // recovery ends with the fifo empty and is logged once
+  fault_log_a :
+  assert property (dp_crg_rd_fault |-> !dp_bke_rd_block && $past(
+      dp_bke_rd_block
+  ) && $past(
+      issued_empty
+  ));
+
+  busy_a :
+  assert property (!issued_empty || dp_bke_rd_block |-> capture_busy);
+
+endmodule
+
+bind lbn_read_capture lbn_read_capture_chk #(
+    .ECC_EN(ECC_EN)
+) read_capture_chk (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .bke_dp_rd_start_valid(bke_dp_rd_start_valid),
+    .bke_dp_rd_start      (bke_dp_rd_start),
+    .dfi_rddata_valid     (dfi_rddata_valid),
+    .issued_in_ready      (issued_in_ready),
+    .head_valid           (head_valid),
+    .head_pop             (head_pop),
+    .issued_empty         (issued_empty),
+    .dp_bke_rd_block      (dp_bke_rd_block),
+    .done_valid           (done_valid),
+    .buffer_write_valid   (buffer_write_valid),
+    .merge_write_valid    (merge_write_valid),
+    .dp_bke_rmw_done_valid(dp_bke_rmw_done_valid),
+    .dp_crg_rd_fault      (dp_crg_rd_fault),
+    .capture_busy         (capture_busy)
+);

@@ -1,0 +1,44 @@
+module lbn_scrub_chk
+  import lbn_pkg::*;
+(
+    input logic       clk,
+    input logic       rst_n,
+    input logic       dp_mnt_scrub_valid,
+    input logic       mnt_dp_scrub_ready,
+    input line_addr_t dp_mnt_scrub_addr,
+    input logic       dp_ing_scrub_valid,
+    input logic       ing_dp_scrub_ready,
+    input line_addr_t dp_ing_scrub_addr
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n); control_known_a :
+  assert property (!$isunknown(
+      {dp_mnt_scrub_valid, mnt_dp_scrub_ready, dp_ing_scrub_valid, ing_dp_scrub_ready}
+  ));
+
+  // requests hold until taken
+  patrol_stable_a :
+  assert property (dp_mnt_scrub_valid && !mnt_dp_scrub_ready |=> dp_mnt_scrub_valid && $stable(
+      dp_mnt_scrub_addr
+  ));
+
+  correction_stable_a :
+  assert property (dp_ing_scrub_valid && !ing_dp_scrub_ready |=> dp_ing_scrub_valid && $stable(
+      dp_ing_scrub_addr
+  ));
+
+endmodule
+
+bind lbn_scrub lbn_scrub_chk scrub_chk (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .dp_mnt_scrub_valid(dp_mnt_scrub_valid),
+    .mnt_dp_scrub_ready(mnt_dp_scrub_ready),
+    .dp_mnt_scrub_addr (dp_mnt_scrub_addr),
+    .dp_ing_scrub_valid(dp_ing_scrub_valid),
+    .ing_dp_scrub_ready(ing_dp_scrub_ready),
+    .dp_ing_scrub_addr (dp_ing_scrub_addr)
+);

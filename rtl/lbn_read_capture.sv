@@ -1,0 +1,396 @@
+module lbn_read_capture
+  import lbn_pkg::*;
+#(
+    parameter bit ECC_EN = 1'b1,
+    localparam int unsigned WordAddressWidth = WB_IDX_W + 1,
+    localparam int unsigned BufferAddressWidth = TAG_W + 1
+) (
+    input logic       clk,
+    input logic       rst_n,
+    input logic [7:0] t_rl,
+    input logic [7:0] rd_timeout,
+    input logic [4:0] dfi_t_rdlat_max,
+
+    // issued reads and dfi read data
+    input logic      bke_dp_rd_start_valid,
+    input rd_issue_t bke_dp_rd_start,
+    input logic      dfi_rddata_valid,
+    input beat_t     dfi_rddata,
+    input ecc_beat_t dfi_rddata_ecc,
+
+    // read buffer and completions
+    output logic                              buffer_write_valid,
+    output logic     [BufferAddressWidth-1:0] buffer_write_address,
+    output beat_t                             buffer_write_data,
+    output logic                              done_valid,
+    output rd_done_t                          done,
+
+    // rmw merge into the write buffer
+    output logic                          merge_mask_read_valid,
+    output logic   [WordAddressWidth-1:0] merge_mask_read_address,
+    input  bmask_t                        mask_read_data,
+    output logic                          merge_write_valid,
+    output logic   [WordAddressWidth-1:0] merge_write_address,
+    output beat_t                         merge_write_data,
+    output bmask_t                        merge_write_enable,
+    output logic   [  WORDS_PER_BEAT-1:0] merge_write_poison,
+
+    // bank engine
+    output logic  dp_bke_rmw_done_valid,
+    output bank_t dp_bke_rmw_done_bank,
+    output logic  dp_bke_rd_block,
+
+    // scrub results
+    output logic       scrub_result_valid,
+    output logic       scrub_result_single,
+    output line_addr_t scrub_result_addr,
+
+    // logs and status
+    output logic       dp_crg_ecc_sbe,
+    output logic       dp_crg_ecc_dbe,
+    output line_addr_t dp_crg_ecc_addr,
+    output logic       dp_crg_rd_fault,
+    output logic       dp_crg_rd_beat,
+    output logic       capture_busy
+);
+
+  localparam int unsigned TimeWidth = 10;
+  localparam int unsigned IssuedDepth = 32;
+
+  typedef logic [TimeWidth-1:0] time_t;
+
+  typedef struct packed {
+    rd_issue_t issue;
+    time_t     earliest;
+    time_t     latest;
+  } issued_t;
+
+  typedef enum logic [1:0] {
+    FAULT_RUN   = 2'd0,
+    FAULT_WAIT  = 2'd1,
+    FAULT_FLUSH = 2'd2
+  } fault_state_e;
+
+  // cycle count and read-return window
+  time_t now_q;
+  time_t latency_min_q;
+  time_t latency_max_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now_q <= '0;
+    end else begin
+      now_q <= now_q + 1'b1;
+    end
+  end
+
+  // Beat 0 is due 1 + ceil((RL + 2 + slot) / 2) cycles after the first RD. The slot is not known
+  // here, so an even RL widens the window by one cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      latency_min_q <= '0;
+      latency_max_q <= '0;
+    end else begin
+      latency_min_q <= time_t'((TimeWidth'(t_rl) + 10'd3) >> 1) + 1'b1;
+      latency_max_q <= time_t'((TimeWidth'(t_rl) + 10'd4) >> 1) + time_t'(rd_timeout) + 1'b1;
+    end
+  end
+
+  // issued-read fifo
+  logic    issued_in_ready;
+  logic    head_valid;
+  issued_t head;
+  logic    head_pop;
+  logic    issued_empty;
+  logic [$clog2(IssuedDepth+1):0] issued_count;
+
+  lbn_ram_fifo #(
+      .WIDTH($bits(issued_t)),
+      .DEPTH(IssuedDepth)
+  ) u_issued_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (bke_dp_rd_start_valid),
+      .in_ready (issued_in_ready),
+      .in_data  ({bke_dp_rd_start, now_q + latency_min_q, now_q + latency_max_q}),
+      .out_valid(head_valid),
+      .out_ready(head_pop),
+      .out_data (head),
+      .empty    (issued_empty),
+      .count    (issued_count)
+  );
+
+  // arrival checks
+  fault_state_e state_q;
+  logic         head_beat_q;
+  time_t        since_earliest;
+  time_t        until_latest;
+  logic         early;
+  logic         late;
+  logic         running;
+  logic         stray;
+  logic         missing;
+  logic         fault;
+  logic         accept;
+  logic         inject;
+  logic         arrive;
+
+  // Both differences stay within half the counter range while a line is outstanding.
+  assign since_earliest = now_q - head.earliest;
+  assign until_latest = head.latest - now_q;
+  assign early = since_earliest[TimeWidth-1];
+  assign late = until_latest[TimeWidth-1];
+  assign running = state_q == FAULT_RUN;
+
+  assign stray = dfi_rddata_valid && (!head_valid || (!head_beat_q && early));
+  assign missing = head_beat_q && !dfi_rddata_valid;
+  assign fault = running && (stray || missing || (head_valid && !head_beat_q && late));
+  assign accept = running && dfi_rddata_valid && !fault;
+  assign inject = state_q == FAULT_FLUSH && head_valid;
+  assign arrive = accept || inject;
+  assign head_pop = arrive && head_beat_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_beat_q <= 1'b0;
+    end else if (arrive) begin
+      head_beat_q <= !head_beat_q;
+    end
+  end
+
+  // fault recovery
+  logic [4:0] wait_count_q;
+  logic       fault_done;
+  logic       rd_fault_q;
+
+  assign fault_done = state_q == FAULT_FLUSH && issued_empty;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= FAULT_RUN;
+    end else begin
+      case (state_q)
+        FAULT_RUN:   if (fault) state_q <= FAULT_WAIT;
+        FAULT_WAIT:  if (wait_count_q == '0 && !bke_dp_rd_start_valid) state_q <= FAULT_FLUSH;
+        FAULT_FLUSH: if (issued_empty) state_q <= FAULT_RUN;
+        default:     state_q <= FAULT_RUN;
+      endcase
+    end
+  end
+
+  // A RD that slipped out while the block was rising restarts the wait.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_count_q <= '0;
+    end else if (fault || (state_q == FAULT_WAIT && bke_dp_rd_start_valid)) begin
+      wait_count_q <= dfi_t_rdlat_max;
+    end else if (state_q == FAULT_WAIT && wait_count_q != '0) begin
+      wait_count_q <= wait_count_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_fault_q <= 1'b0;
+    end else begin
+      rd_fault_q <= fault_done;
+    end
+  end
+
+  assign dp_bke_rd_block = !running;
+  assign dp_crg_rd_fault = rd_fault_q;
+
+  // rmw mask read ahead of the data register
+  logic head_rmw;
+
+  assign head_rmw = ECC_EN && head_valid && head.issue.kind == TXN_RMW;
+
+  // The mask read does not wait for the arrival checks, which keeps them off the output's port
+  // arbitration. A read for a dropped beat is harmless.
+  assign merge_mask_read_valid = (dfi_rddata_valid || inject) && head_rmw;
+  assign merge_mask_read_address = {head.issue.wr_line, head_beat_q};
+
+  // dfi read data register
+  logic      rx_valid_q;
+  logic      rx_beat_q;
+  logic      rx_fault_q;
+  rd_issue_t rx_issue_q;
+  beat_t     rx_data_q;
+  ecc_beat_t rx_ecc_q;
+  logic      rd_beat_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rx_valid_q <= 1'b0;
+      rd_beat_q  <= 1'b0;
+    end else begin
+      rx_valid_q <= arrive;
+      rd_beat_q  <= dfi_rddata_valid;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rx_beat_q  <= 1'b0;
+      rx_fault_q <= 1'b0;
+      rx_issue_q <= '0;
+    end else if (arrive) begin
+      rx_beat_q  <= head_beat_q;
+      rx_fault_q <= inject;
+      rx_issue_q <= head.issue;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      rx_data_q <= dfi_rddata;
+      rx_ecc_q  <= dfi_rddata_ecc;
+    end
+  end
+
+  assign dp_crg_rd_beat = rd_beat_q;
+
+  // decode
+  beat_t                      corrected_data;
+  logic  [WORDS_PER_BEAT-1:0] word_single;
+  logic  [WORDS_PER_BEAT-1:0] word_double;
+
+  if (ECC_EN) begin : g_decode
+    logic [WORDS_PER_BEAT-1:0] decoded_single;
+    logic [WORDS_PER_BEAT-1:0] decoded_double;
+
+    for (genvar word = 0; word < WORDS_PER_BEAT; word++) begin : g_word
+      lbn_ecc_dec u_dec (
+          .data          (rx_data_q[WORD_W*word+:WORD_W]),
+          .check         (rx_ecc_q[CHECK_W*word+:CHECK_W]),
+          .corrected_data(corrected_data[WORD_W*word+:WORD_W]),
+          .single_error  (decoded_single[word]),
+          .double_error  (decoded_double[word])
+      );
+    end
+
+    // an injected beat counts as uncorrectable in every word
+    assign word_single = rx_fault_q ? '0 : decoded_single;
+    assign word_double = rx_fault_q ? '1 : decoded_double;
+  end else begin : g_no_decode
+    logic unused_ecc;
+
+    assign unused_ecc = ^rx_ecc_q;
+    assign corrected_data = rx_data_q;
+    assign word_single = '0;
+    assign word_double = {WORDS_PER_BEAT{rx_fault_q}};
+  end
+
+  // line status over both beats
+  logic line_single_q;
+  logic line_double_q;
+  logic line_fault_q;
+  logic line_end;
+  logic total_single;
+  logic total_double;
+  logic total_fault;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_single_q <= 1'b0;
+      line_double_q <= 1'b0;
+      line_fault_q  <= 1'b0;
+    end else if (rx_valid_q && !rx_beat_q) begin
+      line_single_q <= |word_single;
+      line_double_q <= |word_double;
+      line_fault_q  <= rx_fault_q;
+    end
+  end
+
+  assign line_end = rx_valid_q && rx_beat_q;
+  assign total_single = line_single_q || |word_single;
+  assign total_double = line_double_q || |word_double;
+  assign total_fault = line_fault_q || rx_fault_q;
+
+  // dispatch by kind
+  logic is_read;
+  logic is_rmw;
+  logic is_scrub;
+
+  assign is_read = rx_issue_q.kind == TXN_READ;
+  assign is_rmw = ECC_EN && rx_issue_q.kind == TXN_RMW;
+  assign is_scrub = ECC_EN && rx_issue_q.kind == TXN_SCRUB;
+
+  assign buffer_write_valid = rx_valid_q && is_read;
+  assign buffer_write_address = {rx_issue_q.tag, rx_beat_q};
+  assign buffer_write_data = corrected_data;
+
+  assign done_valid = line_end && is_read;
+
+  always_comb begin
+    done            = '0;
+    done.tag        = rx_issue_q.tag;
+    done.from_wbuf  = 1'b0;
+    done.link_valid = rx_issue_q.link_valid;
+    done.line       = rx_issue_q.link_idx;
+    done.error      = total_double;
+  end
+
+  // A merged word that the write does not fully cover and that had an uncorrectable error is
+  // written back poisoned.
+  assign merge_write_valid = rx_valid_q && is_rmw;
+  assign merge_write_address = {rx_issue_q.wr_line, rx_beat_q};
+  assign merge_write_data = corrected_data;
+  assign merge_write_enable = ~mask_read_data;
+
+  always_comb begin
+    for (int unsigned word = 0; word < WORDS_PER_BEAT; word++) begin
+      merge_write_poison[word] = word_double[word] && !(&mask_read_data[8*word+:8]);
+    end
+  end
+
+  // line results
+  logic       rmw_done_q;
+  bank_t      rmw_bank_q;
+  logic       scrub_result_q;
+  logic       scrub_single_q;
+  logic       log_single_q;
+  logic       log_double_q;
+  line_addr_t result_addr_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rmw_done_q     <= 1'b0;
+      scrub_result_q <= 1'b0;
+      log_single_q   <= 1'b0;
+      log_double_q   <= 1'b0;
+    end else begin
+      rmw_done_q     <= line_end && is_rmw;
+      scrub_result_q <= line_end && is_scrub && !total_fault;
+      log_single_q   <= line_end && !total_fault && total_single;
+      log_double_q   <= line_end && !total_fault && total_double;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rmw_bank_q     <= '0;
+      scrub_single_q <= 1'b0;
+      result_addr_q  <= '0;
+    end else if (line_end) begin
+      rmw_bank_q     <= rx_issue_q.addr.bank;
+      scrub_single_q <= total_single;
+      result_addr_q  <= rx_issue_q.addr;
+    end
+  end
+
+  assign dp_bke_rmw_done_valid = rmw_done_q;
+  assign dp_bke_rmw_done_bank = rmw_bank_q;
+  assign scrub_result_valid = scrub_result_q;
+  assign scrub_result_single = scrub_single_q;
+  assign scrub_result_addr = result_addr_q;
+  assign dp_crg_ecc_sbe = log_single_q;
+  assign dp_crg_ecc_dbe = log_double_q;
+  assign dp_crg_ecc_addr = result_addr_q;
+
+  assign capture_busy = !issued_empty || rx_valid_q || !running;
+
+  logic unused_capture;
+  assign unused_capture = ^{issued_in_ready, issued_count};
+
+endmodule
