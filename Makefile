@@ -17,6 +17,7 @@ build_filelist = $(if $(FILELIST),$(FILELIST),rtl/builds/$(1).f)
 
 include syn/synth.mk
 include tools/tools.mk
+include dv/formal/formal.mk
 
 # Until the group top is listed in rtl/lbn.f every listed module is linted and elaborated
 # as its own top, on the default build only, because the omissions are parameters of the group.
@@ -136,15 +137,10 @@ synth:
 		> $(SYNTH_OUT)/synth.log 2>&1 || { tail -n 30 $(SYNTH_OUT)/synth.log; exit 1; }
 	@cat $(SYNTH_OUT)/summary.txt
 
-# formal proofs
-FORMAL_JOBS := $(wildcard formal/*.sby)
-
+# formal proofs, jobs and recipe in dv/formal/formal.mk
 formal:
-	@test -n "$(FORMAL_JOBS)" || { echo "formal: not yet provided (no formal/*.sby)"; exit 1; }
-	@mkdir -p $(BUILD)/formal
-	@for job in $(FORMAL_JOBS); do \
-		sby -f -d $(BUILD)/formal/$$(basename $$job .sby) $$job || exit 1; \
-	done
+	@$(formal_run)
+
 
 # mutants from dv/mutants/table.tsv
 mutants:

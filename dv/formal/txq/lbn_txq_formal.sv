@@ -1,0 +1,709 @@
+module lbn_txq_formal #(
+    parameter int unsigned RQ_DEPTH = 4,
+    parameter int unsigned WQ_DEPTH = 4,
+    parameter int unsigned NUM_BANKS = 2,
+    parameter int unsigned ROW_W = 2,
+    parameter int unsigned COL_W = 1,
+    parameter int unsigned PAYLOAD_W = 2,
+    parameter int unsigned BQ_DEPTH = 2,
+    parameter bit GUARD_EN = 1'b1,
+    parameter bit STABLE_CONFIG = 1'b0,
+    localparam int unsigned RqIndexWidth = RQ_DEPTH > 1 ? unsigned'($clog2(RQ_DEPTH)) : 1,
+    localparam int unsigned WqIndexWidth = WQ_DEPTH > 1 ? unsigned'($clog2(WQ_DEPTH)) : 1,
+    localparam int unsigned BankWidth = NUM_BANKS > 1 ? unsigned'($clog2(NUM_BANKS)) : 1,
+    localparam int unsigned RqCountWidth = unsigned'($clog2(RQ_DEPTH + 1)),
+    localparam int unsigned WqCountWidth = unsigned'($clog2(WQ_DEPTH + 1)),
+    localparam int unsigned BankCountWidth = unsigned'($clog2(BQ_DEPTH + 2))
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [5:0] cfg_wq_high_mark,
+    input logic [5:0] cfg_wq_low_mark,
+    input logic [9:0] cfg_wq_age_max,
+    input logic [5:0] cfg_drain_max,
+    input logic [3:0] cfg_streak_max,
+
+    input logic [    ROW_W-1:0] ing_txq_lookup_row_s1,
+    input logic [BankWidth-1:0] ing_txq_lookup_bank_s1,
+    input logic [    COL_W-1:0] ing_txq_lookup_col_s1,
+
+    input logic                    ing_txq_ins_valid_s1,
+    input logic                    ing_txq_ins_write_s1,
+    input logic [       ROW_W-1:0] ing_txq_ins_row_s1,
+    input logic [   BankWidth-1:0] ing_txq_ins_bank_s1,
+    input logic [       COL_W-1:0] ing_txq_ins_col_s1,
+    input logic [WqIndexWidth-1:0] ing_txq_ins_wr_line_s1,
+    input logic                    ing_txq_ins_dep_valid_s1,
+    input logic [WqIndexWidth-1:0] ing_txq_ins_dep_idx_s1,
+    input logic [   PAYLOAD_W-1:0] ing_txq_ins_payload_s1,
+
+    input logic                    ing_txq_fill_set_valid,
+    input logic [WqIndexWidth-1:0] ing_txq_fill_set_idx,
+    input logic                    ing_txq_fill_done_valid,
+    input logic [WqIndexWidth-1:0] ing_txq_fill_done_idx,
+    input logic                    ing_txq_fill_done_full,
+
+    input logic [NUM_BANKS-1:0] bke_queue_pop,
+    input logic [NUM_BANKS-1:0] bke_txq_tail_clear,
+    input logic [NUM_BANKS-1:0] bke_txq_bank_block,
+    input logic                 mnt_txq_stop
+);
+
+  localparam int unsigned ReadPassWidth = unsigned'($clog2(RQ_DEPTH + 1));
+  localparam int unsigned WritePassWidth = unsigned'($clog2(WQ_DEPTH + 1));
+  localparam int unsigned WaitWidth = 2;
+  localparam logic [WaitWidth-1:0] WaitBound = 2'd2;
+
+  // The proof starts from this initial value, so the first cycle is in reset.
+  // Later resets are left to the solver.
+  logic started_q = 1'b0;
+  logic dut_rst_n;
+
+  always_ff @(posedge clk) started_q <= 1'b1;
+
+  assign dut_rst_n = started_q && rst_n;
+
+  // design under proof
+  logic [    RQ_DEPTH-1:0] txq_ing_rd_match_s1;
+  logic [    WQ_DEPTH-1:0] txq_ing_wr_match_s1;
+  logic                    txq_ing_wr_dep_valid_s1;
+  logic [WqIndexWidth-1:0] txq_ing_wr_dep_idx_s1;
+  logic                    txq_ing_wr_full_s1;
+  logic                    txq_ing_rd_space;
+  logic                    txq_ing_rd_free;
+  logic                    txq_bke_push_valid;
+  logic                    txq_bke_push_write;
+  logic [       ROW_W-1:0] txq_bke_push_row;
+  logic [   BankWidth-1:0] txq_bke_push_bank;
+  logic [       COL_W-1:0] txq_bke_push_col;
+  logic [WqIndexWidth-1:0] txq_bke_push_wr_line;
+  logic                    txq_bke_push_full;
+  logic [   PAYLOAD_W-1:0] txq_bke_push_payload;
+  logic [   NUM_BANKS-1:0] txq_bke_pend_hit;
+  logic [   NUM_BANKS-1:0] txq_bke_pend_miss;
+  logic [   NUM_BANKS-1:0] bke_txq_bank_empty;
+  logic [   NUM_BANKS-1:0] bke_txq_bank_full;
+  logic [RqCountWidth-1:0] txq_crg_rq_count;
+  logic [WqCountWidth-1:0] txq_crg_wq_count;
+  logic                    txq_mnt_empty;
+
+  lbn_txq_core #(
+      .RQ_DEPTH     (RQ_DEPTH),
+      .WQ_DEPTH     (WQ_DEPTH),
+      .NUM_BANKS    (NUM_BANKS),
+      .ROW_W        (ROW_W),
+      .COL_W        (COL_W),
+      .PAYLOAD_W    (PAYLOAD_W),
+      .GUARD_EN     (GUARD_EN),
+      .PAYLOAD_MACRO(1'b0)
+  ) u_core (
+      .clk                     (clk),
+      .rst_n                   (dut_rst_n),
+      .cfg_wq_high_mark        (cfg_wq_high_mark),
+      .cfg_wq_low_mark         (cfg_wq_low_mark),
+      .cfg_wq_age_max          (cfg_wq_age_max),
+      .cfg_drain_max           (cfg_drain_max),
+      .cfg_streak_max          (cfg_streak_max),
+      .ing_txq_lookup_row_s1   (ing_txq_lookup_row_s1),
+      .ing_txq_lookup_bank_s1  (ing_txq_lookup_bank_s1),
+      .ing_txq_lookup_col_s1   (ing_txq_lookup_col_s1),
+      .txq_ing_rd_match_s1     (txq_ing_rd_match_s1),
+      .txq_ing_wr_match_s1     (txq_ing_wr_match_s1),
+      .txq_ing_wr_dep_valid_s1 (txq_ing_wr_dep_valid_s1),
+      .txq_ing_wr_dep_idx_s1   (txq_ing_wr_dep_idx_s1),
+      .txq_ing_wr_full_s1      (txq_ing_wr_full_s1),
+      .txq_ing_rd_space        (txq_ing_rd_space),
+      .txq_ing_rd_free         (txq_ing_rd_free),
+      .ing_txq_ins_valid_s1    (ing_txq_ins_valid_s1),
+      .ing_txq_ins_write_s1    (ing_txq_ins_write_s1),
+      .ing_txq_ins_row_s1      (ing_txq_ins_row_s1),
+      .ing_txq_ins_bank_s1     (ing_txq_ins_bank_s1),
+      .ing_txq_ins_col_s1      (ing_txq_ins_col_s1),
+      .ing_txq_ins_wr_line_s1  (ing_txq_ins_wr_line_s1),
+      .ing_txq_ins_dep_valid_s1(ing_txq_ins_dep_valid_s1),
+      .ing_txq_ins_dep_idx_s1  (ing_txq_ins_dep_idx_s1),
+      .ing_txq_ins_payload_s1  (ing_txq_ins_payload_s1),
+      .ing_txq_fill_set_valid  (ing_txq_fill_set_valid),
+      .ing_txq_fill_set_idx    (ing_txq_fill_set_idx),
+      .ing_txq_fill_done_valid (ing_txq_fill_done_valid),
+      .ing_txq_fill_done_idx   (ing_txq_fill_done_idx),
+      .ing_txq_fill_done_full  (ing_txq_fill_done_full),
+      .txq_bke_push_valid      (txq_bke_push_valid),
+      .txq_bke_push_write      (txq_bke_push_write),
+      .txq_bke_push_row        (txq_bke_push_row),
+      .txq_bke_push_bank       (txq_bke_push_bank),
+      .txq_bke_push_col        (txq_bke_push_col),
+      .txq_bke_push_wr_line    (txq_bke_push_wr_line),
+      .txq_bke_push_full       (txq_bke_push_full),
+      .txq_bke_push_payload    (txq_bke_push_payload),
+      .txq_bke_pend_hit        (txq_bke_pend_hit),
+      .txq_bke_pend_miss       (txq_bke_pend_miss),
+      .bke_txq_bank_empty      (bke_txq_bank_empty),
+      .bke_txq_bank_full       (bke_txq_bank_full),
+      .bke_txq_tail_clear      (bke_txq_tail_clear),
+      .bke_txq_bank_block      (bke_txq_bank_block),
+      .mnt_txq_stop            (mnt_txq_stop),
+      .txq_crg_rq_count        (txq_crg_rq_count),
+      .txq_crg_wq_count        (txq_crg_wq_count),
+      .txq_mnt_empty           (txq_mnt_empty)
+  );
+
+  // internal state read by the properties
+  logic [    RQ_DEPTH-1:0] read_valid;
+  logic [    WQ_DEPTH-1:0] write_valid;
+  logic [    RQ_DEPTH-1:0] read_eligible;
+  logic [    WQ_DEPTH-1:0] write_eligible;
+  logic [    RQ_DEPTH-1:0] read_hit;
+  logic [    WQ_DEPTH-1:0] write_hit;
+  logic [    RQ_DEPTH-1:0] read_dep_valid;
+  logic [    WQ_DEPTH-1:0] write_dep_valid;
+  logic [    WQ_DEPTH-1:0] write_fill_pending;
+  logic [   BankWidth-1:0] read_entry_bank      [RQ_DEPTH];
+  logic [   BankWidth-1:0] write_entry_bank     [WQ_DEPTH];
+  logic [RqIndexWidth-1:0] read_insert_index;
+  logic [    RQ_DEPTH-1:0] read_pick_onehot;
+  logic [    WQ_DEPTH-1:0] write_pick_onehot;
+  logic                    read_grant;
+  logic                    write_grant;
+  logic                    grant_valid_q;
+  logic [    RQ_DEPTH-1:0] grant_read_onehot_q;
+  logic [    WQ_DEPTH-1:0] grant_write_onehot_q;
+
+  assign read_valid           = u_core.read_valid;
+  assign write_valid          = u_core.write_valid_unused;
+  assign read_eligible        = u_core.read_eligible;
+  assign write_eligible       = u_core.write_eligible;
+  assign read_hit             = u_core.u_read_entries.hit_q;
+  assign write_hit            = u_core.u_write_entries.hit_q;
+  assign read_dep_valid       = u_core.u_read_entries.dep_valid_q;
+  assign write_dep_valid      = u_core.u_write_entries.dep_valid_q;
+  assign write_fill_pending   = u_core.u_write_entries.fill_q;
+  assign read_entry_bank      = u_core.u_read_entries.bank_q;
+  assign write_entry_bank     = u_core.u_write_entries.bank_q;
+  assign read_insert_index    = u_core.read_free_index;
+  assign read_pick_onehot     = u_core.read_pick_onehot;
+  assign write_pick_onehot    = u_core.write_pick_onehot;
+  assign read_grant           = u_core.read_grant;
+  assign write_grant          = u_core.write_grant;
+  assign grant_valid_q        = u_core.grant_valid_q;
+  assign grant_read_onehot_q  = u_core.grant_read_onehot_q;
+  assign grant_write_onehot_q = u_core.grant_write_onehot_q;
+
+  // insert, grant and push events
+  logic                read_insert;
+  logic                write_insert;
+  logic [RQ_DEPTH-1:0] read_inserted;
+  logic [WQ_DEPTH-1:0] write_inserted;
+  logic [RQ_DEPTH-1:0] read_granted;
+  logic [WQ_DEPTH-1:0] write_granted;
+  logic [RQ_DEPTH-1:0] read_pushed;
+  logic [WQ_DEPTH-1:0] write_pushed;
+  logic [WQ_DEPTH-1:0] fill_set;
+  logic [WQ_DEPTH-1:0] fill_done;
+
+  assign read_insert = ing_txq_ins_valid_s1 && !ing_txq_ins_write_s1;
+  assign write_insert = ing_txq_ins_valid_s1 && ing_txq_ins_write_s1;
+  assign read_inserted = RQ_DEPTH'(read_insert) << read_insert_index;
+  assign write_inserted = WQ_DEPTH'(write_insert) << ing_txq_ins_wr_line_s1;
+  assign read_granted = read_pick_onehot & {RQ_DEPTH{read_grant}};
+  assign write_granted = write_pick_onehot & {WQ_DEPTH{write_grant}};
+  assign read_pushed = grant_read_onehot_q & {RQ_DEPTH{txq_bke_push_valid && !txq_bke_push_write}};
+  assign write_pushed = grant_write_onehot_q & {WQ_DEPTH{txq_bke_push_valid && txq_bke_push_write}};
+  assign fill_set = WQ_DEPTH'(ing_txq_fill_set_valid) << ing_txq_fill_set_idx;
+  assign fill_done = WQ_DEPTH'(ing_txq_fill_done_valid) << ing_txq_fill_done_idx;
+
+  // shadow entries, as the ingress sees them
+  logic [    RQ_DEPTH-1:0] read_owned_q;
+  logic [       ROW_W-1:0] read_row_q        [RQ_DEPTH];
+  logic [   BankWidth-1:0] read_bank_q       [RQ_DEPTH];
+  logic [       COL_W-1:0] read_col_q        [RQ_DEPTH];
+  logic [   PAYLOAD_W-1:0] read_payload_q    [RQ_DEPTH];
+  logic [    RQ_DEPTH-1:0] read_dep_open_q;
+  logic [WqIndexWidth-1:0] read_dep_index_q  [RQ_DEPTH];
+
+  logic [    WQ_DEPTH-1:0] write_owned_q;
+  logic [       ROW_W-1:0] write_row_q       [WQ_DEPTH];
+  logic [   BankWidth-1:0] write_bank_q      [WQ_DEPTH];
+  logic [       COL_W-1:0] write_col_q       [WQ_DEPTH];
+  logic [    WQ_DEPTH-1:0] write_full_q;
+  logic [    WQ_DEPTH-1:0] write_newest_q;
+  logic [    WQ_DEPTH-1:0] write_fill_open_q;
+  logic [    WQ_DEPTH-1:0] write_dep_open_q;
+  logic [WqIndexWidth-1:0] write_dep_index_q [WQ_DEPTH];
+
+  logic                    insert_dep_open;
+
+  // a dependency on the write pushed in the insert cycle is already met
+  assign insert_dep_open = ing_txq_ins_dep_valid_s1 && !write_pushed[ing_txq_ins_dep_idx_s1];
+
+  always_ff @(posedge clk or negedge dut_rst_n) begin
+    if (!dut_rst_n) begin
+      read_owned_q  <= '0;
+      write_owned_q <= '0;
+    end else begin
+      read_owned_q  <= (read_owned_q & ~read_pushed) | read_inserted;
+      write_owned_q <= (write_owned_q & ~write_pushed) | write_inserted;
+    end
+  end
+
+  for (genvar entry = 0; entry < RQ_DEPTH; entry++) begin : g_read_shadow
+    always_ff @(posedge clk) begin
+      if (read_inserted[entry]) begin
+        read_row_q[entry]       <= ing_txq_ins_row_s1;
+        read_bank_q[entry]      <= ing_txq_ins_bank_s1;
+        read_col_q[entry]       <= ing_txq_ins_col_s1;
+        read_payload_q[entry]   <= ing_txq_ins_payload_s1;
+        read_dep_index_q[entry] <= ing_txq_ins_dep_idx_s1;
+      end
+    end
+
+    always_ff @(posedge clk or negedge dut_rst_n) begin
+      if (!dut_rst_n) begin
+        read_dep_open_q[entry] <= 1'b0;
+      end else if (read_inserted[entry]) begin
+        read_dep_open_q[entry] <= insert_dep_open;
+      end else if (write_pushed[read_dep_index_q[entry]]) begin
+        read_dep_open_q[entry] <= 1'b0;
+      end
+    end
+  end
+
+  for (genvar entry = 0; entry < WQ_DEPTH; entry++) begin : g_write_shadow
+    always_ff @(posedge clk) begin
+      if (write_inserted[entry]) begin
+        write_row_q[entry]       <= ing_txq_ins_row_s1;
+        write_bank_q[entry]      <= ing_txq_ins_bank_s1;
+        write_col_q[entry]       <= ing_txq_ins_col_s1;
+        write_dep_index_q[entry] <= ing_txq_ins_dep_idx_s1;
+      end
+    end
+
+    always_ff @(posedge clk or negedge dut_rst_n) begin
+      if (!dut_rst_n) begin
+        write_dep_open_q[entry]  <= 1'b0;
+        write_newest_q[entry]    <= 1'b0;
+        write_fill_open_q[entry] <= 1'b0;
+        write_full_q[entry]      <= 1'b0;
+      end else begin
+        if (write_inserted[entry]) begin
+          write_newest_q[entry] <= 1'b1;
+        end else if (write_insert && ing_txq_ins_dep_valid_s1 &&
+                     ing_txq_ins_dep_idx_s1 == WqIndexWidth'(entry)) begin
+          write_newest_q[entry] <= 1'b0;
+        end
+
+        if (write_inserted[entry]) begin
+          write_dep_open_q[entry] <= insert_dep_open;
+        end else if (write_pushed[write_dep_index_q[entry]]) begin
+          write_dep_open_q[entry] <= 1'b0;
+        end
+
+        if (write_inserted[entry] || fill_set[entry]) begin
+          write_fill_open_q[entry] <= 1'b1;
+        end else if (fill_done[entry]) begin
+          write_fill_open_q[entry] <= 1'b0;
+        end
+
+        if (write_inserted[entry]) begin
+          write_full_q[entry] <= 1'b0;
+        end else if (fill_done[entry]) begin
+          write_full_q[entry] <= write_full_q[entry] || ing_txq_fill_done_full;
+        end
+      end
+    end
+  end
+
+  // bank engine stand-in with queue counts and tail rows
+  logic [BankCountWidth-1:0] bank_count_q  [NUM_BANKS];
+  logic [     NUM_BANKS-1:0] bank_pushed;
+  logic [     NUM_BANKS-1:0] tail_valid_q;
+  logic [         ROW_W-1:0] tail_row_q    [NUM_BANKS];
+  logic                      push_tail_hit;
+
+  assign bank_pushed = NUM_BANKS'(txq_bke_push_valid) << txq_bke_push_bank;
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
+    assign bke_txq_bank_empty[bank] = bank_count_q[bank] == '0;
+    assign bke_txq_bank_full[bank]  = bank_count_q[bank] >= BankCountWidth'(BQ_DEPTH);
+
+    always_ff @(posedge clk or negedge dut_rst_n) begin
+      if (!dut_rst_n) begin
+        bank_count_q[bank] <= '0;
+      end else begin
+        bank_count_q[bank] <= bank_count_q[bank] + BankCountWidth'(bank_pushed[bank]) -
+            BankCountWidth'(bke_queue_pop[bank]);
+      end
+    end
+
+    always_ff @(posedge clk or negedge dut_rst_n) begin
+      if (!dut_rst_n) begin
+        tail_valid_q[bank] <= 1'b0;
+      end else if (bank_pushed[bank] || bke_txq_tail_clear[bank]) begin
+        tail_valid_q[bank] <= bank_pushed[bank];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (bank_pushed[bank]) tail_row_q[bank] <= txq_bke_push_row;
+    end
+  end
+
+  assign push_tail_hit = tail_valid_q[txq_bke_push_bank] &&
+      tail_row_q[txq_bke_push_bank] == txq_bke_push_row;
+
+  // environment
+  always_comb begin
+    if (!dut_rst_n) begin
+      assume (!ing_txq_ins_valid_s1);
+      assume (!ing_txq_fill_set_valid);
+      assume (!ing_txq_fill_done_valid);
+    end else begin
+      assume (!read_insert || txq_ing_rd_space);
+      assume (!write_insert || !write_owned_q[ing_txq_ins_wr_line_s1]);
+      assume (!ing_txq_ins_dep_valid_s1 || write_owned_q[ing_txq_ins_dep_idx_s1]);
+      assume (!ing_txq_fill_set_valid ||
+          (write_owned_q[ing_txq_fill_set_idx] && !write_pushed[ing_txq_fill_set_idx]));
+      assume (!ing_txq_fill_done_valid || write_fill_open_q[ing_txq_fill_done_idx]);
+    end
+  end
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank_environment
+    always_comb begin
+      assume (!bke_queue_pop[bank] || bank_count_q[bank] != '0);
+      assume (!bke_txq_tail_clear[bank] || bank_count_q[bank] == '0);
+    end
+  end
+
+  // pushed entry
+  logic [RqIndexWidth-1:0] read_push_index;
+  logic [WqIndexWidth-1:0] write_push_index;
+
+  always_comb begin
+    read_push_index  = '0;
+    write_push_index = '0;
+    for (int index = 0; index < RQ_DEPTH; index++) begin
+      if (grant_read_onehot_q[index]) read_push_index = RqIndexWidth'(index);
+    end
+    for (int index = 0; index < WQ_DEPTH; index++) begin
+      if (grant_write_onehot_q[index]) write_push_index = WqIndexWidth'(index);
+    end
+  end
+
+  // exactly once and unchanged
+  always_comb begin
+    if (dut_rst_n) begin
+      read_valid_owned_a : assert (read_valid == read_owned_q);
+      write_valid_owned_a : assert (write_valid == write_owned_q);
+      read_insert_free_a : assert (!read_insert || !read_owned_q[read_insert_index]);
+      read_push_owned_a : assert ((read_pushed & ~read_owned_q) == '0);
+      write_push_owned_a : assert ((write_pushed & ~write_owned_q) == '0);
+      read_count_a : assert (32'(txq_crg_rq_count) == $countones(read_owned_q));
+      write_count_a : assert (32'(txq_crg_wq_count) == $countones(write_owned_q));
+      rd_free_a : assert (txq_ing_rd_free == |read_pushed);
+      fill_owned_a : assert ((write_fill_open_q & ~write_owned_q) == '0);
+      if (txq_bke_push_valid && !txq_bke_push_write) begin
+        read_push_row_a : assert (txq_bke_push_row == read_row_q[read_push_index]);
+        read_push_bank_a : assert (txq_bke_push_bank == read_bank_q[read_push_index]);
+        read_push_col_a : assert (txq_bke_push_col == read_col_q[read_push_index]);
+        read_push_payload_a : assert (txq_bke_push_payload == read_payload_q[read_push_index]);
+      end
+      if (txq_bke_push_valid && txq_bke_push_write) begin
+        write_push_row_a : assert (txq_bke_push_row == write_row_q[write_push_index]);
+        write_push_bank_a : assert (txq_bke_push_bank == write_bank_q[write_push_index]);
+        write_push_col_a : assert (txq_bke_push_col == write_col_q[write_push_index]);
+        write_push_line_a : assert (txq_bke_push_wr_line == write_push_index);
+        write_push_full_a : assert (txq_bke_push_full == write_full_q[write_push_index]);
+      end
+    end
+  end
+
+  // line compare
+  logic [RQ_DEPTH-1:0] read_match_expected;
+  logic [WQ_DEPTH-1:0] write_match_expected;
+
+  always_comb begin
+    for (int entry = 0; entry < RQ_DEPTH; entry++) begin
+      read_match_expected[entry] = read_owned_q[entry] && !read_pushed[entry] &&
+          read_row_q[entry] == ing_txq_lookup_row_s1 &&
+          read_bank_q[entry] == ing_txq_lookup_bank_s1 &&
+          read_col_q[entry] == ing_txq_lookup_col_s1;
+    end
+    for (int entry = 0; entry < WQ_DEPTH; entry++) begin
+      write_match_expected[entry] = write_owned_q[entry] && !write_pushed[entry] &&
+          write_newest_q[entry] && write_row_q[entry] == ing_txq_lookup_row_s1 &&
+          write_bank_q[entry] == ing_txq_lookup_bank_s1 &&
+          write_col_q[entry] == ing_txq_lookup_col_s1;
+    end
+  end
+
+  always_comb begin
+    if (dut_rst_n) begin
+      read_match_a : assert (txq_ing_rd_match_s1 == read_match_expected);
+      write_match_a : assert (txq_ing_wr_match_s1 == write_match_expected);
+    end
+  end
+
+  // order of dependencies and write data
+  always_comb begin
+    if (dut_rst_n) begin
+      read_push_dep_a : assert ((read_pushed & read_dep_open_q) == '0);
+      write_push_dep_a : assert ((write_pushed & write_dep_open_q) == '0);
+      write_push_filled_a : assert ((write_pushed & write_fill_open_q) == '0);
+      read_dep_exact_a : assert (((read_dep_valid ^ read_dep_open_q) & read_owned_q) == '0);
+      write_dep_exact_a : assert (((write_dep_valid ^ write_dep_open_q) & write_owned_q) == '0);
+      write_fill_exact_a :
+      assert (((write_fill_pending ^ write_fill_open_q) & write_owned_q) == '0);
+    end
+  end
+
+  // one grant per cycle
+  logic [BankWidth-1:0] read_pick_bank;
+  logic [BankWidth-1:0] write_pick_bank;
+  logic [NUM_BANKS-1:0] granted_bank_q;
+
+  assign read_pick_bank  = read_entry_bank[u_core.read_pick_index];
+  assign write_pick_bank = write_entry_bank[u_core.write_pick_index];
+
+  always_ff @(posedge clk or negedge dut_rst_n) begin
+    if (!dut_rst_n) begin
+      granted_bank_q <= '0;
+    end else if (read_grant) begin
+      granted_bank_q <= NUM_BANKS'(1) << read_pick_bank;
+    end else if (write_grant) begin
+      granted_bank_q <= NUM_BANKS'(1) << write_pick_bank;
+    end else begin
+      granted_bank_q <= '0;
+    end
+  end
+
+  always_comb begin
+    if (dut_rst_n) begin
+      one_grant_a : assert ($countones({read_granted, write_granted}) <= 1);
+      read_grant_eligible_a : assert ((read_granted & ~read_eligible) == '0);
+      write_grant_eligible_a : assert ((write_granted & ~write_eligible) == '0);
+      read_grant_not_pushing_a : assert ((read_granted & grant_read_onehot_q) == '0);
+      write_grant_not_pushing_a : assert ((write_granted & grant_write_onehot_q) == '0);
+      grant_register_a :
+      assert ($countones(
+          {grant_read_onehot_q, grant_write_onehot_q}
+      ) <= 1 && grant_valid_q == |{grant_read_onehot_q, grant_write_onehot_q});
+      stop_a : assert (!mnt_txq_stop || !(read_grant || write_grant));
+      read_grant_bank_a :
+      assert (!read_grant || !(bke_txq_bank_full[read_pick_bank] ||
+          bke_txq_bank_block[read_pick_bank] || granted_bank_q[read_pick_bank]));
+      write_grant_bank_a :
+      assert (!write_grant || !(bke_txq_bank_full[write_pick_bank] ||
+          bke_txq_bank_block[write_pick_bank] || granted_bank_q[write_pick_bank]));
+      work_conserving_a :
+      assert (mnt_txq_stop || !(|{read_eligible, write_eligible}) || read_grant || write_grant);
+    end
+  end
+
+  // row-hit bits, bank-full and the guard
+  for (genvar entry = 0; entry < RQ_DEPTH; entry++) begin : g_read_check
+    always_comb begin
+      if (dut_rst_n && read_valid[entry]) begin
+        read_hit_a :
+        assert (read_hit[entry] == (tail_valid_q[read_bank_q[entry]] &&
+            tail_row_q[read_bank_q[entry]] == read_row_q[entry]));
+        read_bank_a : assert (read_entry_bank[entry] == read_bank_q[entry]);
+      end
+      if (dut_rst_n && GUARD_EN && read_granted[entry] && !read_hit[entry]) begin
+        read_miss_grant_empty_a : assert (bke_txq_bank_empty[read_bank_q[entry]]);
+      end
+    end
+  end
+
+  for (genvar entry = 0; entry < WQ_DEPTH; entry++) begin : g_write_check
+    always_comb begin
+      if (dut_rst_n && write_valid[entry]) begin
+        write_hit_a :
+        assert (write_hit[entry] == (tail_valid_q[write_bank_q[entry]] &&
+            tail_row_q[write_bank_q[entry]] == write_row_q[entry]));
+        write_bank_a : assert (write_entry_bank[entry] == write_bank_q[entry]);
+      end
+      if (dut_rst_n && GUARD_EN && write_granted[entry] && !write_hit[entry]) begin
+        write_miss_grant_empty_a : assert (bke_txq_bank_empty[write_bank_q[entry]]);
+      end
+    end
+  end
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank_check
+    always_comb begin
+      if (dut_rst_n) bank_count_a : assert (bank_count_q[bank] <= BankCountWidth'(BQ_DEPTH));
+    end
+  end
+
+  always_comb begin
+    if (dut_rst_n && GUARD_EN && txq_bke_push_valid && !push_tail_hit) begin
+      miss_push_empty_a : assert (bank_count_q[txq_bke_push_bank] == '0);
+    end
+  end
+
+  // writes granted in a row while a read is eligible
+  logic [6:0] write_run_q;
+
+  always_ff @(posedge clk or negedge dut_rst_n) begin
+    if (!dut_rst_n) begin
+      write_run_q <= '0;
+    end else begin
+      write_run_q <= write_grant && |read_eligible ? write_run_q + 7'(write_run_q != '1) : '0;
+    end
+  end
+
+  // The run bound needs settings that hold still. It is proved by k-induction
+  // on its own, with the drain counter invariants below as helpers.
+  if (STABLE_CONFIG) begin : g_stable_config
+    logic [31:0] config_q;
+    logic [ 5:0] drain_count;
+    logic        drain_reached;
+    logic        write_mode;
+
+    always_ff @(posedge clk) begin
+      config_q <= {
+        cfg_wq_high_mark, cfg_wq_low_mark, cfg_wq_age_max, cfg_drain_max, cfg_streak_max
+      };
+    end
+
+    assign drain_count   = u_core.drain_count_q;
+    assign drain_reached = u_core.drain_reached_q;
+    assign write_mode    = u_core.write_mode_q;
+
+    always_comb begin
+      if (started_q) begin
+        assume ({cfg_wq_high_mark, cfg_wq_low_mark, cfg_wq_age_max, cfg_drain_max, cfg_streak_max} ==
+            config_q);
+      end
+      if (dut_rst_n) begin
+        write_run_a : assert (write_run_q <= 7'(cfg_drain_max));
+        write_run_count_a : assert (write_run_q <= 7'(drain_count));
+        drain_count_a : assert (drain_count <= cfg_drain_max);
+        drain_turn_a : assert (!write_mode || drain_reached || drain_count < cfg_drain_max);
+      end
+    end
+
+    write_run_c :
+    cover property (@(posedge clk) dut_rst_n && cfg_drain_max > 6'd1 &&
+        write_run_q == 7'(cfg_drain_max) && read_grant);
+  end
+
+  // scan passes and cycles spent eligible
+  for (genvar entry = 0; entry < RQ_DEPTH; entry++) begin : g_read_progress
+    logic [ReadPassWidth-1:0] passes_q;
+    logic [    WaitWidth-1:0] wait_q;
+
+    always_ff @(posedge clk or negedge dut_rst_n) begin
+      if (!dut_rst_n) begin
+        passes_q <= '0;
+      end else if (read_grant) begin
+        passes_q <= read_granted[entry] || !read_eligible[entry] ? '0 :
+            passes_q + ReadPassWidth'(passes_q != ReadPassWidth'(RQ_DEPTH));
+      end
+    end
+
+    always_ff @(posedge clk or negedge dut_rst_n) begin
+      if (!dut_rst_n) begin
+        wait_q <= '0;
+      end else begin
+        wait_q <= read_eligible[entry] && !mnt_txq_stop && !read_granted[entry] ?
+            wait_q + WaitWidth'(wait_q != '1) : '0;
+      end
+    end
+
+    always_comb begin
+      if (dut_rst_n) begin
+        read_passes_a : assert (passes_q < ReadPassWidth'(RQ_DEPTH));
+        if (NUM_BANKS == 2) begin
+          read_wait_a : assert (!read_eligible[entry] || mnt_txq_stop || wait_q < WaitBound);
+        end
+      end
+    end
+
+    read_passes_c :
+    cover property (@(posedge clk) dut_rst_n && read_granted[entry] &&
+        passes_q == ReadPassWidth'(RQ_DEPTH - 1));
+    read_wait_c :
+    cover property (@(posedge clk) dut_rst_n && read_granted[entry] && wait_q == WaitBound - 1'b1);
+  end
+
+  for (genvar entry = 0; entry < WQ_DEPTH; entry++) begin : g_write_progress
+    logic [WritePassWidth-1:0] passes_q;
+    logic [     WaitWidth-1:0] wait_q;
+
+    always_ff @(posedge clk or negedge dut_rst_n) begin
+      if (!dut_rst_n) begin
+        passes_q <= '0;
+      end else if (write_grant) begin
+        passes_q <= write_granted[entry] || !write_eligible[entry] ? '0 :
+            passes_q + WritePassWidth'(passes_q != WritePassWidth'(WQ_DEPTH));
+      end
+    end
+
+    always_ff @(posedge clk or negedge dut_rst_n) begin
+      if (!dut_rst_n) begin
+        wait_q <= '0;
+      end else begin
+        wait_q <= write_eligible[entry] && !mnt_txq_stop && !write_granted[entry] ?
+            wait_q + WaitWidth'(wait_q != '1) : '0;
+      end
+    end
+
+    always_comb begin
+      if (dut_rst_n) begin
+        write_passes_a : assert (passes_q < WritePassWidth'(WQ_DEPTH));
+        if (NUM_BANKS == 2) begin
+          write_wait_a : assert (!write_eligible[entry] || mnt_txq_stop || wait_q < WaitBound);
+        end
+      end
+    end
+
+    write_passes_c :
+    cover property (@(posedge clk) dut_rst_n && write_granted[entry] &&
+        passes_q == WritePassWidth'(WQ_DEPTH - 1));
+    write_wait_c :
+    cover property (@(posedge clk) dut_rst_n && write_granted[entry] && wait_q == WaitBound - 1'b1);
+  end
+
+  // reachability
+  logic [RQ_DEPTH-1:0] read_dep_open_next;
+  logic drain_limit;
+  logic write_mode;
+  logic write_urgent;
+
+  always_comb begin
+    for (int entry = 0; entry < RQ_DEPTH; entry++) begin
+      read_dep_open_next[entry] = read_dep_open_q[entry] && !write_pushed[read_dep_index_q[entry]];
+    end
+  end
+
+  assign drain_limit  = u_core.drain_limit;
+  assign write_mode   = u_core.write_mode_q;
+  assign write_urgent = u_core.write_urgent;
+
+  read_full_c :
+  cover property (@(posedge clk) dut_rst_n && &read_valid);
+  write_full_c :
+  cover property (@(posedge clk) dut_rst_n && &write_valid);
+  read_push_c :
+  cover property (@(posedge clk) dut_rst_n && |read_pushed);
+  write_push_c :
+  cover property (@(posedge clk) dut_rst_n && |write_pushed);
+  cancel_c :
+  cover property (@(posedge clk) dut_rst_n && grant_valid_q && !txq_bke_push_valid);
+  miss_push_c :
+  cover property (@(posedge clk) dut_rst_n && txq_bke_push_valid && !push_tail_hit);
+  hit_push_busy_c :
+  cover property (@(posedge clk) dut_rst_n && txq_bke_push_valid &&
+      push_tail_hit && bank_count_q[txq_bke_push_bank] != '0);
+  dep_insert_push_c :
+  cover property (@(posedge clk) dut_rst_n && ing_txq_ins_valid_s1 &&
+      ing_txq_ins_dep_valid_s1 && write_pushed[ing_txq_ins_dep_idx_s1]);
+  dep_clear_c :
+  cover property (@(posedge clk) dut_rst_n && read_dep_open_q[0] && !read_dep_open_next[0]);
+  drain_limit_c :
+  cover property (@(posedge clk) dut_rst_n && write_mode && drain_limit && read_grant);
+  urgent_c :
+  cover property (@(posedge clk) dut_rst_n && write_urgent && write_grant);
+
+endmodule

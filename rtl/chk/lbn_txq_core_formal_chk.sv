@@ -1,0 +1,497 @@
+module lbn_txq_core_formal_chk #(
+    parameter int unsigned RQ_DEPTH = 32,
+    parameter int unsigned WQ_DEPTH = 32,
+    parameter int unsigned NUM_BANKS = 8,
+    parameter int unsigned ROW_W = 16,
+    parameter int unsigned COL_W = 2,
+    parameter int unsigned PAYLOAD_W = 12,
+    parameter bit GUARD_EN = 1'b1,
+    localparam int unsigned RqIndexWidth = RQ_DEPTH > 1 ? unsigned'($clog2(RQ_DEPTH)) : 1,
+    localparam int unsigned WqIndexWidth = WQ_DEPTH > 1 ? unsigned'($clog2(WQ_DEPTH)) : 1,
+    localparam int unsigned BankWidth = NUM_BANKS > 1 ? unsigned'($clog2(NUM_BANKS)) : 1
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [5:0] cfg_drain_max,
+
+    input logic                    ins_valid,
+    input logic                    ins_write,
+    input logic [       ROW_W-1:0] ins_row,
+    input logic [   BankWidth-1:0] ins_bank,
+    input logic [       COL_W-1:0] ins_col,
+    input logic [WqIndexWidth-1:0] ins_wr_line,
+    input logic                    ins_dep_valid,
+    input logic [WqIndexWidth-1:0] ins_dep_index,
+    input logic [   PAYLOAD_W-1:0] ins_payload,
+    input logic [RqIndexWidth-1:0] read_insert_index,
+    input logic [       ROW_W-1:0] lookup_row,
+    input logic [   BankWidth-1:0] lookup_bank,
+    input logic [       COL_W-1:0] lookup_col,
+    input logic [    RQ_DEPTH-1:0] read_match,
+    input logic [    WQ_DEPTH-1:0] write_match,
+    input logic                    fill_set_valid,
+    input logic [WqIndexWidth-1:0] fill_set_index,
+    input logic                    fill_done_valid,
+    input logic [WqIndexWidth-1:0] fill_done_index,
+    input logic                    fill_done_full,
+
+    input logic [ RQ_DEPTH-1:0] read_valid,
+    input logic [ WQ_DEPTH-1:0] write_valid,
+    input logic [ RQ_DEPTH-1:0] read_eligible,
+    input logic [ WQ_DEPTH-1:0] write_eligible,
+    input logic [ RQ_DEPTH-1:0] read_dep_valid,
+    input logic [ WQ_DEPTH-1:0] write_dep_valid,
+    input logic [ WQ_DEPTH-1:0] write_fill_pending,
+    input logic [ RQ_DEPTH-1:0] read_pick_onehot,
+    input logic [ WQ_DEPTH-1:0] write_pick_onehot,
+    input logic                 read_grant,
+    input logic                 write_grant,
+    input logic [BankWidth-1:0] read_pick_bank,
+    input logic [BankWidth-1:0] write_pick_bank,
+    input logic                 grant_valid_q,
+    input logic [ RQ_DEPTH-1:0] grant_read_onehot_q,
+    input logic [ WQ_DEPTH-1:0] grant_write_onehot_q,
+
+    input logic                    push_valid,
+    input logic                    push_write,
+    input logic [       ROW_W-1:0] push_row,
+    input logic [   BankWidth-1:0] push_bank,
+    input logic [       COL_W-1:0] push_col,
+    input logic [WqIndexWidth-1:0] push_wr_line,
+    input logic                    push_full,
+    input logic [   PAYLOAD_W-1:0] push_payload,
+    input logic                    rd_free,
+
+    input logic [NUM_BANKS-1:0] bank_empty,
+    input logic [NUM_BANKS-1:0] bank_full,
+    input logic [NUM_BANKS-1:0] bank_block,
+    input logic [NUM_BANKS-1:0] tail_clear,
+    input logic                 stop
+);
+
+  localparam int unsigned ReadPassWidth = unsigned'($clog2(RQ_DEPTH + 1));
+  localparam int unsigned WritePassWidth = unsigned'($clog2(WQ_DEPTH + 1));
+  localparam int unsigned WaitWidth = 16;
+  localparam int unsigned TwoBankWaitBound = 2;
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // events
+  logic [RQ_DEPTH-1:0] read_inserted;
+  logic [WQ_DEPTH-1:0] write_inserted;
+  logic [RQ_DEPTH-1:0] read_granted;
+  logic [WQ_DEPTH-1:0] write_granted;
+  logic [RQ_DEPTH-1:0] read_pushed;
+  logic [WQ_DEPTH-1:0] write_pushed;
+  logic [WQ_DEPTH-1:0] fill_set;
+  logic [WQ_DEPTH-1:0] fill_done;
+  logic                insert_dep_open;
+
+  assign read_inserted = RQ_DEPTH'(ins_valid && !ins_write) << read_insert_index;
+  assign write_inserted = WQ_DEPTH'(ins_valid && ins_write) << ins_wr_line;
+  assign read_granted = read_pick_onehot & {RQ_DEPTH{read_grant}};
+  assign write_granted = write_pick_onehot & {WQ_DEPTH{write_grant}};
+  assign read_pushed = grant_read_onehot_q & {RQ_DEPTH{push_valid && !push_write}};
+  assign write_pushed = grant_write_onehot_q & {WQ_DEPTH{push_valid && push_write}};
+  assign fill_set = WQ_DEPTH'(fill_set_valid) << fill_set_index;
+  assign fill_done = WQ_DEPTH'(fill_done_valid) << fill_done_index;
+  assign insert_dep_open = ins_dep_valid && !write_pushed[ins_dep_index];
+
+  // shadow entries
+  logic [       ROW_W-1:0] read_row_q        [RQ_DEPTH];
+  logic [   BankWidth-1:0] read_bank_q       [RQ_DEPTH];
+  logic [       COL_W-1:0] read_col_q        [RQ_DEPTH];
+  logic [   PAYLOAD_W-1:0] read_payload_q    [RQ_DEPTH];
+  logic [    RQ_DEPTH-1:0] read_dep_open_q;
+  logic [WqIndexWidth-1:0] read_dep_index_q  [RQ_DEPTH];
+  logic [       ROW_W-1:0] write_row_q       [WQ_DEPTH];
+  logic [   BankWidth-1:0] write_bank_q      [WQ_DEPTH];
+  logic [       COL_W-1:0] write_col_q       [WQ_DEPTH];
+  logic [    WQ_DEPTH-1:0] write_full_q;
+  logic [    WQ_DEPTH-1:0] write_newest_q;
+  logic [    WQ_DEPTH-1:0] write_fill_open_q;
+  logic [    WQ_DEPTH-1:0] write_dep_open_q;
+  logic [WqIndexWidth-1:0] write_dep_index_q [WQ_DEPTH];
+
+  for (genvar entry = 0; entry < RQ_DEPTH; entry++) begin : g_read_shadow
+    always_ff @(posedge clk) begin
+      if (read_inserted[entry]) begin
+        read_row_q[entry]       <= ins_row;
+        read_bank_q[entry]      <= ins_bank;
+        read_col_q[entry]       <= ins_col;
+        read_payload_q[entry]   <= ins_payload;
+        read_dep_index_q[entry] <= ins_dep_index;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        read_dep_open_q[entry] <= 1'b0;
+      end else if (read_inserted[entry]) begin
+        read_dep_open_q[entry] <= insert_dep_open;
+      end else if (write_pushed[read_dep_index_q[entry]]) begin
+        read_dep_open_q[entry] <= 1'b0;
+      end
+    end
+  end
+
+  for (genvar entry = 0; entry < WQ_DEPTH; entry++) begin : g_write_shadow
+    always_ff @(posedge clk) begin
+      if (write_inserted[entry]) begin
+        write_row_q[entry]       <= ins_row;
+        write_bank_q[entry]      <= ins_bank;
+        write_col_q[entry]       <= ins_col;
+        write_dep_index_q[entry] <= ins_dep_index;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        write_dep_open_q[entry]  <= 1'b0;
+        write_newest_q[entry]    <= 1'b0;
+        write_fill_open_q[entry] <= 1'b0;
+        write_full_q[entry]      <= 1'b0;
+      end else begin
+        if (write_inserted[entry]) begin
+          write_newest_q[entry] <= 1'b1;
+        end else if (ins_valid && ins_write && ins_dep_valid &&
+                     ins_dep_index == WqIndexWidth'(entry)) begin
+          write_newest_q[entry] <= 1'b0;
+        end
+
+        if (write_inserted[entry]) begin
+          write_dep_open_q[entry] <= insert_dep_open;
+        end else if (write_pushed[write_dep_index_q[entry]]) begin
+          write_dep_open_q[entry] <= 1'b0;
+        end
+
+        if (write_inserted[entry] || fill_set[entry]) begin
+          write_fill_open_q[entry] <= 1'b1;
+        end else if (fill_done[entry]) begin
+          write_fill_open_q[entry] <= 1'b0;
+        end
+
+        if (write_inserted[entry]) begin
+          write_full_q[entry] <= 1'b0;
+        end else if (fill_done[entry]) begin
+          write_full_q[entry] <= write_full_q[entry] || fill_done_full;
+        end
+      end
+    end
+  end
+
+  // pushed entry
+  logic [RqIndexWidth-1:0] read_push_index;
+  logic [WqIndexWidth-1:0] write_push_index;
+
+  always_comb begin
+    read_push_index  = '0;
+    write_push_index = '0;
+    for (int index = 0; index < RQ_DEPTH; index++) begin
+      if (grant_read_onehot_q[index]) read_push_index = RqIndexWidth'(index);
+    end
+    for (int index = 0; index < WQ_DEPTH; index++) begin
+      if (grant_write_onehot_q[index]) write_push_index = WqIndexWidth'(index);
+    end
+  end
+
+  // bank tail rows, and the bank state seen one cycle earlier
+  logic [NUM_BANKS-1:0] tail_valid_q;
+  logic [    ROW_W-1:0] tail_row_q    [NUM_BANKS];
+  logic [NUM_BANKS-1:0] bank_pushed;
+  logic [NUM_BANKS-1:0] bank_empty_q;
+  logic [NUM_BANKS-1:0] bank_pushed_q;
+  logic                 push_tail_hit;
+
+  assign bank_pushed = NUM_BANKS'(push_valid) << push_bank;
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_tail
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        tail_valid_q[bank] <= 1'b0;
+      end else if (bank_pushed[bank] || tail_clear[bank]) begin
+        tail_valid_q[bank] <= bank_pushed[bank];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (bank_pushed[bank]) tail_row_q[bank] <= push_row;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_empty_q  <= '0;
+      bank_pushed_q <= '0;
+    end else begin
+      bank_empty_q  <= bank_empty;
+      bank_pushed_q <= bank_pushed;
+    end
+  end
+
+  assign push_tail_hit = tail_valid_q[push_bank] && tail_row_q[push_bank] == push_row;
+
+  // a read takes a free entry and every push carries what was inserted
+  read_insert_free_a :
+  assert property (ins_valid && !ins_write |-> !read_valid[read_insert_index]);
+
+  rd_free_a :
+  assert property (rd_free == |read_pushed);
+
+  read_push_fields_a :
+  assert property (push_valid && !push_write |->
+      push_row == read_row_q[read_push_index] && push_bank == read_bank_q[read_push_index] &&
+      push_col == read_col_q[read_push_index] && push_payload == read_payload_q[read_push_index]);
+
+  write_push_fields_a :
+  assert property (push_valid && push_write |->
+      push_row == write_row_q[write_push_index] && push_bank == write_bank_q[write_push_index] &&
+      push_col == write_col_q[write_push_index] && push_wr_line == write_push_index &&
+      push_full == write_full_q[write_push_index]);
+
+  // line compare
+  logic [RQ_DEPTH-1:0] read_match_expected;
+  logic [WQ_DEPTH-1:0] write_match_expected;
+
+  always_comb begin
+    for (int entry = 0; entry < RQ_DEPTH; entry++) begin
+      read_match_expected[entry] = read_valid[entry] && !read_pushed[entry] &&
+          read_row_q[entry] == lookup_row && read_bank_q[entry] == lookup_bank &&
+          read_col_q[entry] == lookup_col;
+    end
+    for (int entry = 0; entry < WQ_DEPTH; entry++) begin
+      write_match_expected[entry] = write_valid[entry] && !write_pushed[entry] &&
+          write_newest_q[entry] && write_row_q[entry] == lookup_row &&
+          write_bank_q[entry] == lookup_bank && write_col_q[entry] == lookup_col;
+    end
+  end
+
+  read_match_a :
+  assert property (read_match == read_match_expected);
+
+  write_match_a :
+  assert property (write_match == write_match_expected);
+
+  // no push ahead of the write it depends on or of its own write data
+  read_push_dep_a :
+  assert property ((read_pushed & read_dep_open_q) == '0);
+
+  write_push_dep_a :
+  assert property ((write_pushed & write_dep_open_q) == '0);
+
+  write_push_filled_a :
+  assert property ((write_pushed & write_fill_open_q) == '0);
+
+  read_dep_exact_a :
+  assert property (((read_dep_valid ^ read_dep_open_q) & read_valid) == '0);
+
+  write_dep_exact_a :
+  assert property (((write_dep_valid ^ write_dep_open_q) & write_valid) == '0);
+
+  write_fill_exact_a :
+  assert property (((write_fill_pending ^ write_fill_open_q) & write_valid) == '0);
+
+  // grants
+  read_grant_not_pushing_a :
+  assert property ((read_granted & grant_read_onehot_q) == '0);
+
+  write_grant_not_pushing_a :
+  assert property ((write_granted & grant_write_onehot_q) == '0);
+
+  grant_register_a :
+  assert property ($onehot0(
+      {grant_read_onehot_q, grant_write_onehot_q}
+  ) && grant_valid_q == |{grant_read_onehot_q, grant_write_onehot_q});
+
+  stop_a :
+  assert property (stop |-> !read_grant && !write_grant);
+
+  work_conserving_a :
+  assert property (!stop && |{read_eligible, write_eligible} |-> read_grant || write_grant);
+
+  read_grant_bank_a :
+  assert property (read_grant |-> !bank_full[read_pick_bank] && !bank_block[read_pick_bank]);
+
+  write_grant_bank_a :
+  assert property (write_grant |-> !bank_full[write_pick_bank] && !bank_block[write_pick_bank]);
+
+  // a row miss goes only into an empty bank queue
+  if (GUARD_EN) begin : g_guard
+    miss_push_empty_a :
+    assert property (push_valid && !push_tail_hit |->
+        bank_empty_q[push_bank] && !bank_pushed_q[push_bank]);
+  end
+
+  // round-robin passes
+  for (genvar entry = 0; entry < RQ_DEPTH; entry++) begin : g_read_passes
+    logic [ReadPassWidth-1:0] passes_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        passes_q <= '0;
+      end else if (read_grant) begin
+        passes_q <= read_granted[entry] || !read_eligible[entry] ? '0 :
+            passes_q + ReadPassWidth'(passes_q != ReadPassWidth'(RQ_DEPTH));
+      end
+    end
+
+    read_passes_a :
+    assert property (passes_q < ReadPassWidth'(RQ_DEPTH));
+  end
+
+  for (genvar entry = 0; entry < WQ_DEPTH; entry++) begin : g_write_passes
+    logic [WritePassWidth-1:0] passes_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        passes_q <= '0;
+      end else if (write_grant) begin
+        passes_q <= write_granted[entry] || !write_eligible[entry] ? '0 :
+            passes_q + WritePassWidth'(passes_q != WritePassWidth'(WQ_DEPTH));
+      end
+    end
+
+    write_passes_a :
+    assert property (passes_q < WritePassWidth'(WQ_DEPTH));
+  end
+
+  // drain_max as in the previous cycle
+  logic [          5:0] drain_max_q;
+  logic                 drain_max_stable;
+  logic [WaitWidth-1:0] read_wait_bound;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_max_q <= '0;
+    end else begin
+      drain_max_q <= cfg_drain_max;
+    end
+  end
+
+  assign drain_max_stable = drain_max_q == cfg_drain_max;
+  assign read_wait_bound  = WaitWidth'(RQ_DEPTH * (32'(cfg_drain_max) + 1));
+
+  // writes granted in a row while a read is eligible
+  logic [6:0] write_run_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_run_q <= '0;
+    end else begin
+      write_run_q <= write_grant && |read_eligible && drain_max_stable ?
+          write_run_q + 7'(write_run_q != '1) : '0;
+    end
+  end
+
+  write_run_a :
+  assert property (drain_max_stable |-> write_run_q <= 7'(cfg_drain_max));
+
+  // cycles eligible without a grant
+  for (genvar entry = 0; entry < RQ_DEPTH; entry++) begin : g_read_wait
+    logic [WaitWidth-1:0] wait_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        wait_q <= '0;
+      end else begin
+        wait_q <= read_eligible[entry] && !stop && !read_granted[entry] && drain_max_stable ?
+            wait_q + WaitWidth'(wait_q != '1) : '0;
+      end
+    end
+
+    read_wait_a :
+    assert property (read_eligible[entry] && !stop && drain_max_stable |->
+        wait_q < read_wait_bound);
+
+    if (NUM_BANKS == 2) begin : g_two_banks
+      read_wait_two_banks_a :
+      assert property (read_eligible[entry] && !stop |-> wait_q < WaitWidth'(TwoBankWaitBound));
+    end
+  end
+
+  if (NUM_BANKS == 2) begin : g_write_wait
+    for (genvar entry = 0; entry < WQ_DEPTH; entry++) begin : g_entry
+      logic [WaitWidth-1:0] wait_q;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          wait_q <= '0;
+        end else begin
+          wait_q <= write_eligible[entry] && !stop && !write_granted[entry] ?
+              wait_q + WaitWidth'(wait_q != '1) : '0;
+        end
+      end
+
+      write_wait_two_banks_a :
+      assert property (write_eligible[entry] && !stop |-> wait_q < WaitWidth'(TwoBankWaitBound));
+    end
+  end
+
+endmodule
+
+bind lbn_txq_core lbn_txq_core_formal_chk #(
+    .RQ_DEPTH (RQ_DEPTH),
+    .WQ_DEPTH (WQ_DEPTH),
+    .NUM_BANKS(NUM_BANKS),
+    .ROW_W    (ROW_W),
+    .COL_W    (COL_W),
+    .PAYLOAD_W(PAYLOAD_W),
+    .GUARD_EN (GUARD_EN)
+) txq_formal_chk (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .cfg_drain_max       (cfg_drain_max),
+    .ins_valid           (ing_txq_ins_valid_s1),
+    .ins_write           (ing_txq_ins_write_s1),
+    .ins_row             (ing_txq_ins_row_s1),
+    .ins_bank            (ing_txq_ins_bank_s1),
+    .ins_col             (ing_txq_ins_col_s1),
+    .ins_wr_line         (ing_txq_ins_wr_line_s1),
+    .ins_dep_valid       (ing_txq_ins_dep_valid_s1),
+    .ins_dep_index       (ing_txq_ins_dep_idx_s1),
+    .ins_payload         (ing_txq_ins_payload_s1),
+    .read_insert_index   (read_free_index),
+    .lookup_row          (ing_txq_lookup_row_s1),
+    .lookup_bank         (ing_txq_lookup_bank_s1),
+    .lookup_col          (ing_txq_lookup_col_s1),
+    .read_match          (txq_ing_rd_match_s1),
+    .write_match         (txq_ing_wr_match_s1),
+    .fill_set_valid      (ing_txq_fill_set_valid),
+    .fill_set_index      (ing_txq_fill_set_idx),
+    .fill_done_valid     (ing_txq_fill_done_valid),
+    .fill_done_index     (ing_txq_fill_done_idx),
+    .fill_done_full      (ing_txq_fill_done_full),
+    .read_valid          (read_valid),
+    .write_valid         (write_valid_unused),
+    .read_eligible       (read_eligible),
+    .write_eligible      (write_eligible),
+    .read_dep_valid      (u_read_entries.dep_valid_q),
+    .write_dep_valid     (u_write_entries.dep_valid_q),
+    .write_fill_pending  (write_fill_pending),
+    .read_pick_onehot    (read_pick_onehot),
+    .write_pick_onehot   (write_pick_onehot),
+    .read_grant          (read_grant),
+    .write_grant         (write_grant),
+    .read_pick_bank      (u_read_entries.bank_q[read_pick_index]),
+    .write_pick_bank     (u_write_entries.bank_q[write_pick_index]),
+    .grant_valid_q       (grant_valid_q),
+    .grant_read_onehot_q (grant_read_onehot_q),
+    .grant_write_onehot_q(grant_write_onehot_q),
+    .push_valid          (txq_bke_push_valid),
+    .push_write          (txq_bke_push_write),
+    .push_row            (txq_bke_push_row),
+    .push_bank           (txq_bke_push_bank),
+    .push_col            (txq_bke_push_col),
+    .push_wr_line        (txq_bke_push_wr_line),
+    .push_full           (txq_bke_push_full),
+    .push_payload        (txq_bke_push_payload),
+    .rd_free             (txq_ing_rd_free),
+    .bank_empty          (bke_txq_bank_empty),
+    .bank_full           (bke_txq_bank_full),
+    .bank_block          (bke_txq_bank_block),
+    .tail_clear          (bke_txq_tail_clear),
+    .stop                (mnt_txq_stop)
+);
