@@ -1,0 +1,2 @@
+regs_table.c
+tb.sv

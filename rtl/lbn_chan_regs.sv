@@ -1,0 +1,400 @@
+module lbn_chan_regs
+  import lbn_pkg::*;
+#(
+    parameter bit ECC_EN = 1'b1,
+    parameter bit COUNTERS_EN = 1'b1
+) (
+    input  logic                        clk,
+    input  logic                        rst_n,
+    // some event fields are left unread in builds without ECC or counters
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  chan_evt_t                   chn_crg_evt,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                        grp_chn_reg_valid,
+    input  logic                        grp_chn_reg_write,
+    // byte-offset bits and unused write-data bits are ignored
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic      [CREG_ADDR_W-1:0] grp_chn_reg_addr,
+    input  logic      [ APB_DATA_W-1:0] grp_chn_reg_wdata,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic      [ APB_DATA_W-1:0] chn_grp_reg_rdata,
+    output logic                        chn_grp_irq
+);
+
+  localparam int unsigned IrqW = 5;
+  localparam int unsigned EventCountW = 32;
+  localparam int unsigned HalfCountW = 24;
+  localparam int unsigned WideCountW = 2 * HalfCountW;
+  localparam int unsigned OccW = 7;
+  localparam int unsigned LogCountW = 16;
+  localparam int unsigned WordW = CREG_ADDR_W - 2;
+
+  // register word offsets
+  localparam logic [WordW-1:0] IrqStatusWord = 6'h00;
+  localparam logic [WordW-1:0] IrqEnableWord = 6'h01;
+  localparam logic [WordW-1:0] EccFirstWord = 6'h02;
+  localparam logic [WordW-1:0] EccLastWord = 6'h03;
+  localparam logic [WordW-1:0] EccCountWord = 6'h04;
+  localparam logic [WordW-1:0] ProtoLogWord = 6'h05;
+  localparam logic [WordW-1:0] LogCtrlWord = 6'h06;
+  localparam logic [WordW-1:0] CntCtrlWord = 6'h08;
+  localparam logic [WordW-1:0] CntActWord = 6'h09;
+  localparam logic [WordW-1:0] CntRdLineWord = 6'h0a;
+  localparam logic [WordW-1:0] CntWrLineWord = 6'h0b;
+  localparam logic [WordW-1:0] CntRdBeatWord = 6'h0c;
+  localparam logic [WordW-1:0] CntWrBeatWord = 6'h0d;
+  localparam logic [WordW-1:0] CntRefWord = 6'h0e;
+  localparam logic [WordW-1:0] CntRfmWord = 6'h0f;
+  localparam logic [WordW-1:0] CntCycleLoWord = 6'h10;
+  localparam logic [WordW-1:0] CntCycleHiWord = 6'h11;
+  localparam logic [WordW-1:0] CntOccLoWord = 6'h12;
+  localparam logic [WordW-1:0] CntOccHiWord = 6'h13;
+
+  // interrupt status bits
+  localparam int unsigned IrqEccSbe = 0;
+  localparam int unsigned IrqEccDbe = 1;
+  localparam int unsigned IrqRdFault = 2;
+  localparam int unsigned IrqProtoErr = 3;
+  localparam int unsigned IrqScrubFix = 4;
+  localparam logic [IrqW-1:0] IrqBuilt = ECC_EN ? 5'b11111 : 5'b01100;
+
+  // error log field positions
+  localparam int unsigned LogDbeBit = 30;
+  localparam int unsigned LogValidBit = 31;
+
+  typedef struct packed {
+    logic       valid;
+    logic       dbe;
+    line_addr_t addr;
+  } ecc_log_t;
+
+  logic [WordW-1:0] word;
+  logic             write_en;
+  logic             read_en;
+
+  assign word     = grp_chn_reg_addr[CREG_ADDR_W-1:2];
+  assign write_en = grp_chn_reg_valid && grp_chn_reg_write;
+  assign read_en  = grp_chn_reg_valid && !grp_chn_reg_write;
+
+  // interrupt status and enable
+  logic [IrqW-1:0] irq_status_q;
+  logic [IrqW-1:0] irq_enable_q;
+  logic [IrqW-1:0] irq_set;
+  logic [IrqW-1:0] irq_clear;
+  logic            irq_q;
+
+  always_comb begin
+    irq_set              = '0;
+    irq_set[IrqEccSbe]   = chn_crg_evt.ecc_sbe;
+    irq_set[IrqEccDbe]   = chn_crg_evt.ecc_dbe;
+    irq_set[IrqRdFault]  = chn_crg_evt.rd_fault;
+    irq_set[IrqProtoErr] = chn_crg_evt.proto_err;
+    irq_set[IrqScrubFix] = chn_crg_evt.scrub_fix;
+    irq_set              = irq_set & IrqBuilt;
+    irq_clear            = (write_en && word == IrqStatusWord) ? grp_chn_reg_wdata[IrqW-1:0] : '0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_status_q <= '0;
+      irq_enable_q <= '0;
+      irq_q        <= 1'b0;
+    end else begin
+      if (|irq_set || |irq_clear) irq_status_q <= (irq_status_q & ~irq_clear) | irq_set;
+      if (write_en && word == IrqEnableWord) irq_enable_q <= grp_chn_reg_wdata[IrqW-1:0] & IrqBuilt;
+      irq_q <= |(irq_status_q & irq_enable_q);
+    end
+  end
+
+  assign chn_grp_irq = irq_q;
+
+  // protocol error log
+  logic log_clear;
+  logic proto_valid_q;
+  tag_t proto_tag_q;
+
+  assign log_clear = write_en && word == LogCtrlWord && grp_chn_reg_wdata[0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      proto_valid_q <= 1'b0;
+      proto_tag_q   <= '0;
+    end else begin
+      if (chn_crg_evt.proto_err) begin
+        proto_valid_q <= 1'b1;
+        proto_tag_q   <= chn_crg_evt.proto_tag;
+      end else if (log_clear) begin
+        proto_valid_q <= 1'b0;
+        proto_tag_q   <= '0;
+      end
+    end
+  end
+
+  // ecc error log
+  ecc_log_t                 ecc_first;
+  ecc_log_t                 ecc_last;
+  logic     [LogCountW-1:0] ecc_sbe_count;
+  logic     [LogCountW-1:0] ecc_dbe_count;
+
+  if (ECC_EN) begin : gen_ecc_log
+    ecc_log_t                 first_q;
+    ecc_log_t                 last_q;
+    ecc_log_t                 entry;
+    logic     [LogCountW-1:0] sbe_count_q;
+    logic     [LogCountW-1:0] dbe_count_q;
+    logic                     error;
+
+    assign error = chn_crg_evt.ecc_sbe || chn_crg_evt.ecc_dbe;
+    assign entry = '{valid: 1'b1, dbe: chn_crg_evt.ecc_dbe, addr: chn_crg_evt.ecc_addr};
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        first_q     <= '0;
+        last_q      <= '0;
+        sbe_count_q <= '0;
+        dbe_count_q <= '0;
+      end else begin
+        if (error && !first_q.valid) begin
+          first_q <= entry;
+        end else if (log_clear) begin
+          first_q <= '0;
+        end
+
+        if (error) begin
+          last_q <= entry;
+        end else if (log_clear) begin
+          last_q <= '0;
+        end
+
+        // counts saturate
+        if (chn_crg_evt.ecc_sbe && !(&sbe_count_q)) begin
+          sbe_count_q <= sbe_count_q + 1'b1;
+        end else if (log_clear) begin
+          sbe_count_q <= '0;
+        end
+
+        if (chn_crg_evt.ecc_dbe && !(&dbe_count_q)) begin
+          dbe_count_q <= dbe_count_q + 1'b1;
+        end else if (log_clear) begin
+          dbe_count_q <= '0;
+        end
+      end
+    end
+
+    assign ecc_first     = first_q;
+    assign ecc_last      = last_q;
+    assign ecc_sbe_count = sbe_count_q;
+    assign ecc_dbe_count = dbe_count_q;
+  end else begin : gen_no_ecc_log
+    assign ecc_first     = '0;
+    assign ecc_last      = '0;
+    assign ecc_sbe_count = '0;
+    assign ecc_dbe_count = '0;
+  end
+
+  // performance counters
+  logic                   cnt_enable;
+  logic [EventCountW-1:0] cnt_act;
+  logic [EventCountW-1:0] cnt_rd_line;
+  logic [EventCountW-1:0] cnt_wr_line;
+  logic [EventCountW-1:0] cnt_rd_beat;
+  logic [EventCountW-1:0] cnt_wr_beat;
+  logic [EventCountW-1:0] cnt_ref;
+  logic [EventCountW-1:0] cnt_rfm;
+  logic [ WideCountW-1:0] cnt_cycle;
+  logic [ WideCountW-1:0] cnt_occ;
+
+  if (COUNTERS_EN) begin : gen_counters
+    typedef struct packed {
+      logic            act;
+      logic            rd_line;
+      logic            wr_line;
+      logic            rd_beat;
+      logic            wr_beat;
+      logic            refresh;
+      logic            rfm;
+      logic [OccW-1:0] occ;
+    } count_evt_t;
+
+    count_evt_t                   evt_q;
+    logic                         enable_q;
+    logic                         clear_q;
+    logic                         step;
+    logic       [EventCountW-1:0] act_q;
+    logic       [EventCountW-1:0] rd_line_q;
+    logic       [EventCountW-1:0] wr_line_q;
+    logic       [EventCountW-1:0] rd_beat_q;
+    logic       [EventCountW-1:0] wr_beat_q;
+    logic       [EventCountW-1:0] ref_q;
+    logic       [EventCountW-1:0] rfm_q;
+    logic       [ HalfCountW-1:0] cycle_low_q;
+    logic       [ HalfCountW-1:0] cycle_high_q;
+    logic                         cycle_carry_q;
+    logic       [   HalfCountW:0] cycle_low_sum;
+    logic       [ HalfCountW-1:0] occ_low_q;
+    logic       [ HalfCountW-1:0] occ_high_q;
+    logic                         occ_carry_q;
+    logic       [   HalfCountW:0] occ_low_sum;
+
+    assign step = enable_q && !clear_q;
+
+    // event stage
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        evt_q <= '0;
+      end else begin
+        evt_q.act     <= chn_crg_evt.act;
+        evt_q.rd_line <= chn_crg_evt.rd_line;
+        evt_q.wr_line <= chn_crg_evt.wr_line;
+        evt_q.rd_beat <= chn_crg_evt.rd_beat_busy;
+        evt_q.wr_beat <= chn_crg_evt.wr_beat_busy;
+        evt_q.refresh <= chn_crg_evt.ref_pb || chn_crg_evt.ref_ab;
+        evt_q.rfm     <= chn_crg_evt.rfm;
+        evt_q.occ     <= OccW'(chn_crg_evt.rq_count) + OccW'(chn_crg_evt.wq_count);
+      end
+    end
+
+    // A clear acts one cycle after its write, so the register decode stays out of the adders.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        enable_q <= 1'b1;
+        clear_q  <= 1'b0;
+      end else begin
+        if (write_en && word == CntCtrlWord) enable_q <= grp_chn_reg_wdata[0];
+        clear_q <= write_en && word == CntCtrlWord && grp_chn_reg_wdata[1];
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        act_q     <= '0;
+        rd_line_q <= '0;
+        wr_line_q <= '0;
+        rd_beat_q <= '0;
+        wr_beat_q <= '0;
+        ref_q     <= '0;
+        rfm_q     <= '0;
+      end else if (clear_q) begin
+        act_q     <= '0;
+        rd_line_q <= '0;
+        wr_line_q <= '0;
+        rd_beat_q <= '0;
+        wr_beat_q <= '0;
+        ref_q     <= '0;
+        rfm_q     <= '0;
+      end else if (step) begin
+        if (evt_q.act) act_q <= act_q + 1'b1;
+        if (evt_q.rd_line) rd_line_q <= rd_line_q + 1'b1;
+        if (evt_q.wr_line) wr_line_q <= wr_line_q + 1'b1;
+        if (evt_q.rd_beat) rd_beat_q <= rd_beat_q + 1'b1;
+        if (evt_q.wr_beat) wr_beat_q <= wr_beat_q + 1'b1;
+        if (evt_q.refresh) ref_q <= ref_q + 1'b1;
+        if (evt_q.rfm) rfm_q <= rfm_q + 1'b1;
+      end
+    end
+
+    // The 48-bit counters add into their upper half one cycle after the lower half carries,
+    // which keeps each add within 24 bits. A stopped counter still takes its last carry.
+    assign cycle_low_sum = cycle_low_q + 1'b1;
+    assign occ_low_sum   = occ_low_q + HalfCountW'(evt_q.occ);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        cycle_low_q   <= '0;
+        cycle_high_q  <= '0;
+        cycle_carry_q <= 1'b0;
+        occ_low_q     <= '0;
+        occ_high_q    <= '0;
+        occ_carry_q   <= 1'b0;
+      end else if (clear_q) begin
+        cycle_low_q   <= '0;
+        cycle_high_q  <= '0;
+        cycle_carry_q <= 1'b0;
+        occ_low_q     <= '0;
+        occ_high_q    <= '0;
+        occ_carry_q   <= 1'b0;
+      end else begin
+        if (step) cycle_low_q <= cycle_low_sum[HalfCountW-1:0];
+        if (step || cycle_carry_q) cycle_carry_q <= step && cycle_low_sum[HalfCountW];
+        if (cycle_carry_q) cycle_high_q <= cycle_high_q + 1'b1;
+
+        if (step && |evt_q.occ) occ_low_q <= occ_low_sum[HalfCountW-1:0];
+        if (step || occ_carry_q) occ_carry_q <= step && occ_low_sum[HalfCountW];
+        if (occ_carry_q) occ_high_q <= occ_high_q + 1'b1;
+      end
+    end
+
+    assign cnt_enable  = enable_q;
+    assign cnt_act     = act_q;
+    assign cnt_rd_line = rd_line_q;
+    assign cnt_wr_line = wr_line_q;
+    assign cnt_rd_beat = rd_beat_q;
+    assign cnt_wr_beat = wr_beat_q;
+    assign cnt_ref     = ref_q;
+    assign cnt_rfm     = rfm_q;
+    assign cnt_cycle   = {cycle_high_q, cycle_low_q};
+    assign cnt_occ     = {occ_high_q, occ_low_q};
+  end else begin : gen_no_counters
+    assign cnt_enable  = 1'b0;
+    assign cnt_act     = '0;
+    assign cnt_rd_line = '0;
+    assign cnt_wr_line = '0;
+    assign cnt_rd_beat = '0;
+    assign cnt_wr_beat = '0;
+    assign cnt_ref     = '0;
+    assign cnt_rfm     = '0;
+    assign cnt_cycle   = '0;
+    assign cnt_occ     = '0;
+  end
+
+  // read data, one cycle after the access
+  logic [APB_DATA_W-1:0] rdata;
+  logic [APB_DATA_W-1:0] rdata_q;
+
+  function automatic logic [APB_DATA_W-1:0] ecc_log_word(ecc_log_t entry);
+    logic [APB_DATA_W-1:0] value;
+    value              = APB_DATA_W'(entry.addr);
+    value[LogDbeBit]   = entry.dbe;
+    value[LogValidBit] = entry.valid;
+    return value;
+  endfunction
+
+  always_comb begin
+    rdata = '0;
+    case (word)
+      IrqStatusWord: rdata[IrqW-1:0] = irq_status_q;
+      IrqEnableWord: rdata[IrqW-1:0] = irq_enable_q;
+      EccFirstWord: rdata = ecc_log_word(ecc_first);
+      EccLastWord: rdata = ecc_log_word(ecc_last);
+      EccCountWord: rdata = {ecc_dbe_count, ecc_sbe_count};
+      ProtoLogWord: begin
+        rdata[TAG_W-1:0]   = proto_tag_q;
+        rdata[LogValidBit] = proto_valid_q;
+      end
+      CntCtrlWord: rdata[0] = cnt_enable;
+      CntActWord: rdata = cnt_act;
+      CntRdLineWord: rdata = cnt_rd_line;
+      CntWrLineWord: rdata = cnt_wr_line;
+      CntRdBeatWord: rdata = cnt_rd_beat;
+      CntWrBeatWord: rdata = cnt_wr_beat;
+      CntRefWord: rdata = cnt_ref;
+      CntRfmWord: rdata = cnt_rfm;
+      CntCycleLoWord: rdata = cnt_cycle[APB_DATA_W-1:0];
+      CntCycleHiWord: rdata = APB_DATA_W'(cnt_cycle[WideCountW-1:APB_DATA_W]);
+      CntOccLoWord: rdata = cnt_occ[APB_DATA_W-1:0];
+      CntOccHiWord: rdata = APB_DATA_W'(cnt_occ[WideCountW-1:APB_DATA_W]);
+      default: rdata = '0;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rdata_q <= '0;
+    end else if (read_en) begin
+      rdata_q <= rdata;
+    end
+  end
+
+  assign chn_grp_reg_rdata = rdata_q;
+
+endmodule

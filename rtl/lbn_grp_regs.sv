@@ -1,0 +1,544 @@
+module lbn_grp_regs
+  import lbn_pkg::*;
+#(
+    parameter bit ECC_EN = 1'b1,
+    parameter bit GUARD_EN = 1'b1,
+    parameter bit RFM_EN = 1'b1,
+    parameter bit COUNTERS_EN = 1'b1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // access from the bridge, answered one cycle later
+    input  logic                  brg_grg_valid,
+    input  logic                  brg_grg_write,
+    input  logic [APB_ADDR_W-1:0] brg_grg_addr,
+    input  logic [APB_DATA_W-1:0] brg_grg_wdata,
+    output logic                  grg_brg_valid,
+    output logic [APB_DATA_W-1:0] grg_brg_rdata,
+    output logic                  grg_brg_error,
+
+    // channel register windows
+    output logic [NUM_CHANNELS-1:0]                 grp_chn_reg_valid,
+    output logic                                    grp_chn_reg_write,
+    output logic [ CREG_ADDR_W-1:0]                 grp_chn_reg_addr,
+    output logic [  APB_DATA_W-1:0]                 grp_chn_reg_wdata,
+    input  logic [NUM_CHANNELS-1:0][APB_DATA_W-1:0] chn_grp_reg_rdata,
+    input  logic [NUM_CHANNELS-1:0]                 chn_grp_irq,
+
+    // shared settings and timing-set apply
+    output timing_t                      grp_chn_timing,
+    output ctrl_cfg_t                    grp_chn_cfg,
+    output logic      [            16:0] grp_chn_fill_rows,
+    output logic                         grp_chn_tset_req,
+    input  logic      [NUM_CHANNELS-1:0] chn_grp_tset_ack,
+    output logic                         grp_chn_tset_load,
+
+    // power state
+    input  pwr_state_e                    pwr_req,
+    output pwr_state_e                    pwr_state,
+    output logic                          pwr_ack,
+    output pwr_state_e                    grp_chn_pwr_req,
+    input  pwr_state_e [NUM_CHANNELS-1:0] chn_grp_pwr_state,
+
+    output logic irq
+);
+
+  localparam int unsigned WordW = 10;
+  localparam int unsigned TsetIdxW = 3;
+  localparam int unsigned ChanIdxW = 3;
+  localparam int unsigned FillRowsW = 17;
+  localparam logic [15:0] Version = 16'h0001;
+
+  // group register word offsets
+  localparam logic [WordW-1:0] IdWord = 10'h000;
+  localparam logic [WordW-1:0] RefCtrlWord = 10'h004;
+  localparam logic [WordW-1:0] RfmCtrlWord = 10'h005;
+  localparam logic [WordW-1:0] SchedCtrlWord = 10'h006;
+  localparam logic [WordW-1:0] WqCtrlWord = 10'h007;
+  localparam logic [WordW-1:0] PdCtrlWord = 10'h008;
+  localparam logic [WordW-1:0] SrIdleWord = 10'h009;
+  localparam logic [WordW-1:0] ScrubCtrlWord = 10'h00a;
+  localparam logic [WordW-1:0] DfiCtrlWord = 10'h00b;
+  localparam logic [WordW-1:0] FillRowsWord = 10'h00c;
+  localparam logic [WordW-1:0] TsetCtrlWord = 10'h010;
+  localparam logic [WordW-1:0] TsetStatusWord = 10'h011;
+  localparam logic [WordW-1:0] PstateReqWord = 10'h014;
+  localparam logic [WordW-1:0] PstateStatusWord = 10'h015;
+  localparam logic [WordW-1:0] IrqStatusWord = 10'h018;
+  localparam logic [WordW-1:0] IrqEnableWord = 10'h019;
+  localparam logic [WordW-1:0] TsetAWord = 10'h020;
+  localparam logic [WordW-1:0] TsetBWord = 10'h030;
+
+  // channel window offsets
+  localparam int unsigned ChanWordW = CREG_ADDR_W - 2;
+  localparam logic [ChanWordW-1:0] ChanLastLogWord = 6'h06;
+  localparam logic [ChanWordW-1:0] ChanFirstCntWord = 6'h08;
+  localparam logic [ChanWordW-1:0] ChanLastCntWord = 6'h13;
+
+  // field positions
+  localparam int unsigned TsetApplyBit = 8;
+  localparam int unsigned TsetBusyBit = 8;
+  localparam int unsigned PstateAckBit = 8;
+  localparam int unsigned PstateTargetLsb = 16;
+  localparam int unsigned IrqTsetDone = 0;
+  localparam int unsigned IrqPstateDone = 1;
+  localparam int unsigned IrqChanLsb = 8;
+  localparam logic [APB_DATA_W-1:0] IrqWritable = 32'h0000_ff03;
+
+  typedef enum logic [2:0] {
+    TSET_IDLE    = 3'd0,
+    TSET_WAIT    = 3'd1,
+    TSET_SWITCH  = 3'd2,
+    TSET_LOAD    = 3'd3,
+    TSET_RELEASE = 3'd4
+  } tset_state_e;
+
+  // address decode
+  logic                 group_hit;
+  logic                 chan_hit;
+  logic [ ChanIdxW-1:0] chan_idx;
+  logic [ChanWordW-1:0] chan_word;
+  logic [    WordW-1:0] word;
+  logic                 write_en;
+  logic                 tset_hit;
+  logic                 tset_sel;
+  logic [ TsetIdxW-1:0] tset_idx;
+
+  assign group_hit = brg_grg_addr[15:12] == 4'h0;
+  assign chan_hit = brg_grg_addr[15:11] == 5'b00010;
+  assign chan_idx = brg_grg_addr[10:8];
+  assign chan_word = brg_grg_addr[7:2];
+  assign word = brg_grg_addr[11:2];
+  assign write_en = brg_grg_valid && brg_grg_write && group_hit;
+  assign tset_hit  = word[WordW-1:3] == TsetAWord[WordW-1:3] ||
+      word[WordW-1:3] == TsetBWord[WordW-1:3];
+  assign tset_sel = word[WordW-1:3] == TsetBWord[WordW-1:3];
+  assign tset_idx = word[TsetIdxW-1:0];
+
+  // settings
+  ctrl_cfg_t                    cfg_q;
+  timing_t     [           1:0] tset_q;
+  logic        [ FillRowsW-1:0] fill_rows_q;
+  logic                         tset_select_q;
+  logic                         tset_active_q;
+  tset_state_e                  tset_state_q;
+  logic        [           1:0] pstate_req_q;
+  logic        [APB_DATA_W-1:0] irq_enable_q;
+  logic        [           1:0] irq_group_q;
+
+  function automatic logic [APB_DATA_W-1:0] cfg_read(ctrl_cfg_t cfg, logic [WordW-1:0] index);
+    logic [APB_DATA_W-1:0] value;
+    value = '0;
+    case (index)
+      RefCtrlWord: begin
+        value[0]     = cfg.ref_en;
+        value[1]     = cfg.ref_pb_en;
+        value[7:4]   = cfg.ref_postpone_max;
+        value[11:8]  = cfg.ref_pullin_max;
+        value[15:12] = cfg.ref_early_debt;
+      end
+      RfmCtrlWord: begin
+        value[0]     = cfg.rfm_en;
+        value[15:8]  = cfg.rfm_threshold;
+        value[23:16] = cfg.rfm_ref_decrement;
+      end
+      SchedCtrlWord: begin
+        value[7:0]   = cfg.page_idle_close;
+        value[11:8]  = cfg.streak_max;
+        value[21:16] = cfg.drain_max;
+      end
+      WqCtrlWord: begin
+        value[5:0]   = cfg.wq_high_mark;
+        value[13:8]  = cfg.wq_low_mark;
+        value[25:16] = cfg.wq_age_max;
+      end
+      PdCtrlWord: begin
+        value[0]     = cfg.pd_en;
+        value[1]     = cfg.sr_en;
+        value[25:16] = cfg.pd_idle;
+      end
+      SrIdleWord: value[15:0] = cfg.sr_idle;
+      ScrubCtrlWord: begin
+        value[0]     = cfg.scrub_en;
+        value[31:16] = cfg.scrub_interval;
+      end
+      DfiCtrlWord: begin
+        value[4:0]   = cfg.dfi_t_rddata_en;
+        value[12:8]  = cfg.dfi_t_wrdata;
+        value[20:16] = cfg.dfi_t_rdlat_max;
+        value[31:24] = cfg.rd_timeout;
+      end
+      default:    value = '0;
+    endcase
+    return value;
+  endfunction
+
+  function automatic ctrl_cfg_t cfg_write(ctrl_cfg_t cfg, logic [WordW-1:0] index,
+                                          logic [APB_DATA_W-1:0] value);
+    ctrl_cfg_t next;
+    next = cfg;
+    case (index)
+      RefCtrlWord: begin
+        next.ref_en           = value[0];
+        next.ref_pb_en        = value[1];
+        next.ref_postpone_max = value[7:4];
+        next.ref_pullin_max   = value[11:8];
+        next.ref_early_debt   = value[15:12];
+      end
+      RfmCtrlWord: begin
+        next.rfm_en            = value[0];
+        next.rfm_threshold     = value[15:8];
+        next.rfm_ref_decrement = value[23:16];
+      end
+      SchedCtrlWord: begin
+        next.page_idle_close = value[7:0];
+        next.streak_max      = value[11:8];
+        next.drain_max       = value[21:16];
+      end
+      WqCtrlWord: begin
+        next.wq_high_mark = value[5:0];
+        next.wq_low_mark  = value[13:8];
+        next.wq_age_max   = value[25:16];
+      end
+      PdCtrlWord: begin
+        next.pd_en   = value[0];
+        next.sr_en   = value[1];
+        next.pd_idle = value[25:16];
+      end
+      SrIdleWord: next.sr_idle = value[15:0];
+      ScrubCtrlWord: begin
+        next.scrub_en       = value[0];
+        next.scrub_interval = value[31:16];
+      end
+      DfiCtrlWord: begin
+        next.dfi_t_rddata_en = value[4:0];
+        next.dfi_t_wrdata    = value[12:8];
+        next.dfi_t_rdlat_max = value[20:16];
+        next.rd_timeout      = value[31:24];
+      end
+      default:    next = cfg;
+    endcase
+    return next;
+  endfunction
+
+  function automatic logic [APB_DATA_W-1:0] tset_read(timing_t t, logic [TsetIdxW-1:0] index);
+    logic [APB_DATA_W-1:0] value;
+    value = '0;
+    case (index)
+      3'd0: value = {t.t_rrd, t.t_rp, t.t_ras, t.t_rc};
+      3'd1: value = {t.t_rcd_wr, t.t_rcd_rd, t.t_ccd, t.t_faw};
+      3'd2: value = {t.t_rtp, t.t_wtr, t.t_wl, t.t_rl};
+      3'd3: value = {t.t_mrd, t.t_rrefd, t.t_rtrs, t.t_wr};
+      3'd4: value[7:0] = t.t_xp;
+      3'd5: begin
+        value[9:0]   = t.t_rfc_pb;
+        value[25:16] = t.t_rfc_ab;
+      end
+      3'd6: begin
+        value[9:0]   = t.t_rfm_pb;
+        value[25:16] = t.t_xs;
+      end
+      3'd7: begin
+        value[11:0]  = t.t_refi_pb;
+        value[27:16] = t.t_refi;
+      end
+      default: value = '0;
+    endcase
+    return value;
+  endfunction
+
+  function automatic timing_t tset_write(timing_t t, logic [TsetIdxW-1:0] index,
+                                         logic [APB_DATA_W-1:0] value);
+    timing_t next;
+    next = t;
+    case (index)
+      3'd0:    {next.t_rrd, next.t_rp, next.t_ras, next.t_rc} = value;
+      3'd1:    {next.t_rcd_wr, next.t_rcd_rd, next.t_ccd, next.t_faw} = value;
+      3'd2:    {next.t_rtp, next.t_wtr, next.t_wl, next.t_rl} = value;
+      3'd3:    {next.t_mrd, next.t_rrefd, next.t_rtrs, next.t_wr} = value;
+      3'd4:    next.t_xp = value[7:0];
+      3'd5: begin
+        next.t_rfc_pb = value[9:0];
+        next.t_rfc_ab = value[25:16];
+      end
+      3'd6: begin
+        next.t_rfm_pb = value[9:0];
+        next.t_xs     = value[25:16];
+      end
+      3'd7: begin
+        next.t_refi_pb = value[11:0];
+        next.t_refi    = value[27:16];
+      end
+      default: next = t;
+    endcase
+    return next;
+  endfunction
+
+  // A timing set is locked while it drives the channels and while an apply runs.
+  logic tset_busy;
+  logic tset_locked;
+  logic tset_apply;
+  logic write_refused;
+
+  assign tset_busy = tset_state_q != TSET_IDLE;
+  assign tset_locked = tset_hit && (tset_busy || tset_sel == tset_active_q);
+  assign tset_apply = write_en && word == TsetCtrlWord && !tset_busy && brg_grg_wdata[TsetApplyBit];
+  assign write_refused = tset_locked || (word == TsetCtrlWord && tset_busy);
+
+  // shared control registers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_q <= CTRL_CFG_DEFAULT;
+    end else if (write_en && word >= RefCtrlWord && word <= DfiCtrlWord) begin
+      cfg_q <= cfg_write(cfg_q, word, brg_grg_wdata);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_rows_q <= FillRowsW'(65536);
+    end else if (write_en && word == FillRowsWord) begin
+      fill_rows_q <= brg_grg_wdata[FillRowsW-1:0];
+    end
+  end
+
+  // timing sets
+  for (genvar set = 0; set < 2; set++) begin : gen_tset
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        tset_q[set] <= TIMING_DEFAULT;
+      end else if (write_en && tset_hit && !tset_locked && tset_sel == 1'(set)) begin
+        tset_q[set] <= tset_write(tset_q[set], tset_idx, brg_grg_wdata);
+      end
+    end
+  end
+
+  // timing-set apply
+  logic all_ack_q;
+  logic no_ack_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      all_ack_q <= 1'b0;
+      no_ack_q  <= 1'b1;
+    end else begin
+      all_ack_q <= &chn_grp_tset_ack;
+      no_ack_q  <= ~|chn_grp_tset_ack;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tset_state_q  <= TSET_IDLE;
+      tset_select_q <= 1'b0;
+      tset_active_q <= 1'b0;
+    end else begin
+      if (write_en && word == TsetCtrlWord && !tset_busy) tset_select_q <= brg_grg_wdata[0];
+
+      case (tset_state_q)
+        TSET_IDLE:    if (tset_apply) tset_state_q <= TSET_WAIT;
+        TSET_WAIT:    if (all_ack_q) tset_state_q <= TSET_SWITCH;
+        TSET_SWITCH:  tset_state_q <= TSET_LOAD;
+        TSET_LOAD:    tset_state_q <= TSET_RELEASE;
+        TSET_RELEASE: if (no_ack_q) tset_state_q <= TSET_IDLE;
+        default:      tset_state_q <= TSET_IDLE;
+      endcase
+
+      if (tset_state_q == TSET_SWITCH) tset_active_q <= tset_select_q;
+    end
+  end
+
+  // broadcast copy of the active set, changed only while every channel is quiesced
+  timing_t timing_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      timing_q <= TIMING_DEFAULT;
+    end else if (tset_state_q == TSET_SWITCH) begin
+      timing_q <= tset_q[tset_select_q];
+    end
+  end
+
+  assign grp_chn_timing = timing_q;
+  assign grp_chn_cfg = cfg_q;
+  assign grp_chn_fill_rows = fill_rows_q;
+  assign grp_chn_tset_req = tset_state_q == TSET_WAIT || tset_state_q == TSET_SWITCH ||
+      tset_state_q == TSET_LOAD;
+  assign grp_chn_tset_load = tset_state_q == TSET_LOAD;
+
+  // power state
+  pwr_state_e pwr_req_q;
+  pwr_state_e pwr_target_q;
+  pwr_state_e pwr_state_q;
+  logic       pwr_ack_q;
+  pwr_state_e pwr_port;
+  pwr_state_e pwr_reg;
+  logic       pwr_agree;
+  logic       pwr_reached;
+
+  // the reserved encoding counts as self-refresh
+  function automatic pwr_state_e pwr_clamp(logic [1:0] value);
+    return (value > 2'(PWR_SELF_REF)) ? PWR_SELF_REF : pwr_state_e'(value);
+  endfunction
+
+  always_comb begin
+    pwr_port    = pwr_clamp(pwr_req_q);
+    pwr_reg     = pwr_clamp(pstate_req_q);
+    pwr_agree   = 1'b1;
+    pwr_reached = 1'b1;
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      pwr_agree   = pwr_agree && chn_grp_pwr_state[channel] == chn_grp_pwr_state[0];
+      pwr_reached = pwr_reached && chn_grp_pwr_state[channel] == pwr_target_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pwr_req_q    <= PWR_ACTIVE;
+      pwr_target_q <= PWR_ACTIVE;
+      pwr_state_q  <= PWR_ACTIVE;
+      pwr_ack_q    <= 1'b1;
+      pstate_req_q <= 2'(PWR_ACTIVE);
+    end else begin
+      pwr_req_q    <= pwr_req;
+      pwr_target_q <= (pwr_reg > pwr_port) ? pwr_reg : pwr_port;
+      pwr_ack_q    <= pwr_reached;
+      if (pwr_agree) pwr_state_q <= chn_grp_pwr_state[0];
+      if (write_en && word == PstateReqWord) pstate_req_q <= brg_grg_wdata[1:0];
+    end
+  end
+
+  assign grp_chn_pwr_req = pwr_target_q;
+  assign pwr_state = pwr_state_q;
+  assign pwr_ack = pwr_ack_q;
+
+  // interrupt
+  logic [           1:0] irq_group_set;
+  logic [           1:0] irq_group_clear;
+  logic [APB_DATA_W-1:0] irq_status;
+  logic                  irq_q;
+
+  always_comb begin
+    irq_group_set = '0;
+    irq_group_set[IrqTsetDone] = tset_state_q == TSET_RELEASE && no_ack_q;
+    irq_group_set[IrqPstateDone] = pwr_reached && !pwr_ack_q;
+    irq_group_clear = (write_en && word == IrqStatusWord) ? brg_grg_wdata[1:0] : '0;
+    irq_status = '0;
+    irq_status[1:0] = irq_group_q;
+    irq_status[IrqChanLsb+:NUM_CHANNELS] = chn_grp_irq;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_group_q  <= '0;
+      irq_enable_q <= 32'h0000_ff00;
+      irq_q        <= 1'b0;
+    end else begin
+      if (|irq_group_set || |irq_group_clear) begin
+        irq_group_q <= (irq_group_q & ~irq_group_clear) | irq_group_set;
+      end
+      if (write_en && word == IrqEnableWord) irq_enable_q <= brg_grg_wdata & IrqWritable;
+      irq_q <= |(irq_status & irq_enable_q);
+    end
+  end
+
+  assign irq = irq_q;
+
+  // group read data
+  logic [APB_DATA_W-1:0] group_rdata;
+  logic                  group_mapped;
+
+  always_comb begin
+    group_rdata  = '0;
+    group_mapped = 1'b1;
+    if (tset_hit) begin
+      group_rdata = tset_read(tset_q[tset_sel], tset_idx);
+    end else begin
+      case (word)
+        IdWord: begin
+          group_rdata[0]     = ECC_EN;
+          group_rdata[1]     = GUARD_EN;
+          group_rdata[2]     = RFM_EN;
+          group_rdata[3]     = COUNTERS_EN;
+          group_rdata[11:8]  = 4'(NUM_CHANNELS);
+          group_rdata[31:16] = Version;
+        end
+        RefCtrlWord, RfmCtrlWord, SchedCtrlWord, WqCtrlWord, PdCtrlWord, SrIdleWord,
+            ScrubCtrlWord, DfiCtrlWord:
+        group_rdata = cfg_read(cfg_q, word);
+        FillRowsWord: group_rdata[FillRowsW-1:0] = fill_rows_q;
+        TsetCtrlWord: group_rdata[0] = tset_select_q;
+        TsetStatusWord: begin
+          group_rdata[0]           = tset_active_q;
+          group_rdata[TsetBusyBit] = tset_busy;
+        end
+        PstateReqWord: group_rdata[1:0] = pstate_req_q;
+        PstateStatusWord: begin
+          group_rdata[1:0]                = pwr_state_q;
+          group_rdata[PstateAckBit]       = pwr_ack_q;
+          group_rdata[PstateTargetLsb+:2] = pwr_target_q;
+        end
+        IrqStatusWord: group_rdata = irq_status;
+        IrqEnableWord: group_rdata = irq_enable_q;
+        default: group_mapped = 1'b0;
+      endcase
+    end
+  end
+
+  // channel windows
+  logic chan_mapped;
+
+  assign chan_mapped = chan_word <= ChanLastLogWord ||
+      (chan_word >= ChanFirstCntWord && chan_word <= ChanLastCntWord);
+
+  always_comb begin
+    grp_chn_reg_valid = '0;
+    grp_chn_reg_valid[chan_idx] = brg_grg_valid && chan_hit && chan_mapped;
+  end
+
+  assign grp_chn_reg_write = brg_grg_write;
+  assign grp_chn_reg_addr  = brg_grg_addr[CREG_ADDR_W-1:0];
+  assign grp_chn_reg_wdata = brg_grg_wdata;
+
+  // response
+  logic                  rsp_valid_q;
+  logic                  rsp_error_q;
+  logic                  rsp_chan_q;
+  logic [  ChanIdxW-1:0] rsp_chan_idx_q;
+  logic [APB_DATA_W-1:0] rsp_rdata_q;
+  logic                  access_error;
+
+  always_comb begin
+    if (group_hit) begin
+      access_error = !group_mapped || (brg_grg_write && write_refused);
+    end else if (chan_hit) begin
+      access_error = !chan_mapped;
+    end else begin
+      access_error = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_valid_q    <= 1'b0;
+      rsp_error_q    <= 1'b0;
+      rsp_chan_q     <= 1'b0;
+      rsp_chan_idx_q <= '0;
+      rsp_rdata_q    <= '0;
+    end else begin
+      rsp_valid_q <= brg_grg_valid;
+      if (brg_grg_valid) begin
+        rsp_error_q    <= access_error;
+        rsp_chan_q     <= chan_hit && !access_error && !brg_grg_write;
+        rsp_chan_idx_q <= chan_idx;
+        rsp_rdata_q    <= (group_hit && !access_error && !brg_grg_write) ? group_rdata : '0;
+      end
+    end
+  end
+
+  assign grg_brg_valid = rsp_valid_q;
+  assign grg_brg_error = rsp_error_q;
+  assign grg_brg_rdata = rsp_chan_q ? chn_grp_reg_rdata[rsp_chan_idx_q] : rsp_rdata_q;
+
+endmodule
