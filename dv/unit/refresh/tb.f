@@ -1,0 +1,2 @@
+refresh_model_pkg.sv
+tb.sv

@@ -1,0 +1,297 @@
+module lbn_refresh
+  import lbn_pkg::*;
+#(
+    parameter bit RFM_EN = 1'b1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input timing_t    grp_chn_timing,
+    input ctrl_cfg_t  grp_chn_cfg,
+    input temp_rate_e dfi_temp_rate,
+
+    // channel mode
+    input  logic                 ini_ref_run,
+    input  logic                 pwr_ref_pay,
+    input  logic                 pwr_ref_freeze,
+    input  logic                 pwr_ref_sr_exit,
+    input  logic                 pwr_ref_chan_idle,
+    input  logic [NUM_BANKS-1:0] mnt_ref_bank_load,
+    input  logic [NUM_BANKS-1:0] mnt_ref_bank_hit,
+    input  logic [NUM_BANKS-1:0] mnt_ref_bank_open,
+    output logic                 ref_pwr_owed,
+    output logic                 ref_pwr_need,
+
+    // requests to the bank engine
+    output logic [NUM_BANKS-1:0] ref_bke_req,
+    output logic [NUM_BANKS-1:0] ref_bke_urgent,
+    output logic [NUM_BANKS-1:0] ref_bke_rfm_req,
+    output logic                 ref_bke_refab_req,
+
+    // issued commands
+    input logic  bke_ref_refpb_done,
+    input bank_t bke_ref_refpb_bank,
+    input logic  bke_ref_refab_done,
+    input logic  bke_ref_rfm_done,
+    input bank_t bke_ref_rfm_bank,
+    input logic  bke_ref_act,
+    input bank_t bke_ref_act_bank
+);
+
+  localparam int unsigned IntervalW = 14;
+  localparam int unsigned WideW = IntervalW + 3;
+
+  typedef logic signed [REF_DEBT_W-1:0] debt_t;
+  typedef logic [IntervalW-1:0] interval_t;
+
+  localparam debt_t DebtTop = debt_t'(2 ** (REF_DEBT_W - 1) - 1);
+
+  // The rate and the base interval are registered at the input, so each cycle
+  // counts at the rate shown in the cycle before.
+  temp_rate_e rate_q;
+  logic faster_q;
+  logic slower_q;
+  logic [1:0] shift_q;
+  logic [11:0] base_interval;
+  logic [11:0] base_q;
+  logic base_new_q;
+
+  assign base_interval = grp_chn_cfg.ref_pb_en ? grp_chn_timing.t_refi_pb : grp_chn_timing.t_refi;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rate_q     <= TEMP_RATE_1X;
+      faster_q   <= 1'b0;
+      slower_q   <= 1'b0;
+      shift_q    <= '0;
+      base_q     <= '0;
+      base_new_q <= 1'b0;
+    end else begin
+      rate_q <= dfi_temp_rate;
+      faster_q <= dfi_temp_rate > rate_q;
+      slower_q <= dfi_temp_rate < rate_q;
+      shift_q <= (dfi_temp_rate > rate_q) ? 2'(dfi_temp_rate - rate_q) : 2'(rate_q - dfi_temp_rate);
+      base_q <= base_interval;
+      base_new_q <= base_interval != base_q;
+    end
+  end
+
+  // interval of the current rate, in DRAM clocks
+  interval_t interval;
+
+  always_comb begin
+    case (rate_q)
+      TEMP_RATE_HALF: interval = {1'b0, base_q, 1'b0};
+      TEMP_RATE_2X:   interval = interval_t'(base_q[11:1]);
+      TEMP_RATE_4X:   interval = interval_t'(base_q[11:2]);
+      default:        interval = interval_t'(base_q);
+    endcase
+  end
+
+  // rate and interval changes
+  logic      [WideW-1:0] scaled_up;
+  interval_t             scaled_down;
+  interval_t             left_q;
+  interval_t             start;
+  logic                  running;
+  logic                  tick;
+  bank_t                 tick_bank_q;
+
+  assign running = ini_ref_run && grp_chn_cfg.ref_en && !pwr_ref_freeze;
+  assign scaled_up = WideW'(left_q) << shift_q;
+  assign scaled_down = left_q >> shift_q;
+
+  // The counter holds the DRAM clocks left to the next tick. A rate change
+  // scales them by the ratio of the two intervals, rounded toward the tick,
+  // and a rise takes three more off for the rounding of the intervals and the
+  // cycle just counted at the old rate. A new timing set or refresh mode makes
+  // a tick at once, because the time left cannot be scaled without a divide.
+  always_comb begin
+    start = left_q;
+    if (!ini_ref_run) begin
+      start = interval;
+    end else if (base_new_q) begin
+      start = '0;
+    end else if (faster_q) begin
+      start = (scaled_down > interval_t'(3)) ? scaled_down - interval_t'(3) : '0;
+    end else if (slower_q) begin
+      start = (scaled_up[WideW-1:IntervalW] != '0) ? '1 : interval_t'(scaled_up);
+    end
+  end
+
+  // two DRAM clocks pass in every counted cycle
+  assign tick = running && start <= interval_t'(2);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      left_q <= '0;
+    end else if (tick) begin
+      left_q <= start + interval - interval_t'(2);
+    end else if (running) begin
+      left_q <= start - interval_t'(2);
+    end else begin
+      left_q <= start;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tick_bank_q <= '0;
+    end else if (tick) begin
+      tick_bank_q <= tick_bank_q + 1'b1;
+    end
+  end
+
+  // per-bank debt
+  debt_t postpone_max;
+  debt_t pullin_min;
+  debt_t early_debt;
+  logic [NUM_BANKS-1:0] refreshed;
+  logic [NUM_BANKS-1:0] due;
+  debt_t [NUM_BANKS-1:0] debt_q;
+
+  assign postpone_max = debt_t'({1'b0, grp_chn_cfg.ref_postpone_max});
+  assign pullin_min   = -debt_t'({1'b0, grp_chn_cfg.ref_pullin_max});
+  assign early_debt   = debt_t'({1'b0, grp_chn_cfg.ref_early_debt});
+
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      refreshed[bank] = bke_ref_refab_done
+          || (bke_ref_refpb_done && bke_ref_refpb_bank == bank_t'(bank));
+      due[bank] = tick && (!grp_chn_cfg.ref_pb_en || tick_bank_q == bank_t'(bank));
+    end
+  end
+
+  // A tick and a refresh in one cycle cancel. A refresh at the pull-in limit
+  // earns no credit.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      debt_q <= '0;
+    end else begin
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        if (due[bank] && !refreshed[bank] && debt_q[bank] != DebtTop) begin
+          debt_q[bank] <= debt_q[bank] + debt_t'(1);
+        end else if (refreshed[bank] && !due[bank] && debt_q[bank] > pullin_min) begin
+          debt_q[bank] <= debt_q[bank] - debt_t'(1);
+        end
+      end
+    end
+  end
+
+  // activation counters
+  logic [NUM_BANKS-1:0] act_high;
+
+  if (RFM_EN) begin : g_rfm
+    logic [NUM_BANKS-1:0][RFM_CNT_W-1:0] act_count_q;
+
+    for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
+      logic                 act_here;
+      logic                 rfm_here;
+      logic [RFM_CNT_W-1:0] lower;
+      logic [RFM_CNT_W-1:0] remain;
+      logic [RFM_CNT_W-1:0] count_next;
+
+      assign act_here = bke_ref_act && bke_ref_act_bank == bank_t'(bank);
+      assign rfm_here = bke_ref_rfm_done && bke_ref_rfm_bank == bank_t'(bank);
+      // a bank never gets a refresh and an RFMpb in one cycle
+      assign lower = refreshed[bank] ? RFM_CNT_W'(grp_chn_cfg.rfm_ref_decrement)
+          : rfm_here ? RFM_CNT_W'(grp_chn_cfg.rfm_threshold) : '0;
+      assign remain = (act_count_q[bank] > lower) ? act_count_q[bank] - lower : '0;
+
+      // the activation is added after the decrement, as the device may count it
+      always_comb begin
+        count_next = remain;
+        if (act_here && count_next != '1) begin
+          count_next = count_next + 1'b1;
+        end
+      end
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          act_count_q[bank] <= '0;
+        end else if (act_here || refreshed[bank] || rfm_here) begin
+          act_count_q[bank] <= count_next;
+        end
+      end
+
+      assign ref_bke_rfm_req[bank] = grp_chn_cfg.rfm_en && grp_chn_cfg.rfm_threshold != '0
+          && act_count_q[bank] >= RFM_CNT_W'(grp_chn_cfg.rfm_threshold);
+      assign act_high[bank] = grp_chn_cfg.rfm_en && grp_chn_cfg.rfm_ref_decrement != '0
+          && act_count_q[bank] >= RFM_CNT_W'(grp_chn_cfg.rfm_ref_decrement);
+    end
+  end else begin : g_no_rfm
+    logic unused_rfm;
+
+    assign unused_rfm = ^{bke_ref_rfm_done, bke_ref_rfm_bank, bke_ref_act, bke_ref_act_bank};
+    assign ref_bke_rfm_req = '0;
+    assign act_high = '0;
+  end
+
+  // bank conditions
+  logic [NUM_BANKS-1:0] owes;
+  logic [NUM_BANKS-1:0] early;
+  logic [NUM_BANKS-1:0] urgent;
+  logic [NUM_BANKS-1:0] above_floor;
+  logic [NUM_BANKS-1:0] pull_in;
+  logic [3:0] urgent_count;
+  logic [3:0] owes_count;
+
+  always_comb begin
+    urgent_count = '0;
+    owes_count   = '0;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      owes[bank] = debt_q[bank] > debt_t'(0);
+      early[bank] = debt_q[bank] >= early_debt;
+      urgent[bank] = grp_chn_cfg.ref_en && debt_q[bank] >= postpone_max;
+      above_floor[bank] = debt_q[bank] > pullin_min;
+      pull_in[bank]     = pwr_ref_chan_idle && !mnt_ref_bank_load[bank] && !mnt_ref_bank_open[bank]
+          && above_floor[bank];
+      urgent_count = urgent_count + 4'(urgent[bank]);
+      owes_count = owes_count + 4'(owes[bank]);
+    end
+  end
+
+  // the all-bank refresh owed after self-refresh exit
+  logic sr_refab_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sr_refab_q <= 1'b0;
+    end else if (pwr_ref_sr_exit) begin
+      sr_refab_q <= 1'b1;
+    end else if (bke_ref_refab_done) begin
+      sr_refab_q <= 1'b0;
+    end
+  end
+
+  // per-bank mode: idle banks first, busy banks once they close at the early mark
+  logic per_bank;
+  logic all_bank;
+  logic refab_per_bank;
+  logic refab_all_bank;
+
+  assign per_bank = grp_chn_cfg.ref_en && grp_chn_cfg.ref_pb_en;
+  assign all_bank = grp_chn_cfg.ref_en && !grp_chn_cfg.ref_pb_en;
+
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      ref_bke_req[bank] = per_bank && (pull_in[bank]
+          || (owes[bank] && (pwr_ref_pay || !mnt_ref_bank_load[bank]
+          || (early[bank] && !mnt_ref_bank_hit[bank]))));
+    end
+  end
+
+  // A bank whose activation count reaches the refresh decrement also refreshes
+  // at once, pulled in if need be. That refresh is owed anyway, and a busy bank
+  // left to postpone would collect activations until an RFMpb.
+  assign ref_bke_urgent = per_bank ? (urgent | (act_high & above_floor)) : '0;
+  assign refab_per_bank = per_bank && (urgent_count >= 4'd2 || (pwr_ref_pay && owes_count >= 4'd2));
+  assign refab_all_bank = all_bank && ((|urgent) || (|(owes & early))
+      || ((|owes) && (pwr_ref_pay || pwr_ref_chan_idle))
+      || (pwr_ref_chan_idle && !(|mnt_ref_bank_load) && (&above_floor)));
+  assign ref_bke_refab_req = sr_refab_q || refab_per_bank || refab_all_bank;
+
+  assign ref_pwr_owed = (grp_chn_cfg.ref_en && (|owes)) || sr_refab_q;
+  assign ref_pwr_need = ref_pwr_owed || (|ref_bke_rfm_req);
+
+endmodule
