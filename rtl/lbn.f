@@ -25,3 +25,12 @@ lbn_txq_core.sv
 lbn_txn_queue.sv
 lbn_hazard.sv
 lbn_ingress.sv
+lbn_refresh.sv
+lbn_power.sv
+lbn_init_seq.sv
+lbn_maint.sv
+lbn_chan_regs.sv
+lbn_channel.sv
+lbn_apb_bridge.sv
+lbn_grp_regs.sv
+lbn_group.sv

@@ -12,3 +12,7 @@ chk/lbn_read_output_chk.sv
 chk/lbn_dfi_data_chk.sv
 chk/lbn_wbuf_chk.sv
 chk/lbn_scrub_chk.sv
+chk/lbn_apb_bridge_chk.sv
+chk/lbn_init_seq_chk.sv
+chk/lbn_power_chk.sv
+chk/lbn_refresh_chk.sv

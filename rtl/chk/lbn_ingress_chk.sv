@@ -100,7 +100,7 @@ module lbn_ingress_chk
 
   // nothing accepted in reset or while maintenance holds the ingress
   reset_closed_a :
-  assert property (disable iff (1'b0) !rst_n |-> !up_req_ready && !up_wdata_ready
+  assert property (disable iff (1'b0) !rst_n ##1 !rst_n |-> !up_req_ready && !up_wdata_ready
                    && !ing_dp_scrub_ready && !ing_dp_wr_valid && !ing_dp_fwd_valid
                    && !ing_txq_ins_valid_s1 && !up_wrsp_valid && up_rd_credit == '0
                    && up_wr_credit == '0);

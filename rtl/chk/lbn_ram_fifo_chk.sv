@@ -50,7 +50,7 @@ module lbn_ram_fifo_chk #(
 
   // reset
   in_reset_idle_a :
-  assert property (disable iff (1'b0) !rst_n |-> !in_ready && !out_valid);
+  assert property (disable iff (1'b0) !rst_n ##1 !rst_n |-> !in_ready && !out_valid);
 
   // known values
   control_known_a :

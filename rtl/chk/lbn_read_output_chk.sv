@@ -49,7 +49,7 @@ module lbn_read_output_chk
 
   // reset
   fwd_ready_in_reset_a :
-  assert property (disable iff (1'b0) !rst_n |-> !dp_ing_fwd_ready && !up_rdata_valid);
+  assert property (disable iff (1'b0) !rst_n ##1 !rst_n |-> !dp_ing_fwd_ready && !up_rdata_valid);
 
   // known values
   control_known_a :

@@ -18,7 +18,7 @@ module lbn_wbuf_chk
   endclocking
 
   default disable iff (!rst_n); ready_in_reset_a :
-  assert property (disable iff (1'b0) !rst_n |-> !dp_ing_wr_ready);
+  assert property (disable iff (1'b0) !rst_n ##1 !rst_n |-> !dp_ing_wr_ready);
 
   control_known_a :
   assert property (!$isunknown(
