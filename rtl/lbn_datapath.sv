@@ -238,12 +238,12 @@ module lbn_datapath
     assign dp_crg_scrub_fix = 1'b0;
   end
 
-  // status
-  assign dp_mnt_busy = read_busy;
+  // status, with write data still owed to the DFI counted as busy
+  assign dp_mnt_busy = read_busy || drain_pending || dfi_wrdata_en || bke_dp_wr_start_valid;
   assign dp_crg_wr_beat = dfi_wrdata_en;
 
   logic unused_datapath;
-  assign unused_datapath = ^{grp_chn_timing, grp_chn_cfg, drain_pending, merge_mask_read_valid,
+  assign unused_datapath = ^{grp_chn_timing, grp_chn_cfg, merge_mask_read_valid,
       merge_mask_read_address};
 
 endmodule
