@@ -1,0 +1,415 @@
+#include "harness.h"
+
+#include <algorithm>
+#include <cstdio>
+
+#include "Vlbn_tb_top.h"
+#include "event_log.h"
+#include "regmap.h"
+#include "verilated.h"
+#if VM_TRACE
+#include "verilated_vcd_c.h"
+#endif
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
+
+namespace lbn {
+
+int64_t Options::get(const std::string& name, int64_t fallback) const {
+  std::string key = "+" + name + "=";
+  for (const auto& arg : args) {
+    if (arg.compare(0, key.size(), key) == 0) return std::stoll(arg.substr(key.size()), nullptr, 0);
+  }
+  return fallback;
+}
+
+std::string Options::get_string(const std::string& name, const std::string& fallback) const {
+  std::string key = "+" + name + "=";
+  for (const auto& arg : args) {
+    if (arg.compare(0, key.size(), key) == 0) return arg.substr(key.size());
+  }
+  return fallback;
+}
+
+bool Options::has(const std::string& name) const {
+  std::string flag = "+" + name;
+  for (const auto& arg : args) {
+    if (arg == flag || arg.compare(0, flag.size() + 1, flag + "=") == 0) return true;
+  }
+  return false;
+}
+
+Harness::Harness(const Options& options) : options_(options), rng_(options.seed) {
+  context_ = std::make_unique<VerilatedContext>();
+  std::vector<const char*> argv;
+  argv.push_back("lbn_harness");
+  for (const auto& arg : options_.args) argv.push_back(arg.c_str());
+  context_->commandArgs(static_cast<int>(argv.size()), argv.data());
+  context_->randSeed(static_cast<int>(options_.seed & 0x7fffffff));
+  context_->fatalOnError(false);
+  context_->errorLimit(1 << 30);
+  top_ = std::make_unique<Vlbn_tb_top>(context_.get(), "top");
+  io_ = std::make_unique<DutIo>(top_.get());
+
+#if VM_TRACE
+  if (!options_.vcd.empty()) {
+    context_->traceEverOn(true);
+    vcd_ = new VerilatedVcdC;
+    top_->trace(vcd_, 99);
+    vcd_->open(options_.vcd.c_str());
+  }
+#endif
+
+  // Both resets are asserted from time zero with a falling edge, because an
+  // input that starts low gives the asynchronous resets no event.
+  io_->set_clk(false);
+  io_->set_pclk(false);
+  io_->set_rst_n(true);
+  io_->set_presetn(true);
+  io_->set_apb(false, false, false, 0, 0);
+  io_->set_pwr_req(PWR_ACTIVE);
+  top_->eval();
+  io_->set_rst_n(false);
+  io_->set_presetn(false);
+  top_->eval();
+
+  build_ = io_->build();
+  timing_ = io_->timing_default();
+  cfg_ = io_->ctrl_default();
+  fill_rows_ = static_cast<unsigned>(options_.get("fill_rows", 16));
+  reset_grace_ = static_cast<uint64_t>(options_.get("reset_grace", 1));
+
+  for (int ch = 0; ch < kChannels; ++ch) {
+    device_[ch] = std::make_unique<DeviceModel>(ch, *this, options_.seed, build_);
+    phy_[ch] = std::make_unique<PhyModel>(ch, *this, *device_[ch], *io_, observers_, options_.seed);
+    up_[ch] = std::make_unique<Upstream>(ch, *this, *io_, observers_, options_.seed);
+  }
+  apb_ = std::make_unique<ApbDriver>(*io_, observers_);
+  if (options_.has("log")) {
+    event_log_ = std::make_unique<EventLog>(static_cast<unsigned>(options_.get("log", 0xff)),
+                                            static_cast<uint64_t>(options_.get("log_from", 0)));
+    observers_.push_back(event_log_.get());
+  }
+  apply_model_settings();
+  shadow_bases();
+
+  next_clk_edge_ = options_.clk_ps / 2;
+  next_pclk_edge_ = options_.pclk_ps / 2 + 137;
+  drive_core();
+  top_->eval();
+}
+
+Harness::~Harness() {
+#if VM_TRACE
+  if (vcd_) {
+    vcd_->close();
+    delete vcd_;
+  }
+#endif
+  top_->final();
+#if VM_COVERAGE
+  context_->coveragep()->write(context_->coverageFilename());
+#endif
+}
+
+void Harness::apply_model_settings() {
+  for (int ch = 0; ch < kChannels; ++ch) {
+    device_[ch]->set_timing(timing_);
+    device_[ch]->set_cfg(cfg_);
+    phy_[ch]->set_cfg(cfg_);
+  }
+}
+
+void Harness::shadow_bases() {
+  for (int ch = 0; ch < kChannels; ++ch) {
+    DeviceModel* device = device_[ch].get();
+    Shadow& shadow = up_[ch]->shadow;
+    if (build_.ecc) {
+      shadow.base = [this](uint32_t line) {
+        ShadowLine known;
+        if (line_row(line) < fill_rows_) known.known = {~0ull, ~0ull};
+        return known;
+      };
+      shadow.refilled = [this](uint32_t line) { return line_row(line) < fill_rows_; };
+    } else {
+      shadow.base = [device](uint32_t line) {
+        LineData data = device->initial_line(line);
+        ShadowLine known;
+        for (int i = 0; i < kLineBytes; ++i) known.byte[i] = static_cast<uint8_t>(data.word[i / 8] >> (8 * (i % 8)));
+        known.known = {~0ull, ~0ull};
+        return known;
+      };
+      shadow.refilled = [](uint32_t) { return false; };
+    }
+  }
+}
+
+void Harness::violation(int ch, uint64_t cycle, int slot, const std::string& cmd, const std::string& rule,
+                        const std::string& detail) {
+  ++violations_;
+  if (violations_ <= static_cast<uint64_t>(options_.max_violations)) {
+    std::printf("VIOLATION cycle %llu slot %d ch%d %s: %s: %s\n", static_cast<unsigned long long>(cycle), slot, ch,
+                cmd.c_str(), rule.c_str(), detail.c_str());
+  }
+  if (failure_.empty()) {
+    failure_ = "device or PHY rule " + rule + " broken on ch" + std::to_string(ch) + " at cycle " +
+               std::to_string(cycle) + " (" + cmd + ")";
+  }
+}
+
+void Harness::expect_error(const std::string& text) { expected_errors_.push_back({text, 0}); }
+
+uint64_t Harness::expected_error_count(const std::string& text) const {
+  for (const auto& expected : expected_errors_) {
+    if (expected.first == text) return expected.second;
+  }
+  return 0;
+}
+
+void Harness::error(const std::string& message) {
+  for (auto& expected : expected_errors_) {
+    if (message.find(expected.first) == std::string::npos) continue;
+    ++expected.second;
+    std::printf("EXPECTED %s\n", message.c_str());
+    return;
+  }
+  ++errors_;
+  if (errors_ <= static_cast<uint64_t>(options_.max_violations)) std::printf("ERROR %s\n", message.c_str());
+  if (failure_.empty()) failure_ = message;
+}
+
+void Harness::info(const std::string& message) {
+  if (options_.verbose) std::printf("INFO %s\n", message.c_str());
+}
+
+void Harness::fail_now() { throw TestFailure(failure_); }
+
+void Harness::sample_core() {
+  // Flops reset by an internal synchronized reset that starts low see no
+  // edge, so outputs are defined only after the first clock edge in reset.
+  if (cycle_ < reset_grace_) return;
+  for (int ch = 0; ch < kChannels; ++ch) {
+    phy_[ch]->sample(cycle_);
+    up_[ch]->sample(cycle_);
+  }
+  for (auto* o : observers_) o->on_cycle_end(cycle_);
+}
+
+void Harness::drive_core() {
+  for (int ch = 0; ch < kChannels; ++ch) {
+    phy_[ch]->drive(cycle_);
+    up_[ch]->drive(cycle_);
+  }
+}
+
+void Harness::advance_edge() {
+  uint64_t t = std::min(next_clk_edge_, next_pclk_edge_);
+  bool clk_edge = t == next_clk_edge_;
+  bool pclk_edge = t == next_pclk_edge_;
+  bool clk_rise = clk_edge && !io_->clk();
+  bool pclk_rise = pclk_edge && !io_->pclk();
+
+  if (clk_rise) sample_core();
+  if (pclk_rise && !apb_reset_) apb_->sample();
+
+  time_ps_ = t;
+  context_->time(t);
+  if (clk_edge) io_->set_clk(!io_->clk());
+  if (pclk_edge) io_->set_pclk(!io_->pclk());
+  top_->eval();
+  check_assertions();
+
+  if (clk_rise) {
+    ++cycle_;
+    drive_core();
+  }
+  if (pclk_rise) ++pclk_cycle_;
+  if (pclk_rise && !apb_reset_) apb_->drive();
+  if (clk_rise || pclk_rise) {
+    top_->eval();
+    check_assertions();
+  }
+#if VM_TRACE
+  if (vcd_) vcd_->dump(t);
+#endif
+
+  if (clk_edge) next_clk_edge_ += options_.clk_ps / 2;
+  if (pclk_edge) next_pclk_edge_ += options_.pclk_ps / 2;
+}
+
+void Harness::check_assertions() {
+  int count = context_->errorCount();
+  if (count == assertion_errors_) return;
+  int fresh = count - assertion_errors_;
+  assertion_errors_ = count;
+  if (cycle_ < reset_grace_) {
+    std::printf("NOTE %d assertion failures before the first clock edge in reset are not counted\n", fresh);
+    return;
+  }
+  error("cycle " + std::to_string(cycle_) + ": " + std::to_string(fresh) + " assertion failures in the design");
+}
+
+void Harness::step(uint64_t cycles) {
+  uint64_t target = cycle_ + cycles;
+  while (cycle_ < target) {
+    advance_edge();
+    if (!failure_.empty()) fail_now();
+    if (cycle_ >= options_.max_cycles) {
+      failure_ = "watchdog: " + std::to_string(options_.max_cycles) + " cycles";
+      fail_now();
+    }
+  }
+}
+
+void Harness::wait_until(const std::function<bool()>& done, uint64_t limit, const std::string& what) {
+  uint64_t start = cycle_;
+  while (!done()) {
+    if (cycle_ - start >= limit) {
+      error("time-out after " + std::to_string(limit) + " cycles waiting for " + what);
+      fail_now();
+    }
+    step();
+  }
+}
+
+void Harness::wait_pclk(uint64_t cycles) {
+  uint64_t target = pclk_cycle_ + cycles;
+  while (pclk_cycle_ < target) step();
+}
+
+void Harness::set_core_reset(bool asserted) {
+  core_reset_ = asserted;
+  io_->set_rst_n(!asserted);
+  top_->eval();
+  for (auto* o : observers_) o->on_core_reset(cycle_, asserted);
+}
+
+void Harness::set_apb_reset(bool asserted) {
+  apb_reset_ = asserted;
+  if (asserted) apb_->reset();
+  io_->set_presetn(!asserted);
+  top_->eval();
+  for (auto* o : observers_) o->on_apb_reset(cycle_, asserted);
+}
+
+void Harness::reset_both(uint64_t cycles) {
+  set_core_reset(true);
+  set_apb_reset(true);
+  step(cycles);
+  wait_pclk(2);
+  set_apb_reset(false);
+  set_core_reset(false);
+}
+
+bool Harness::apb_write(uint32_t addr, uint32_t data, uint64_t limit) {
+  auto op = apb_->write(addr, data);
+  char what[64];
+  std::snprintf(what, sizeof what, "APB write 0x%04x", addr);
+  wait_until([&] { return op->done; }, limit, what);
+  return !op->slverr && !op->abandoned;
+}
+
+uint32_t Harness::apb_read(uint32_t addr, bool* slverr, uint64_t limit) {
+  auto op = apb_->read(addr);
+  char what[64];
+  std::snprintf(what, sizeof what, "APB read 0x%04x", addr);
+  wait_until([&] { return op->done; }, limit, what);
+  if (slverr) *slverr = op->slverr || op->abandoned;
+  return op->rdata;
+}
+
+void Harness::program_ctrl() {
+  for (const auto& [addr, value] : regmap::ctrl_writes(cfg_)) {
+    if (!apb_write(addr, value)) error("APB write to a control register answered with PSLVERR");
+  }
+  apply_model_settings();
+}
+
+void Harness::write_timing_set(unsigned set, const Timing& timing) {
+  for (const auto& [addr, value] : regmap::timing_writes(set, timing)) {
+    if (!apb_write(addr, value)) error("APB write to a timing-set register answered with PSLVERR");
+  }
+}
+
+void Harness::start_init() {
+  reset_both();
+  program_fill_rows();
+}
+
+void Harness::program_fill_rows() {
+  // the APB side answers PSLVERR until it has seen the core leave reset
+  bool written = false;
+  for (int attempt = 0; attempt < 8 && !written; ++attempt) {
+    written = apb_write(LBN_FILL_ROWS, fill_rows_);
+    if (!written) wait_pclk(4);
+  }
+  if (!written) error("fill-row register write answered with PSLVERR after the resets");
+}
+
+void Harness::bring_up(uint64_t limit) {
+  start_init();
+  finish_init(limit);
+}
+
+void Harness::finish_init(uint64_t limit) {
+  wait_until(
+      [&] {
+        for (int ch = 0; ch < kChannels; ++ch) {
+          if (up_[ch]->init_busy()) return false;
+        }
+        return true;
+      },
+      limit, "up_init_busy to fall on every channel");
+  for (int ch = 0; ch < kChannels; ++ch) {
+    if (!device_[ch]->initialized()) error("ch" + std::to_string(ch) + ": upstream opened before device init ended");
+  }
+
+  // fill writes still on their way to the device land within a few cycles
+  step(32);
+  for (int ch = 0; ch < kChannels; ++ch) {
+    if (build_.ecc) {
+      std::string fill = device_[ch]->fill_check(std::min(fill_rows_, 64u));
+      if (!fill.empty()) error("ch" + std::to_string(ch) + ": initialization fill: " + fill);
+    }
+  }
+  if (!failure_.empty()) fail_now();
+}
+
+bool Harness::all_idle() const {
+  for (int ch = 0; ch < kChannels; ++ch) {
+    if (!up_[ch]->idle() || phy_[ch]->reads_in_flight()) return false;
+  }
+  return true;
+}
+
+void Harness::drain(uint64_t limit, const std::string& what) {
+  wait_until([&] { return all_idle(); }, limit, what);
+  step(64);
+}
+
+void Harness::final_checks() {
+  for (int ch = 0; ch < kChannels; ++ch) up_[ch]->check_quiescent();
+  if (!failure_.empty()) fail_now();
+}
+
+void Harness::print_summary() {
+  for (int ch = 0; ch < kChannels; ++ch) {
+    const UpstreamStats& u = up_[ch]->stats();
+    const DeviceStats& d = device_[ch]->stats();
+    if (!u.reads && !u.writes && !d.act) continue;
+    std::printf(
+        "ch%d reads %llu writes %llu latency min %llu avg %.1f max %llu | ACT %llu RD lines %llu WR lines %llu "
+        "REFpb %llu REFab %llu RFMpb %llu max refresh debt %d max RFM count %d | bytes checked %llu unchecked %llu\n",
+        ch, static_cast<unsigned long long>(u.read_done), static_cast<unsigned long long>(u.write_done),
+        static_cast<unsigned long long>(u.read_done ? u.latency_min : 0),
+        u.read_done ? double(u.latency_sum) / double(u.read_done) : 0.0,
+        static_cast<unsigned long long>(u.latency_max), static_cast<unsigned long long>(d.act),
+        static_cast<unsigned long long>(d.read_lines), static_cast<unsigned long long>(d.write_lines),
+        static_cast<unsigned long long>(d.ref_pb), static_cast<unsigned long long>(d.ref_ab),
+        static_cast<unsigned long long>(d.rfm), d.max_refresh_debt, d.max_rfm_count,
+        static_cast<unsigned long long>(u.checked_bytes), static_cast<unsigned long long>(u.unchecked_bytes));
+  }
+}
+
+}  // namespace lbn

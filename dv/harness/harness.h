@@ -1,0 +1,164 @@
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <functional>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "apb.h"
+#include "device.h"
+#include "dut_io.h"
+#include "lbn_types.h"
+#include "observer.h"
+#include "phy.h"
+#include "report.h"
+#include "upstream.h"
+
+class Vlbn_tb_top;
+class VerilatedContext;
+class VerilatedVcdC;
+
+namespace lbn {
+
+class EventLog;
+
+struct Options {
+  std::string test;
+  uint64_t seed = 1;
+  uint64_t max_cycles = 2000000;
+  uint64_t clk_ps = 2222;
+  uint64_t pclk_ps = 10000;
+  bool verbose = false;
+  std::string vcd;
+  int max_violations = 20;
+  std::vector<std::string> args;
+
+  // +name=value from the command line, with a default
+  int64_t get(const std::string& name, int64_t fallback) const;
+  std::string get_string(const std::string& name, const std::string& fallback) const;
+  bool has(const std::string& name) const;
+};
+
+class TestFailure : public std::exception {
+ public:
+  explicit TestFailure(std::string reason) : reason_(std::move(reason)) {}
+  const char* what() const noexcept override { return reason_.c_str(); }
+
+ private:
+  std::string reason_;
+};
+
+class Harness : public Reporter {
+ public:
+  explicit Harness(const Options& options);
+  ~Harness() override;
+
+  // reporter
+  void violation(int ch, uint64_t cycle, int slot, const std::string& cmd, const std::string& rule,
+                 const std::string& detail) override;
+  void error(const std::string& message) override;
+  void info(const std::string& message) override;
+
+  // an error whose message contains text is counted instead of failing the test
+  void expect_error(const std::string& text);
+  uint64_t expected_error_count(const std::string& text) const;
+  bool verbose() const override { return options_.verbose; }
+
+  // time
+  uint64_t cycle() const { return cycle_; }
+  uint64_t time_ps() const { return time_ps_; }
+  void step(uint64_t cycles = 1);
+  void wait_until(const std::function<bool()>& done, uint64_t limit, const std::string& what);
+  void wait_pclk(uint64_t cycles);
+
+  // resets, asserted asynchronously, each domain on its own
+  void set_core_reset(bool asserted);
+  void set_apb_reset(bool asserted);
+  void reset_both(uint64_t cycles = 8);
+
+  // registers
+  bool apb_write(uint32_t addr, uint32_t data, uint64_t limit = 20000);
+  uint32_t apb_read(uint32_t addr, bool* slverr = nullptr, uint64_t limit = 20000);
+
+  // both resets and the fill-row setting, then the whole power-up of every channel
+  void start_init();
+  void program_fill_rows();
+  void bring_up(uint64_t limit = 200000);
+  void finish_init(uint64_t limit = 200000);
+  bool all_idle() const;
+  void drain(uint64_t limit, const std::string& what);
+
+  // state shared with tests
+  const Options& options() const { return options_; }
+  const Build& build() const { return build_; }
+  Timing& timing() { return timing_; }
+  CtrlCfg& cfg() { return cfg_; }
+  void apply_model_settings();
+  void program_ctrl();
+
+  // writes one timing set; the test applies it and then updates timing()
+  void write_timing_set(unsigned set, const Timing& timing);
+  unsigned fill_rows() const { return fill_rows_; }
+  void set_fill_rows(unsigned rows) { fill_rows_ = rows; }
+  std::mt19937_64& rng() { return rng_; }
+  DutIo& io() { return *io_; }
+  Upstream& up(int ch) { return *up_[ch]; }
+  PhyModel& phy(int ch) { return *phy_[ch]; }
+  DeviceModel& device(int ch) { return *device_[ch]; }
+  ApbDriver& apb() { return *apb_; }
+  void add_observer(Observer* observer) { observers_.push_back(observer); }
+  bool failed() const { return !failure_.empty(); }
+  const std::string& failure() const { return failure_; }
+  uint64_t violations() const { return violations_; }
+
+  // end of test checks: every device clean, credits home, nothing outstanding
+  void final_checks();
+  void print_summary();
+
+ private:
+  void advance_edge();
+  void sample_core();
+  void drive_core();
+  void shadow_bases();
+  void fail_now();
+  void check_assertions();
+
+  Options options_;
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vlbn_tb_top> top_;
+  std::unique_ptr<DutIo> io_;
+  VerilatedVcdC* vcd_ = nullptr;
+
+  uint64_t time_ps_ = 0;
+  uint64_t cycle_ = 0;
+  uint64_t pclk_cycle_ = 0;
+  uint64_t reset_grace_ = 1;
+  int assertion_errors_ = 0;
+  uint64_t next_clk_edge_ = 0;
+  uint64_t next_pclk_edge_ = 0;
+  bool core_reset_ = true;
+  bool apb_reset_ = true;
+
+  Build build_;
+  Timing timing_{};
+  CtrlCfg cfg_{};
+  unsigned fill_rows_ = 65536;
+  std::mt19937_64 rng_;
+
+  std::vector<Observer*> observers_;
+  std::array<std::unique_ptr<DeviceModel>, kChannels> device_;
+  std::array<std::unique_ptr<PhyModel>, kChannels> phy_;
+  std::array<std::unique_ptr<Upstream>, kChannels> up_;
+  std::unique_ptr<ApbDriver> apb_;
+  std::unique_ptr<EventLog> event_log_;
+
+  std::vector<std::pair<std::string, uint64_t>> expected_errors_;
+  std::string failure_;
+  uint64_t violations_ = 0;
+  uint64_t errors_ = 0;
+};
+
+}  // namespace lbn

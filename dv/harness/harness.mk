@@ -1,0 +1,86 @@
+HARNESS_MK := $(abspath $(lastword $(MAKEFILE_LIST)))
+HARNESS_TOP := $(abspath $(dir $(HARNESS_MK))/../..)
+HARNESS_OUT ?= $(HARNESS_TOP)/build/harness
+HARNESS_BUILD ?= default
+HARNESS_VERILATE ?= verilator
+HARNESS_JOBS ?= 2
+HARNESS_SEED ?= 1
+
+# the four-state simulator takes Verilator's options and builds the same harness
+ifndef FOURSTATE_VERILATE
+-include $(HARNESS_TOP)/tools/tools.mk
+endif
+
+HARNESS_CXX := $(wildcard $(HARNESS_TOP)/dv/harness/*.cpp) \
+  $(wildcard $(HARNESS_TOP)/dv/model/*.cpp) \
+  $(wildcard $(HARNESS_TOP)/dv/tests/top/*.cpp)
+HARNESS_HEADERS := $(wildcard $(HARNESS_TOP)/dv/harness/*.h) \
+  $(wildcard $(HARNESS_TOP)/dv/model/*.h) \
+  $(wildcard $(HARNESS_TOP)/dv/tests/top/*.h) \
+  $(wildcard $(HARNESS_TOP)/include/*.h)
+HARNESS_RTL_DEPS := $(wildcard $(HARNESS_TOP)/rtl/*.sv $(HARNESS_TOP)/rtl/*/*.sv $(HARNESS_TOP)/rtl/*.f \
+  $(HARNESS_TOP)/rtl/builds/*.f) $(HARNESS_TOP)/dv/harness/lbn_tb_top.sv
+
+# units that the shipped file list does not name yet, packages first
+HARNESS_LISTED := $(addprefix $(HARNESS_TOP)/rtl/,$(shell grep -o '^[A-Za-z0-9_/]*\.sv' $(HARNESS_TOP)/rtl/lbn.f))
+HARNESS_UNLISTED := $(filter-out $(HARNESS_LISTED),$(wildcard $(HARNESS_TOP)/rtl/lbn_*.sv))
+HARNESS_RTL_EXTRA := $(filter %_pkg.sv,$(HARNESS_UNLISTED)) $(filter-out %_pkg.sv,$(HARNESS_UNLISTED))
+
+HARNESS_VFLAGS := --cc --exe --build -j $(HARNESS_JOBS) --top-module lbn_tb_top \
+  --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1" \
+  -CFLAGS "-std=c++17 -O1 -I$(HARNESS_TOP)/dv/harness -I$(HARNESS_TOP)/dv/model -I$(HARNESS_TOP)/dv/tests/top -I$(HARNESS_TOP)/include"
+
+HARNESS_VSOURCES = -F $(HARNESS_TOP)/rtl/builds/$(HARNESS_BUILD).f -F $(HARNESS_TOP)/rtl/lbn_models.f \
+  $(HARNESS_RTL_EXTRA) -F $(HARNESS_TOP)/rtl/lbn_chk.f $(HARNESS_TOP)/dv/harness/lbn_tb_top.sv $(HARNESS_CXX)
+
+# $(1) folder, $(2) extra options
+define harness_verilate
+	@mkdir -p $(1)
+	$(HARNESS_VERILATE) $(HARNESS_VFLAGS) $(2) -Mdir $(1) -o lbn_harness $(HARNESS_VSOURCES) > $(1)/build.log 2>&1 \
+	  || { tail -40 $(1)/build.log; exit 1; }
+endef
+
+HARNESS_BIN := $(HARNESS_OUT)/$(HARNESS_BUILD)/lbn_harness
+HARNESS_COV_BIN := $(HARNESS_OUT)/cov_$(HARNESS_BUILD)/lbn_harness
+HARNESS_TRACE_BIN := $(HARNESS_OUT)/trace_$(HARNESS_BUILD)/lbn_harness
+HARNESS_FOURSTATE_BIN := $(HARNESS_OUT)/fourstate_$(HARNESS_BUILD)/lbn_harness
+
+.PHONY: harness harness-cov harness-trace harness-fourstate harness-run
+
+harness: $(HARNESS_BIN)
+harness-cov: $(HARNESS_COV_BIN)
+harness-trace: $(HARNESS_TRACE_BIN)
+harness-fourstate: $(HARNESS_FOURSTATE_BIN)
+
+$(HARNESS_BIN): $(HARNESS_CXX) $(HARNESS_HEADERS) $(HARNESS_RTL_DEPS)
+	$(call harness_verilate,$(dir $@),)
+
+$(HARNESS_COV_BIN): $(HARNESS_CXX) $(HARNESS_HEADERS) $(HARNESS_RTL_DEPS)
+	$(call harness_verilate,$(dir $@),--coverage-line --coverage-user)
+
+$(HARNESS_TRACE_BIN): $(HARNESS_CXX) $(HARNESS_HEADERS) $(HARNESS_RTL_DEPS)
+	$(call harness_verilate,$(dir $@),--trace)
+
+$(HARNESS_FOURSTATE_BIN): HARNESS_VERILATE = $(FOURSTATE_VERILATE)
+$(HARNESS_FOURSTATE_BIN): $(HARNESS_CXX) $(HARNESS_HEADERS) $(HARNESS_RTL_DEPS)
+	@test -n "$(FOURSTATE_VERILATE)" || { echo "harness-fourstate: no four-state simulator configured"; exit 1; }
+	$(call harness_verilate,$(dir $@),)
+
+# one test, for the test list: make -f dv/harness/harness.mk harness-run HARNESS_TEST=smoke
+# [HARNESS_BUILD=no_ecc] [HARNESS_SIM=fourstate]
+# Parallel runs of one build share its binary, so the build is serialized by a lock.
+HARNESS_TEST ?= smoke
+HARNESS_PLUSARGS ?=
+HARNESS_SIM ?= verilator
+HARNESS_RUN_BIN = $(if $(COVERAGE),$(HARNESS_COV_BIN),$(if $(filter fourstate,$(HARNESS_SIM)),$(HARNESS_FOURSTATE_BIN),$(HARNESS_BIN)))
+HARNESS_RUN_TARGET = $(if $(COVERAGE),harness-cov,$(if $(filter fourstate,$(HARNESS_SIM)),harness-fourstate,harness))
+HARNESS_COVERAGE_FILE = $(if $(TEST_OUT),$(TEST_OUT),$(HARNESS_OUT)/logs)/coverage.dat
+
+harness-run:
+	@mkdir -p $(HARNESS_OUT) $(dir $(HARNESS_COVERAGE_FILE))
+	@flock $(HARNESS_OUT)/.lock_$(HARNESS_SIM)_$(HARNESS_BUILD) $(MAKE) --no-print-directory -s -f $(HARNESS_MK) \
+	  $(HARNESS_RUN_TARGET) HARNESS_BUILD=$(HARNESS_BUILD)
+	@echo "BUILD OK"
+	@$(HARNESS_RUN_BIN) +test=$(HARNESS_TEST) +seed=$(HARNESS_SEED) +verilator+rand+reset+2 \
+	  $(if $(COVERAGE),+verilator+coverage+file+$(HARNESS_COVERAGE_FILE)) $(HARNESS_PLUSARGS)

@@ -1,0 +1,142 @@
+module lbn_tb_top
+  import lbn_pkg::*;
+#(
+    parameter bit ECC_EN = 1'b1,
+    parameter bit GUARD_EN = 1'b1,
+    parameter bit RFM_EN = 1'b1,
+    parameter bit COUNTERS_EN = 1'b1
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic pclk,
+    input logic presetn,
+
+    // apb
+    input  logic                  psel,
+    input  logic                  penable,
+    input  logic                  pwrite,
+    input  logic [APB_ADDR_W-1:0] paddr,
+    input  logic [APB_DATA_W-1:0] pwdata,
+    output logic [APB_DATA_W-1:0] prdata,
+    output logic                  pready,
+    output logic                  pslverr,
+
+    // interrupt and power state
+    output logic       irq,
+    input  pwr_state_e pwr_req,
+    output pwr_state_e pwr_state,
+    output logic       pwr_ack,
+
+    // upstream request and write data
+    input  logic      [NUM_CHANNELS-1:0] up_req_valid,
+    output logic      [NUM_CHANNELS-1:0] up_req_ready,
+    input  up_req_t   [NUM_CHANNELS-1:0] up_req,
+    input  logic      [NUM_CHANNELS-1:0] up_wdata_valid,
+    output logic      [NUM_CHANNELS-1:0] up_wdata_ready,
+    input  up_wdata_t [NUM_CHANNELS-1:0] up_wdata,
+
+    // upstream read data and write response
+    output logic      [NUM_CHANNELS-1:0] up_rdata_valid,
+    input  logic      [NUM_CHANNELS-1:0] up_rdata_ready,
+    output up_rdata_t [NUM_CHANNELS-1:0] up_rdata,
+    output logic      [NUM_CHANNELS-1:0] up_wrsp_valid,
+    input  logic      [NUM_CHANNELS-1:0] up_wrsp_ready,
+    output tag_t      [NUM_CHANNELS-1:0] up_wrsp_tag,
+
+    // upstream credits and status
+    output logic [NUM_CHANNELS-1:0][1:0] up_rd_credit,
+    output logic [NUM_CHANNELS-1:0][1:0] up_wr_credit,
+    output logic [NUM_CHANNELS-1:0]      up_init_busy,
+
+    // dfi commands
+    output row_cmd_t [NUM_CHANNELS-1:0] dfi_row_cmd_p0,
+    output row_cmd_t [NUM_CHANNELS-1:0] dfi_row_cmd_p1,
+    output col_cmd_t [NUM_CHANNELS-1:0] dfi_col_cmd_p0,
+    output col_cmd_t [NUM_CHANNELS-1:0] dfi_col_cmd_p1,
+
+    // dfi write and read data
+    output logic      [NUM_CHANNELS-1:0] dfi_wrdata_en,
+    output beat_t     [NUM_CHANNELS-1:0] dfi_wrdata,
+    output ecc_beat_t [NUM_CHANNELS-1:0] dfi_wrdata_ecc,
+    output bmask_t    [NUM_CHANNELS-1:0] dfi_wrdata_mask,
+    output logic      [NUM_CHANNELS-1:0] dfi_rddata_en,
+    input  logic      [NUM_CHANNELS-1:0] dfi_rddata_valid,
+    input  beat_t     [NUM_CHANNELS-1:0] dfi_rddata,
+    input  ecc_beat_t [NUM_CHANNELS-1:0] dfi_rddata_ecc,
+
+    // dfi control and status
+    output logic       [NUM_CHANNELS-1:0] dfi_reset_n,
+    output logic       [NUM_CHANNELS-1:0] dfi_init_start,
+    input  logic       [NUM_CHANNELS-1:0] dfi_init_complete,
+    input  logic       [NUM_CHANNELS-1:0] dfi_phymstr_req,
+    output logic       [NUM_CHANNELS-1:0] dfi_phymstr_ack,
+    input  temp_rate_e [NUM_CHANNELS-1:0] dfi_temp_rate,
+
+    // package defaults and build options
+    output timing_t tb_timing_default,
+    output ctrl_cfg_t tb_ctrl_default,
+    output logic [3:0] tb_build
+);
+
+  assign tb_timing_default = TIMING_DEFAULT;
+  assign tb_ctrl_default = CTRL_CFG_DEFAULT;
+  assign tb_build = {COUNTERS_EN, RFM_EN, GUARD_EN, ECC_EN};
+
+  lbn_group #(
+      .ECC_EN(ECC_EN),
+      .GUARD_EN(GUARD_EN),
+      .RFM_EN(RFM_EN),
+      .COUNTERS_EN(COUNTERS_EN)
+  ) u_group (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pclk(pclk),
+      .presetn(presetn),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr),
+      .irq(irq),
+      .pwr_req(pwr_req),
+      .pwr_state(pwr_state),
+      .pwr_ack(pwr_ack),
+      .up_req_valid(up_req_valid),
+      .up_req_ready(up_req_ready),
+      .up_req(up_req),
+      .up_wdata_valid(up_wdata_valid),
+      .up_wdata_ready(up_wdata_ready),
+      .up_wdata(up_wdata),
+      .up_rdata_valid(up_rdata_valid),
+      .up_rdata_ready(up_rdata_ready),
+      .up_rdata(up_rdata),
+      .up_wrsp_valid(up_wrsp_valid),
+      .up_wrsp_ready(up_wrsp_ready),
+      .up_wrsp_tag(up_wrsp_tag),
+      .up_rd_credit(up_rd_credit),
+      .up_wr_credit(up_wr_credit),
+      .up_init_busy(up_init_busy),
+      .dfi_row_cmd_p0(dfi_row_cmd_p0),
+      .dfi_row_cmd_p1(dfi_row_cmd_p1),
+      .dfi_col_cmd_p0(dfi_col_cmd_p0),
+      .dfi_col_cmd_p1(dfi_col_cmd_p1),
+      .dfi_wrdata_en(dfi_wrdata_en),
+      .dfi_wrdata(dfi_wrdata),
+      .dfi_wrdata_ecc(dfi_wrdata_ecc),
+      .dfi_wrdata_mask(dfi_wrdata_mask),
+      .dfi_rddata_en(dfi_rddata_en),
+      .dfi_rddata_valid(dfi_rddata_valid),
+      .dfi_rddata(dfi_rddata),
+      .dfi_rddata_ecc(dfi_rddata_ecc),
+      .dfi_reset_n(dfi_reset_n),
+      .dfi_init_start(dfi_init_start),
+      .dfi_init_complete(dfi_init_complete),
+      .dfi_phymstr_req(dfi_phymstr_req),
+      .dfi_phymstr_ack(dfi_phymstr_ack),
+      .dfi_temp_rate(dfi_temp_rate)
+  );
+
+endmodule

@@ -1,0 +1,539 @@
+#include "device.h"
+
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+#include <type_traits>
+
+namespace lbn {
+
+namespace {
+
+uint64_t mix64(uint64_t x) {
+  x += 0x9e3779b97f4a7c15ull;
+  x = (x ^ (x >> 30)) * 0xbf58476d1ce4e5b9ull;
+  x = (x ^ (x >> 27)) * 0x94d049bb133111ebull;
+  return x ^ (x >> 31);
+}
+
+const unsigned kInitOrder[5] = {MR_RL, MR_WL, MR_WR, MR_DATA, MR_REF};
+
+template <typename T>
+auto format_arg(T value) {
+  if constexpr (std::is_integral_v<T> || std::is_enum_v<T>) {
+    return static_cast<long long>(value);
+  } else {
+    return value;
+  }
+}
+
+template <typename... Args>
+std::string format(const char* fmt, Args... args) {
+  char text[200];
+  std::snprintf(text, sizeof text, fmt, format_arg(args)...);
+  return text;
+}
+
+int scaled_interval(int interval, TempRate rate) {
+  switch (rate) {
+    case TEMP_HALF: return 2 * interval;
+    case TEMP_1X: return interval;
+    case TEMP_2X: return interval / 2;
+    case TEMP_4X: return interval / 4;
+  }
+  return interval;
+}
+
+}  // namespace
+
+DeviceModel::DeviceModel(int ch, Reporter& reporter, uint64_t seed, const Build& build)
+    : ch_(ch), reporter_(reporter), seed_(seed), build_(build) {
+  mode_.fill(-1);
+}
+
+void DeviceModel::need(bool ok, const char* rule, const std::string& detail) {
+  if (!ok) reporter_.violation(ch_, cycle_, slot_, cmd_text_, rule, detail);
+}
+
+void DeviceModel::need_after(Time last, int interval, const char* rule, const char* what) {
+  if (last == kNever) return;
+  Time gap = now_ - last;
+  if (gap < interval) need(false, rule, format("%lld tCK after the last %s, %lld required", gap, what, interval));
+}
+
+void DeviceModel::reset_device() {
+  state_ = State::kReset;
+  for (auto& b : bank_) b = Bank{};
+  act_window_.clear();
+  last_act_ = last_rd_ = last_wr_ = last_col_ = kNever;
+  last_ref_pb_ = last_ref_ab_ = last_mrw_ = last_pdx_ = last_srx_ = last_sre_ = kNever;
+  last_ref_pb_bank_ = kBanks;
+  burst_ = Burst{};
+  refab_owed_ = false;
+  complete_risen_ = false;
+  reset_release_ = kNever;
+  init_step_ = 0;
+  init_done_ = false;
+  refresh_due_ = 0.0;
+  mode_.fill(-1);
+  ++epoch_;
+}
+
+void DeviceModel::begin_cycle(uint64_t cycle, bool reset_n, bool init_complete, TempRate rate) {
+  cycle_ = cycle;
+  slot_ = -1;
+  now_ = 2 * static_cast<Time>(cycle);
+  rate_ = rate;
+
+  if (init_complete && !last_complete_) {
+    complete_rise_cycle_ = cycle;
+    complete_risen_ = true;
+  }
+  last_complete_ = init_complete;
+
+  if (!reset_n) {
+    if (state_ != State::kReset || !reset_seen_low_) reset_device();
+    reset_seen_low_ = true;
+    return;
+  }
+
+  if (state_ != State::kReset) return;
+  cmd_text_ = "dfi_reset_n release";
+  if (!reset_seen_low_) {
+    need(false, "init", "dfi_reset_n high before any device reset");
+    reset_seen_low_ = true;
+  }
+  need(complete_risen_ && init_complete, "init", "dfi_reset_n released before dfi_init_complete");
+  if (complete_risen_) {
+    Time held = 2 * static_cast<Time>(cycle - complete_rise_cycle_);
+    need(held >= kResetLowAfterInit, "init",
+         format("dfi_reset_n held low %lld tCK after dfi_init_complete, %lld required", held,
+                kResetLowAfterInit));
+  }
+  reset_release_ = now_;
+  state_ = State::kPowerUp;
+}
+
+bool DeviceModel::accepts_command(const char* name, bool is_exit) {
+  switch (state_) {
+    case State::kReset:
+      need(false, "reset", std::string(name) + " while dfi_reset_n is low");
+      return false;
+    case State::kPowerUp:
+      need(now_ - reset_release_ >= kPowerUpWait, "init",
+           format("first command %lld tCK after dfi_reset_n release, %lld required", now_ - reset_release_,
+                  kPowerUpWait));
+      state_ = State::kModeRegs;
+      break;
+    case State::kPowerDown:
+      if (!is_exit) {
+        need(false, "powerdown", std::string(name) + " during power-down");
+        return false;
+      }
+      break;
+    case State::kSelfRefresh:
+      if (!is_exit) {
+        need(false, "selfrefresh", std::string(name) + " during self-refresh");
+        return false;
+      }
+      break;
+    default:
+      break;
+  }
+  need_after(last_mrw_, timing_.t_mrd, "tMRD", "MRW");
+  need_after(last_ref_ab_, timing_.t_rfc_ab, "tRFCab", "REFab");
+  need_after(last_pdx_, timing_.t_xp, "tXP", "PDX");
+  need_after(last_srx_, timing_.t_xs, "tXS", "SRX");
+  return true;
+}
+
+void DeviceModel::check_precharge(unsigned bank) {
+  const Bank& k = bank_[bank];
+  need_after(k.act, timing_.t_ras, "tRAS", "ACT");
+  need_after(k.rd, timing_.t_rtp, "tRTP", "RD");
+  need_after(k.wr, write_latency() + 1 + write_recovery(), "tWR", "WR");
+}
+
+void DeviceModel::close_bank(unsigned bank, Time when) {
+  bank_[bank].open = false;
+  bank_[bank].pre = when;
+}
+
+void DeviceModel::refresh_bank(unsigned bank) {
+  Bank& k = bank_[bank];
+  ++k.refreshes;
+  k.rfm_count = std::max(0, k.rfm_count - kRfmPerRefresh);
+  k.deadline_reported = false;
+}
+
+void DeviceModel::row_command(int slot, const RowCmd& cmd) {
+  if (cmd.op == RowOp::NOP) return;
+  slot_ = slot;
+  now_ = 2 * static_cast<Time>(cycle_) + slot;
+  cmd_text_ = row_cmd_text(cmd);
+  bool is_exit = cmd.op == RowOp::PDX || cmd.op == RowOp::SRX;
+  if (!accepts_command(row_op_name(cmd.op), is_exit)) return;
+  if (state_ == State::kModeRegs && cmd.op != RowOp::MRW) {
+    need(false, "init", "command before the mode-register writes of initialization ended");
+  }
+
+  Bank& k = bank_[cmd.bank];
+  switch (cmd.op) {
+    case RowOp::ACT: {
+      need(!refab_owed_, "selfrefresh", "ACT after SRX before the REFab that follows self-refresh");
+      need(!k.open, "bank_state", "ACT to an open bank");
+      need_after(k.pre, timing_.t_rp, "tRP", "PRE");
+      need_after(k.act, timing_.t_rc, "tRC", "ACT");
+      need_after(last_act_, timing_.t_rrd, "tRRD", "ACT");
+      if (act_window_.size() >= 4) need_after(act_window_[act_window_.size() - 4], timing_.t_faw, "tFAW", "ACT");
+      need_after(k.ref, timing_.t_rfc_pb, "tRFCpb", "REFpb");
+      need_after(k.rfm, timing_.t_rfm_pb, "tRFMpb", "RFMpb");
+      if (last_ref_pb_bank_ != cmd.bank) need_after(last_ref_pb_, timing_.t_rrefd, "tRREFD", "REFpb");
+      k.open = true;
+      k.row = cmd.row;
+      k.act = now_;
+      last_act_ = now_;
+      act_window_.push_back(now_);
+      if (act_window_.size() > 4) act_window_.pop_front();
+      ++k.rfm_count;
+      stats_.max_rfm_count = std::max(stats_.max_rfm_count, k.rfm_count);
+      if (rfm_check_ && build_.rfm && cfg_.rfm_en) {
+        need(k.rfm_count <= kRfmLimit, "rfm_limit",
+             format("bank %lld activation count %lld exceeds %lld", cmd.bank, k.rfm_count, kRfmLimit));
+      }
+      ++stats_.act;
+      break;
+    }
+    case RowOp::PRE:
+      if (k.open) {
+        check_precharge(cmd.bank);
+        close_bank(cmd.bank, now_);
+      }
+      ++stats_.pre;
+      break;
+    case RowOp::PREA:
+      for (unsigned b = 0; b < kBanks; ++b) {
+        if (!bank_[b].open) continue;
+        check_precharge(b);
+        close_bank(b, now_);
+      }
+      ++stats_.prea;
+      break;
+    case RowOp::REFPB:
+    case RowOp::RFMPB: {
+      bool is_ref = cmd.op == RowOp::REFPB;
+      need(!k.open, "bank_state", is_ref ? "REFpb to an open bank" : "RFMpb to an open bank");
+      need_after(k.pre, timing_.t_rp, "tRP", "PRE");
+      need_after(k.ref, timing_.t_rfc_pb, "tRFCpb", "REFpb");
+      need_after(k.rfm, timing_.t_rfm_pb, "tRFMpb", "RFMpb");
+      if (is_ref && last_ref_pb_bank_ != cmd.bank) need_after(last_ref_pb_, timing_.t_rrefd, "tRREFD", "REFpb");
+      if (is_ref) {
+        refresh_bank(cmd.bank);
+        k.ref = now_;
+        last_ref_pb_ = now_;
+        last_ref_pb_bank_ = cmd.bank;
+        ++stats_.ref_pb;
+      } else {
+        k.rfm_count = std::max(0, k.rfm_count - kRfmPerRfm);
+        k.rfm = now_;
+        ++stats_.rfm;
+      }
+      break;
+    }
+    case RowOp::REFAB:
+      for (unsigned b = 0; b < kBanks; ++b) {
+        const Bank& other = bank_[b];
+        need(!other.open, "bank_state", format("REFab with bank %lld open", b));
+        need_after(other.pre, timing_.t_rp, "tRP", "PRE");
+        need_after(other.ref, timing_.t_rfc_pb, "tRFCpb", "REFpb");
+        need_after(other.rfm, timing_.t_rfm_pb, "tRFMpb", "RFMpb");
+      }
+      for (unsigned b = 0; b < kBanks; ++b) refresh_bank(b);
+      last_ref_ab_ = now_;
+      refab_owed_ = false;
+      ++stats_.ref_ab;
+      break;
+    case RowOp::MRW: {
+      unsigned addr = cmd.row >> 8;
+      unsigned value = cmd.row & 0xff;
+      for (unsigned b = 0; b < kBanks; ++b) need(!bank_[b].open, "bank_state", format("MRW with bank %lld open", b));
+      if (state_ == State::kModeRegs) {
+        unsigned expected_addr = kInitOrder[init_step_];
+        need(addr == expected_addr, "init",
+             format("mode register 0x%02llx written where 0x%02llx is next", addr, expected_addr));
+        int expected = -1;
+        switch (addr) {
+          case MR_RL: expected = timing_.t_rl; break;
+          case MR_WL: expected = timing_.t_wl; break;
+          case MR_WR: expected = timing_.t_wr; break;
+          case MR_DATA: expected = build_.ecc ? MR_DATA_ECC : MR_DATA_DM; break;
+          case MR_REF: expected = 0; break;
+          default: break;
+        }
+        need(static_cast<int>(value) == expected, "mode_register",
+             format("mode register 0x%02llx value 0x%02llx, expected 0x%02llx", addr, value, expected));
+        ++init_step_;
+        if (init_step_ == 5) {
+          init_done_ = true;
+          init_done_cycle_ = static_cast<uint64_t>((now_ + timing_.t_mrd + 1) / 2);
+          last_init_mrw_cycle_ = cycle_;
+          state_ = State::kReady;
+          refresh_due_ = 0.0;
+          for (auto& b : bank_) {
+            b.refreshes = 0;
+            b.deadline_reported = false;
+          }
+        }
+      }
+      mode_[addr] = static_cast<int>(value);
+      last_mrw_ = now_;
+      ++stats_.mrw;
+      break;
+    }
+    case RowOp::PDE:
+      for (unsigned b = 0; b < kBanks; ++b) {
+        need(!bank_[b].open, "bank_state", format("PDE with bank %lld open", b));
+        need_after(bank_[b].rfm, timing_.t_rfm_pb, "tRFMpb", "RFMpb");
+        need_after(bank_[b].ref, timing_.t_rfc_pb, "tRFCpb", "REFpb");
+      }
+      need(!burst_.active, "powerdown", "PDE inside a line");
+      state_ = State::kPowerDown;
+      ++stats_.power_down;
+      break;
+    case RowOp::PDX:
+      need(state_ == State::kPowerDown, "powerdown", "PDX outside power-down");
+      for (unsigned b = 0; b < kBanks; ++b) need(!bank_[b].open, "bank_state", format("PDX with bank %lld open", b));
+      if (state_ == State::kPowerDown) state_ = State::kReady;
+      last_pdx_ = now_;
+      break;
+    case RowOp::SRE:
+      for (unsigned b = 0; b < kBanks; ++b) {
+        need(!bank_[b].open, "bank_state", format("SRE with bank %lld open", b));
+        need_after(bank_[b].ref, timing_.t_rfc_pb, "tRFCpb", "REFpb");
+        need_after(bank_[b].rfm, timing_.t_rfm_pb, "tRFMpb", "RFMpb");
+      }
+      state_ = State::kSelfRefresh;
+      last_sre_ = now_;
+      ++stats_.self_refresh;
+      break;
+    case RowOp::SRX:
+      need(state_ == State::kSelfRefresh, "selfrefresh", "SRX outside self-refresh");
+      need_after(last_sre_, timing_.t_xs, "tXS", "SRE");
+      if (state_ == State::kSelfRefresh) state_ = State::kReady;
+      last_srx_ = now_;
+      refab_owed_ = true;
+      break;
+    default:
+      need(false, "encoding", format("unknown row opcode %lld", static_cast<int>(cmd.op)));
+      break;
+  }
+}
+
+DfiColEvent DeviceModel::col_command(int slot, const ColCmd& cmd) {
+  DfiColEvent event;
+  event.cmd = cmd;
+  slot_ = slot;
+  now_ = 2 * static_cast<Time>(cycle_) + slot;
+
+  if (cmd.op == ColOp::NOP) {
+    if (burst_.active) {
+      cmd_text_ = "col NOP";
+      need(false, "line_split", format("atom %lld of the line on bank %lld missing", burst_.next_atom, burst_.bank));
+      burst_.active = false;
+    }
+    return event;
+  }
+
+  cmd_text_ = col_cmd_text(cmd);
+  if (cmd.op != ColOp::RD && cmd.op != ColOp::RDA && cmd.op != ColOp::WR && cmd.op != ColOp::WRA) {
+    need(false, "encoding", format("unknown column opcode %lld", static_cast<int>(cmd.op)));
+    return event;
+  }
+  if (!accepts_command(col_op_name(cmd.op), false)) {
+    burst_.active = false;
+    return event;
+  }
+  if (state_ == State::kModeRegs) need(false, "init", "command before the mode-register writes of initialization ended");
+
+  bool write = cmd.op == ColOp::WR || cmd.op == ColOp::WRA;
+  bool auto_pre = cmd.op == ColOp::RDA || cmd.op == ColOp::WRA;
+  unsigned atom = cmd.col & 3;
+  unsigned lcol = cmd.col >> 2;
+  Bank& k = bank_[cmd.bank];
+
+  // line split
+  if (burst_.active) {
+    bool same = cmd.bank == burst_.bank && lcol == burst_.lcol && write == burst_.write &&
+                static_cast<int>(atom) == burst_.next_atom;
+    need(same, "line_split",
+         format("expected atom %lld of the line on bank %lld, column %lld", burst_.next_atom, burst_.bank,
+                burst_.lcol));
+    if (!same) burst_.active = false;
+  }
+  if (!burst_.active) {
+    need(atom == 0, "line_split", format("line starts at atom %lld", atom));
+    burst_ = Burst{};
+    burst_.active = true;
+    burst_.start = now_;
+    burst_.bank = cmd.bank;
+    burst_.lcol = lcol;
+    burst_.write = write;
+    burst_.next_atom = static_cast<int>(atom);
+  }
+  need(!auto_pre || atom == 3, "line_split", "auto-precharge before the last atom of a line");
+
+  // bank state and timing
+  need(k.open, "bank_state", "column command to a closed bank");
+  need_after(last_col_, timing_.t_ccd, "tCCD", "column command");
+  if (write) {
+    need_after(k.act, timing_.t_rcd_wr, "tRCD_WR", "ACT");
+    need_after(last_rd_, read_latency() + 1 + timing_.t_rtrs - write_latency(), "tRTRS", "RD");
+  } else {
+    need_after(k.act, timing_.t_rcd_rd, "tRCD_RD", "ACT");
+    need_after(last_wr_, write_latency() + 1 + timing_.t_wtr, "tWTR", "WR");
+  }
+
+  if (k.open) {
+    event.line_valid = true;
+    event.line = make_line(k.row, cmd.bank, lcol);
+    event.atom = atom;
+    if (atom == 0) burst_.line = event.line;
+  }
+  if (atom == 0) ++(write ? stats_.write_lines : stats_.read_lines);
+
+  last_col_ = now_;
+  if (write) {
+    last_wr_ = now_;
+    k.wr = now_;
+  } else {
+    last_rd_ = now_;
+    k.rd = now_;
+  }
+  if (auto_pre && k.open) {
+    Time pre_at = write ? std::max<Time>(now_ + write_latency() + 1 + write_recovery(), k.act + timing_.t_ras)
+                        : std::max<Time>(now_ + timing_.t_rtp, k.act + timing_.t_ras);
+    close_bank(cmd.bank, pre_at);
+  }
+
+  ++burst_.next_atom;
+  if (burst_.next_atom >= 4) burst_.active = false;
+  return event;
+}
+
+double DeviceModel::refresh_period() const {
+  if (cfg_.ref_pb_en) return 8.0 * scaled_interval(timing_.t_refi_pb, rate_);
+  return scaled_interval(timing_.t_refi, rate_);
+}
+
+void DeviceModel::check_deadlines() {
+  if (!init_done_ || cycle_ < init_done_cycle_ || state_ == State::kReset || state_ == State::kSelfRefresh) return;
+  if (!refresh_check_ || !cfg_.ref_en) return;
+  double period = refresh_period();
+  if (period <= 0) return;
+  refresh_due_ += 2.0 / period;
+  long long due = static_cast<long long>(std::floor(refresh_due_));
+  long long required = due - cfg_.ref_postpone_max;
+  for (unsigned b = 0; b < kBanks; ++b) {
+    Bank& k = bank_[b];
+    long long debt = due - static_cast<long long>(k.refreshes);
+    stats_.max_refresh_debt = std::max<int>(stats_.max_refresh_debt, static_cast<int>(debt));
+    if (static_cast<long long>(k.refreshes) < required && !k.deadline_reported) {
+      slot_ = -1;
+      cmd_text_ = "refresh";
+      need(false, "refresh_deadline",
+           format("bank %lld has %lld refreshes, %lld required", b, static_cast<long long>(k.refreshes), required));
+      k.deadline_reported = true;
+    }
+  }
+}
+
+void DeviceModel::end_cycle() { check_deadlines(); }
+
+uint64_t DeviceModel::bank_ready_cycle(unsigned bank) const {
+  const Bank& k = bank_[bank];
+  Time ready = 0;
+  if (k.pre != kNever) ready = std::max(ready, k.pre + timing_.t_rp);
+  if (k.ref != kNever) ready = std::max(ready, k.ref + timing_.t_rfc_pb);
+  if (k.rfm != kNever) ready = std::max(ready, k.rfm + timing_.t_rfm_pb);
+  if (last_ref_ab_ != kNever) ready = std::max(ready, last_ref_ab_ + timing_.t_rfc_ab);
+  return static_cast<uint64_t>((ready + 1) / 2);
+}
+
+int DeviceModel::read_latency() const { return mode_[MR_RL] >= 0 ? mode_[MR_RL] : timing_.t_rl; }
+
+int DeviceModel::write_latency() const { return mode_[MR_WL] >= 0 ? mode_[MR_WL] : timing_.t_wl; }
+
+int DeviceModel::write_recovery() const { return mode_[MR_WR] >= 0 ? mode_[MR_WR] : timing_.t_wr; }
+
+LineData DeviceModel::initial_line(uint32_t line) const {
+  LineData data;
+  uint64_t base = mix64(seed_ ^ (uint64_t(ch_) << 40) ^ (uint64_t(line) << 8));
+  for (int w = 0; w < kLineWords; ++w) {
+    data.word[w] = mix64(base + w);
+    data.check[w] = static_cast<uint8_t>(mix64(base + 0x100 + w));
+  }
+  return data;
+}
+
+LineData DeviceModel::read_line(uint32_t line) const {
+  auto it = array_.find(line);
+  return it == array_.end() ? initial_line(line) : it->second.data;
+}
+
+void DeviceModel::write_beat(uint32_t line, unsigned beat, const Beat& data, uint64_t check, uint64_t mask) {
+  auto it = array_.find(line);
+  if (it == array_.end()) it = array_.emplace(line, StoredLine{initial_line(line), 0}).first;
+  StoredLine& stored = it->second;
+  for (int w = 0; w < kBeatWords; ++w) {
+    int word = static_cast<int>(beat) * kBeatWords + w;
+    uint64_t keep = 0;
+    for (int byte = 0; byte < 8; ++byte) {
+      if ((mask >> (8 * w + byte)) & 1) keep |= 0xffull << (8 * byte);
+    }
+    stored.data.word[word] = (stored.data.word[word] & keep) | (data.word[w] & ~keep);
+    stored.data.check[word] = static_cast<uint8_t>(check >> (8 * w));
+  }
+  stored.epoch = epoch_;
+}
+
+bool DeviceModel::written_since_init(uint32_t line) const {
+  auto it = array_.find(line);
+  return it != array_.end() && it->second.epoch == epoch_;
+}
+
+std::string DeviceModel::fill_check(unsigned rows) const {
+  unsigned missing = 0;
+  unsigned nonzero = 0;
+  std::string listed;
+  for (unsigned row = 0; row < rows; ++row) {
+    for (unsigned bank = 0; bank < kBanks; ++bank) {
+      for (unsigned col = 0; col < 4; ++col) {
+        uint32_t line = make_line(row, bank, col);
+        auto it = array_.find(line);
+        bool written = it != array_.end() && it->second.epoch == epoch_;
+        bool zero = written;
+        int bad_word = -1;
+        for (int w = 0; written && w < kLineWords; ++w) {
+          if (it->second.data.word[w] != 0 || it->second.data.check[w] != 0) {
+            zero = false;
+            if (bad_word < 0) bad_word = w;
+          }
+        }
+        if (zero) continue;
+        ++(written ? nonzero : missing);
+        if (missing + nonzero > 6) continue;
+        if (written) {
+          listed += format(" 0x%06llx word %lld = %016llx check %02llx;", line, bad_word,
+                           static_cast<unsigned long long>(it->second.data.word[bad_word]),
+                           it->second.data.check[bad_word]);
+        } else {
+          listed += format(" 0x%06llx unwritten;", line);
+        }
+      }
+    }
+  }
+  if (!missing && !nonzero) return "";
+  return format("%lld lines unwritten, %lld not zero:", missing, nonzero) + listed;
+}
+
+}  // namespace lbn

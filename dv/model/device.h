@@ -1,0 +1,184 @@
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <string>
+#include <unordered_map>
+
+#include "lbn_types.h"
+#include "observer.h"
+#include "report.h"
+
+namespace lbn {
+
+struct LineData {
+  std::array<uint64_t, kLineWords> word{};
+  std::array<uint8_t, kLineWords> check{};
+};
+
+struct DeviceStats {
+  uint64_t act = 0;
+  uint64_t pre = 0;
+  uint64_t prea = 0;
+  uint64_t read_lines = 0;
+  uint64_t write_lines = 0;
+  uint64_t ref_pb = 0;
+  uint64_t ref_ab = 0;
+  uint64_t rfm = 0;
+  uint64_t mrw = 0;
+  uint64_t power_down = 0;
+  uint64_t self_refresh = 0;
+  int max_refresh_debt = 0;
+  int max_rfm_count = 0;
+};
+
+// One DRAM channel as the controller sees it through the DFI: the array with
+// its check bytes, eight banks, mode registers, and every timing and state rule
+// at DRAM-clock (slot) resolution. Time t = 2 * cycle + slot.
+class DeviceModel {
+ public:
+  DeviceModel(int ch, Reporter& reporter, uint64_t seed, const Build& build);
+
+  void set_timing(const Timing& timing) { timing_ = timing; }
+  void set_cfg(const CtrlCfg& cfg) { cfg_ = cfg; }
+  const Timing& timing() const { return timing_; }
+  const CtrlCfg& cfg() const { return cfg_; }
+
+  // per cycle: begin, row and column of slot 0, row and column of slot 1, end
+  void begin_cycle(uint64_t cycle, bool reset_n, bool init_complete, TempRate rate);
+  void row_command(int slot, const RowCmd& cmd);
+  DfiColEvent col_command(int slot, const ColCmd& cmd);
+  void end_cycle();
+
+  // array contents
+  LineData read_line(uint32_t line) const;
+  LineData initial_line(uint32_t line) const;
+  void write_beat(uint32_t line, unsigned beat, const Beat& data, uint64_t check, uint64_t mask);
+  bool written_since_init(uint32_t line) const;
+
+  // state
+  bool in_reset() const { return state_ == State::kReset; }
+  bool initialized() const { return init_done_; }
+  uint64_t init_done_cycle() const { return init_done_cycle_; }
+  uint64_t last_init_mrw_cycle() const { return last_init_mrw_cycle_; }
+  int mode_register(unsigned addr) const { return mode_[addr & 0xff]; }
+  int read_latency() const;
+  int write_latency() const;
+  int write_recovery() const;
+  bool bank_open(unsigned bank) const { return bank_[bank].open; }
+  unsigned open_row(unsigned bank) const { return bank_[bank].row; }
+  uint64_t refreshes(unsigned bank) const { return bank_[bank].refreshes; }
+  int rfm_count(unsigned bank) const { return bank_[bank].rfm_count; }
+  // first cycle in which an ACT to the bank meets tRP, tRFCpb, tRFMpb and tRFCab
+  uint64_t bank_ready_cycle(unsigned bank) const;
+  bool power_down() const { return state_ == State::kPowerDown; }
+  bool self_refresh() const { return state_ == State::kSelfRefresh; }
+  const DeviceStats& stats() const { return stats_; }
+
+  // zero lines with matching check bytes in rows [0, rows) of every bank
+  std::string fill_check(unsigned rows) const;
+
+  // deadline check switches, for tests that turn refresh off
+  void set_refresh_check(bool enabled) { refresh_check_ = enabled; }
+  void set_rfm_check(bool enabled) { rfm_check_ = enabled; }
+
+ private:
+  using Time = int64_t;
+  static constexpr Time kNever = INT64_MIN / 4;
+
+  enum class State { kReset, kPowerUp, kModeRegs, kReady, kPowerDown, kSelfRefresh };
+
+  struct Bank {
+    bool open = false;
+    unsigned row = 0;
+    Time act = kNever;
+    Time pre = kNever;
+    Time rd = kNever;
+    Time wr = kNever;
+    Time ref = kNever;
+    Time rfm = kNever;
+    uint64_t refreshes = 0;
+    int rfm_count = 0;
+    bool deadline_reported = false;
+  };
+
+  struct Burst {
+    bool active = false;
+    Time start = 0;
+    unsigned bank = 0;
+    unsigned lcol = 0;
+    bool write = false;
+    int next_atom = 0;
+    uint32_t line = 0;
+  };
+
+  struct StoredLine {
+    LineData data;
+    uint64_t epoch = 0;
+  };
+
+  void need(bool ok, const char* rule, const std::string& detail);
+  void need_after(Time last, int interval, const char* rule, const char* what);
+  bool accepts_command(const char* name, bool is_exit);
+  void check_precharge(unsigned bank);
+  void close_bank(unsigned bank, Time when);
+  void refresh_bank(unsigned bank);
+  void reset_device();
+  void check_deadlines();
+  double refresh_period() const;
+
+  int ch_;
+  Reporter& reporter_;
+  uint64_t seed_;
+  Build build_;
+  Timing timing_{};
+  CtrlCfg cfg_{};
+
+  State state_ = State::kReset;
+  uint64_t cycle_ = 0;
+  int slot_ = 0;
+  Time now_ = 0;
+  std::string cmd_text_;
+
+  // initialization
+  bool reset_seen_low_ = false;
+  bool last_complete_ = false;
+  uint64_t complete_rise_cycle_ = 0;
+  bool complete_risen_ = false;
+  Time reset_release_ = kNever;
+  int init_step_ = 0;
+  bool init_done_ = false;
+  uint64_t init_done_cycle_ = 0;
+  uint64_t last_init_mrw_cycle_ = 0;
+  uint64_t epoch_ = 1;
+  std::array<int, 256> mode_{};
+
+  // timing state
+  std::array<Bank, kBanks> bank_{};
+  std::deque<Time> act_window_;
+  Time last_act_ = kNever;
+  Time last_rd_ = kNever;
+  Time last_wr_ = kNever;
+  Time last_col_ = kNever;
+  Time last_ref_pb_ = kNever;
+  Time last_ref_ab_ = kNever;
+  Time last_mrw_ = kNever;
+  Time last_pdx_ = kNever;
+  Time last_srx_ = kNever;
+  Time last_sre_ = kNever;
+  unsigned last_ref_pb_bank_ = kBanks;
+  Burst burst_;
+  bool refab_owed_ = false;
+
+  // refresh deadline
+  TempRate rate_ = TEMP_1X;
+  double refresh_due_ = 0.0;
+  bool refresh_check_ = true;
+  bool rfm_check_ = true;
+
+  std::unordered_map<uint32_t, StoredLine> array_;
+  DeviceStats stats_;
+};
+
+}  // namespace lbn

@@ -1,0 +1,267 @@
+#include "phy.h"
+
+#include <cstdio>
+
+namespace lbn {
+
+PhyModel::PhyModel(int ch, Reporter& reporter, DeviceModel& device, DutIo& io,
+                   const std::vector<Observer*>& observers, uint64_t seed)
+    : ch_(ch),
+      reporter_(reporter),
+      device_(device),
+      io_(io),
+      observers_(observers),
+      random_state_(seed * 0x2545f4914f6cdd1dull + 0x1234567ull * (ch + 1)) {}
+
+uint64_t PhyModel::next_random() {
+  random_state_ ^= random_state_ << 13;
+  random_state_ ^= random_state_ >> 7;
+  random_state_ ^= random_state_ << 17;
+  return random_state_;
+}
+
+void PhyModel::violation(uint64_t cycle, int slot, const std::string& what, const char* rule,
+                         const std::string& detail) {
+  reporter_.violation(ch_, cycle, slot, what, rule, detail);
+}
+
+bool PhyModel::faults_pending() const {
+  return fault_drop_ || fault_delay_ > 0 || fault_stray_ || fault_flip_word_ >= 0;
+}
+
+void PhyModel::request_training(int window_cycles) {
+  if (train_state_ != Train::kIdle) {
+    reporter_.error("training requested while a window is open on channel " + std::to_string(ch_));
+    return;
+  }
+  train_state_ = Train::kRequest;
+  train_window_ = window_cycles;
+  train_count_ = 0;
+  train_current_ = TrainingResult{};
+  train_current_.window = window_cycles;
+}
+
+void PhyModel::put_read_beat(uint64_t cycle, const ReadBeat& beat) {
+  if (read_beats_.count(cycle)) {
+    violation(cycle, -1, "read data", "read_collision", "two read beats due in one cycle");
+    while (read_beats_.count(cycle)) ++cycle;
+  }
+  read_beats_[cycle] = beat;
+}
+
+void PhyModel::schedule_read(uint64_t cycle, int slot, uint32_t line) {
+  int rl = device_.read_latency();
+  uint64_t first = cycle + 1 + static_cast<uint64_t>((rl + slot + 2 + 1) / 2);
+  LineData data = device_.read_line(line);
+  for (unsigned k = 0; k < 2; ++k) {
+    ReadBeat beat;
+    for (int w = 0; w < kBeatWords; ++w) {
+      beat.data.word[w] = data.word[k * kBeatWords + w];
+      beat.check |= uint64_t(data.check[k * kBeatWords + w]) << (8 * w);
+    }
+    put_read_beat(first + k, beat);
+  }
+  rddata_en_expected_.insert(cycle + cfg_.dfi_t_rddata_en);
+  rddata_en_expected_.insert(cycle + cfg_.dfi_t_rddata_en + 1);
+}
+
+void PhyModel::schedule_write(uint64_t cycle, uint32_t line) {
+  for (unsigned k = 0; k < 2; ++k) {
+    uint64_t due = cycle + cfg_.dfi_t_wrdata + k;
+    if (write_beats_.count(due)) violation(cycle, -1, "write data", "write_collision", "two write beats due in one cycle");
+    write_beats_[due] = WriteBeat{line, k};
+  }
+}
+
+void PhyModel::sample(uint64_t cycle) {
+  bool reset_n = io_.reset_n(ch_);
+  bool init_start = io_.init_start(ch_);
+  bool ack = io_.phymstr_ack(ch_);
+
+  // init handshake
+  if (init_start && !last_init_start_) {
+    init_complete_ = false;
+    init_countdown_ = init_delay_;
+    init_start_cycle_ = cycle;
+  }
+  if (!init_start && last_init_start_ && !init_complete_) {
+    violation(cycle, -1, "dfi_init_start", "init", "dfi_init_start dropped before dfi_init_complete");
+  }
+  last_init_start_ = init_start;
+
+  // a device reset ends every transfer in flight
+  if (!reset_n && last_reset_n_) {
+    rddata_en_expected_.clear();
+    write_beats_.clear();
+    read_beats_.clear();
+  }
+  last_reset_n_ = reset_n;
+
+  // commands
+  device_.begin_cycle(cycle, reset_n, init_complete_, rate_);
+  for (int slot = 0; slot < 2; ++slot) {
+    RowCmd row = io_.row_cmd(ch_, slot);
+    if (row.op != RowOp::NOP) {
+      if (ack) violation(cycle, slot, row_cmd_text(row), "training", "command while dfi_phymstr_ack is high");
+      device_.row_command(slot, row);
+      for (auto* o : observers_) o->on_dfi_row(ch_, cycle, slot, row);
+    }
+    ColCmd col = io_.col_cmd(ch_, slot);
+    if (col.op != ColOp::NOP && ack) {
+      violation(cycle, slot, col_cmd_text(col), "training", "command while dfi_phymstr_ack is high");
+    }
+    DfiColEvent event = device_.col_command(slot, col);
+    if (col.op == ColOp::NOP) continue;
+    for (auto* o : observers_) o->on_dfi_col(ch_, cycle, slot, event);
+    if (!event.line_valid || event.atom != 0) continue;
+    if (col.op == ColOp::RD || col.op == ColOp::RDA) {
+      schedule_read(cycle, slot, event.line);
+    } else {
+      schedule_write(cycle, event.line);
+    }
+  }
+  device_.end_cycle();
+
+  // read enable window
+  bool rd_en = io_.rddata_en(ch_);
+  bool rd_en_due = rddata_en_expected_.count(cycle) != 0;
+  if (rd_en != rd_en_due) {
+    violation(cycle, -1, "dfi_rddata_en", "rddata_en",
+              rd_en ? "asserted outside every read window" : "low inside a read window");
+  }
+  while (!rddata_en_expected_.empty() && *rddata_en_expected_.begin() <= cycle) {
+    rddata_en_expected_.erase(rddata_en_expected_.begin());
+  }
+
+  // write data capture
+  bool wr_en = io_.wrdata_en(ch_);
+  auto due = write_beats_.find(cycle);
+  if (due != write_beats_.end()) {
+    if (!wr_en) {
+      char text[96];
+      std::snprintf(text, sizeof text, "low when beat %u of line 0x%06x is due", due->second.beat, due->second.line);
+      violation(cycle, -1, "dfi_wrdata_en", "wrdata_en", text);
+    } else {
+      Beat data = io_.wrdata(ch_);
+      uint64_t check = io_.wrdata_ecc(ch_);
+      uint64_t mask = io_.wrdata_mask(ch_);
+      if (device_.mode_register(MR_DATA) >= 0 && !(device_.mode_register(MR_DATA) & MR_DATA_DM) && mask != 0) {
+        violation(cycle, -1, "dfi_wrdata_mask", "wrdata_mask", "byte mask driven while the data mask is disabled");
+      }
+      device_.write_beat(due->second.line, due->second.beat, data, check, mask);
+      ++write_beats_taken_;
+      for (auto* o : observers_) o->on_dfi_wrdata(ch_, cycle, due->second.line, due->second.beat, data, check, mask);
+    }
+    write_beats_.erase(due);
+  } else if (wr_en) {
+    violation(cycle, -1, "dfi_wrdata_en", "wrdata_en", "asserted with no write beat due");
+  }
+  while (!write_beats_.empty() && write_beats_.begin()->first < cycle) write_beats_.erase(write_beats_.begin());
+
+  // training window
+  bool req = train_state_ == Train::kRequest || train_state_ == Train::kWindow;
+  switch (train_state_) {
+    case Train::kIdle:
+      if (ack) violation(cycle, -1, "dfi_phymstr_ack", "training", "acknowledge without a request");
+      break;
+    case Train::kRequest:
+      if (ack) {
+        train_state_ = Train::kWindow;
+        train_current_.ack_cycle = cycle;
+        train_count_ = 0;
+        for (auto* o : observers_) o->on_phymstr(ch_, cycle, req, ack);
+      }
+      break;
+    case Train::kWindow:
+      if (!ack) violation(cycle, -1, "dfi_phymstr_ack", "training", "acknowledge dropped inside the window");
+      if (rd_en || wr_en) {
+        violation(cycle, -1, "dfi data", "training",
+                  "data transfer inside a training window (requested in cycle " +
+                      std::to_string(train_current_.request_cycle) + ", acknowledged in cycle " +
+                      std::to_string(train_current_.ack_cycle) + ")");
+      }
+      if (++train_count_ >= train_window_) {
+        train_state_ = Train::kRelease;
+        train_current_.release_cycle = cycle + 1;
+      }
+      break;
+    case Train::kRelease:
+      if (ack && cycle > train_current_.release_cycle) {
+        violation(cycle, -1, "dfi_phymstr_ack", "training", "acknowledge still high a cycle after the request fell");
+      }
+      if (!ack) {
+        train_current_.ack_drop_cycle = cycle;
+        training_results_.push_back(train_current_);
+        train_state_ = Train::kIdle;
+        for (auto* o : observers_) o->on_phymstr(ch_, cycle, false, ack);
+      }
+      break;
+  }
+}
+
+void PhyModel::drive(uint64_t cycle) {
+  if (init_countdown_ > 0) --init_countdown_;
+  if (init_countdown_ == 0) {
+    init_complete_ = true;
+    init_complete_cycle_ = cycle;
+    init_countdown_ = -1;
+  }
+  io_.set_init_complete(ch_, init_complete_);
+
+  // read data
+  bool valid = false;
+  ReadBeat beat;
+  auto it = read_beats_.find(cycle);
+  if (it != read_beats_.end()) {
+    beat = it->second;
+    read_beats_.erase(it);
+    valid = true;
+    if (fault_drop_) {
+      fault_drop_ = false;
+      valid = false;
+      reporter_.info("phy ch" + std::to_string(ch_) + ": read beat dropped at cycle " + std::to_string(cycle));
+    } else if (fault_delay_ > 0) {
+      reporter_.info("phy ch" + std::to_string(ch_) + ": read beat delayed at cycle " + std::to_string(cycle));
+      put_read_beat(cycle + fault_delay_, beat);
+      fault_delay_ = 0;
+      valid = false;
+    }
+  } else if (fault_stray_ && read_beats_.empty() && train_state_ == Train::kIdle) {
+    fault_stray_ = false;
+    valid = true;
+    beat.stray = true;
+    for (auto& w : beat.data.word) w = next_random();
+    beat.check = next_random();
+    reporter_.info("phy ch" + std::to_string(ch_) + ": stray read beat at cycle " + std::to_string(cycle));
+  }
+  if (valid && fault_flip_word_ >= 0) {
+    for (int b : fault_flip_bits_) {
+      if (b < 64) {
+        beat.data.word[fault_flip_word_] ^= 1ull << b;
+      } else {
+        beat.check ^= 1ull << (8 * fault_flip_word_ + (b - 64));
+      }
+    }
+    reporter_.info("phy ch" + std::to_string(ch_) + ": read word bits flipped at cycle " + std::to_string(cycle));
+    fault_flip_word_ = -1;
+    fault_flip_bits_.clear();
+  }
+  if (!valid) {
+    for (auto& w : beat.data.word) w = next_random();
+    beat.check = next_random();
+  }
+  io_.set_rddata(ch_, valid, beat.data, beat.check);
+  if (valid) {
+    ++read_beats_delivered_;
+    for (auto* o : observers_) o->on_dfi_rddata(ch_, cycle, beat.data, beat.check);
+  }
+
+  io_.set_phymstr_req(ch_, train_state_ == Train::kRequest || train_state_ == Train::kWindow);
+  if (train_state_ == Train::kRequest && train_current_.request_cycle == 0) {
+    train_current_.request_cycle = cycle;
+    for (auto* o : observers_) o->on_phymstr(ch_, cycle, true, false);
+  }
+  io_.set_temp_rate(ch_, rate_);
+}
+
+}  // namespace lbn

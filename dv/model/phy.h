@@ -1,0 +1,125 @@
+#pragma once
+
+#include <cstdint>
+#include <map>
+#include <set>
+#include <vector>
+
+#include "device.h"
+#include "dut_io.h"
+#include "lbn_types.h"
+#include "observer.h"
+#include "report.h"
+
+namespace lbn {
+
+struct TrainingResult {
+  uint64_t request_cycle = 0;
+  uint64_t ack_cycle = 0;
+  uint64_t release_cycle = 0;
+  uint64_t ack_drop_cycle = 0;
+  int window = 0;
+};
+
+// DFI PHY at 1:2: command decode into the device model, read-data return at
+// the specified latency, write-data capture, init and training handshakes,
+// temperature status, and one-shot read faults.
+class PhyModel {
+ public:
+  PhyModel(int ch, Reporter& reporter, DeviceModel& device, DutIo& io, const std::vector<Observer*>& observers,
+           uint64_t seed);
+
+  void set_cfg(const CtrlCfg& cfg) { cfg_ = cfg; }
+  void set_init_delay(int cycles) { init_delay_ = cycles; }
+
+  // end of a cycle: sample every DFI output of the cycle
+  void sample(uint64_t cycle);
+
+  // start of a cycle: drive the PHY outputs for the cycle
+  void drive(uint64_t cycle);
+
+  // temperature and training
+  void set_temp_rate(TempRate rate) { rate_ = rate; }
+  TempRate temp_rate() const { return rate_; }
+  void request_training(int window_cycles);
+  bool training_busy() const { return train_state_ != Train::kIdle; }
+  const std::vector<TrainingResult>& training_results() const { return training_results_; }
+
+  // one-shot read faults, applied to the next beat delivered
+  void drop_read_beat() { fault_drop_ = true; }
+  void delay_read_beat(int cycles) { fault_delay_ = cycles; }
+  void stray_read_beat() { fault_stray_ = true; }
+  // bit < 64 flips a data bit of the word, 64..71 a check bit
+  void flip_read_bits(int word, const std::vector<int>& bits) {
+    fault_flip_word_ = word;
+    fault_flip_bits_ = bits;
+  }
+  bool faults_pending() const;
+
+  bool reads_in_flight() const { return !read_beats_.empty(); }
+  uint64_t read_beats_delivered() const { return read_beats_delivered_; }
+  uint64_t write_beats_taken() const { return write_beats_taken_; }
+  uint64_t init_complete_cycle() const { return init_complete_cycle_; }
+  uint64_t init_start_cycle() const { return init_start_cycle_; }
+
+ private:
+  enum class Train { kIdle, kRequest, kWindow, kRelease };
+
+  struct ReadBeat {
+    Beat data;
+    uint64_t check = 0;
+    bool stray = false;
+  };
+
+  struct WriteBeat {
+    uint32_t line = 0;
+    unsigned beat = 0;
+  };
+
+  void schedule_read(uint64_t cycle, int slot, uint32_t line);
+  void schedule_write(uint64_t cycle, uint32_t line);
+  void put_read_beat(uint64_t cycle, const ReadBeat& beat);
+  void violation(uint64_t cycle, int slot, const std::string& what, const char* rule, const std::string& detail);
+  uint64_t next_random();
+
+  int ch_;
+  Reporter& reporter_;
+  DeviceModel& device_;
+  DutIo& io_;
+  const std::vector<Observer*>& observers_;
+  uint64_t random_state_;
+  CtrlCfg cfg_{};
+
+  // init handshake
+  int init_delay_ = 12;
+  bool last_init_start_ = false;
+  bool init_complete_ = false;
+  int init_countdown_ = -1;
+  uint64_t init_start_cycle_ = 0;
+  uint64_t init_complete_cycle_ = 0;
+  bool last_reset_n_ = false;
+
+  // data return and capture
+  std::map<uint64_t, ReadBeat> read_beats_;
+  std::set<uint64_t> rddata_en_expected_;
+  std::map<uint64_t, WriteBeat> write_beats_;
+  uint64_t read_beats_delivered_ = 0;
+  uint64_t write_beats_taken_ = 0;
+
+  // temperature and training
+  TempRate rate_ = TEMP_1X;
+  Train train_state_ = Train::kIdle;
+  int train_window_ = 0;
+  int train_count_ = 0;
+  TrainingResult train_current_;
+  std::vector<TrainingResult> training_results_;
+
+  // faults
+  bool fault_drop_ = false;
+  int fault_delay_ = 0;
+  bool fault_stray_ = false;
+  int fault_flip_word_ = -1;
+  std::vector<int> fault_flip_bits_;
+};
+
+}  // namespace lbn

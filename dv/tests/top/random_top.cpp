@@ -1,0 +1,322 @@
+#include <algorithm>
+#include <cstdio>
+#include <memory>
+#include <vector>
+
+#include "harness.h"
+#include "lbn_regs.h"
+#include "test_registry.h"
+#include "top_env.h"
+
+using namespace lbn;
+
+namespace {
+
+struct Traffic {
+  std::vector<std::unique_ptr<MixedSource>> sources;
+
+  bool done() const {
+    for (const auto& source : sources) {
+      if (!source->done()) return false;
+    }
+    return true;
+  }
+};
+
+// random traffic on every channel, with backpressure and late write beats
+void start_traffic(TopEnv& env, Traffic& traffic, uint64_t ops) {
+  Harness& h = env.h();
+  const Options& options = h.options();
+  int backpressure = static_cast<int>(options.get("backpressure", 30));
+  for (int ch = 0; ch < kChannels; ++ch) {
+    traffic.sources.push_back(
+        std::make_unique<MixedSource>(env, options.seed * 104729 + static_cast<uint64_t>(ch), ops,
+                                      static_cast<unsigned>(options.get("rows", std::min(64u, env.data_rows())))));
+    MixedSource* source = traffic.sources.back().get();
+    source->read_percent = static_cast<int>(options.get("read_percent", 55));
+    source->partial_percent = static_cast<int>(options.get("partial_percent", 25));
+    source->empty_percent = static_cast<int>(options.get("empty_percent", 3));
+    source->reuse_percent = static_cast<int>(options.get("reuse_percent", 25));
+    source->gap_max = static_cast<int>(options.get("gap_max", 2));
+    Upstream& up = h.up(ch);
+    up.rdata_ready_percent = 100 - backpressure;
+    up.wrsp_ready_percent = 100 - backpressure;
+    up.wbeat_gap_percent = static_cast<int>(options.get("wbeat_gap_percent", 30));
+    up.wbeat_gap_max = static_cast<int>(options.get("wbeat_gap_max", 6));
+    up.generator = [source](UpOp& op) { return source->next(op); };
+  }
+}
+
+void run_to_end(TopEnv& env, Traffic& traffic, uint64_t ops) {
+  Harness& h = env.h();
+  h.wait_until([&] { return traffic.done() && env.quiet(); },
+               static_cast<uint64_t>(h.options().get("limit", 120 * ops + 40000)), "random traffic to complete");
+  env.finish();
+}
+
+void print_totals(TopEnv& env, const char* name) {
+  uint64_t reads = 0;
+  uint64_t writes = 0;
+  uint64_t checked = 0;
+  for (int ch = 0; ch < kChannels; ++ch) {
+    reads += env.model().stats(ch).reads_done;
+    writes += env.model().stats(ch).write_responses;
+    checked += env.model().stats(ch).bytes_checked;
+  }
+  std::printf("%s: %llu reads and %llu writes completed, %llu bytes checked\n", name,
+              static_cast<unsigned long long>(reads), static_cast<unsigned long long>(writes),
+              static_cast<unsigned long long>(checked));
+  if (!reads || !checked) env.h().error(std::string(name) + ": no read data was checked");
+}
+
+// Counts rises of up_init_busy after initialization.
+class BusyWatch : public Observer {
+ public:
+  bool armed = false;
+  int rises = 0;
+  void on_init_busy(int ch, uint64_t cycle, bool busy) override {
+    (void)ch;
+    (void)cycle;
+    if (armed && busy) ++rises;
+  }
+};
+
+uint32_t sched_value(int idle_close) {
+  return (static_cast<uint32_t>(idle_close) << LBN_SCHED_CTRL_PAGE_IDLE_CLOSE_SHIFT) |
+         (4u << LBN_SCHED_CTRL_STREAK_MAX_SHIFT) | (16u << LBN_SCHED_CTRL_DRAIN_MAX_SHIFT);
+}
+
+}  // namespace
+
+LBN_TEST(rand_mixed) {
+  TopEnv env(h);
+  uint64_t ops = static_cast<uint64_t>(h.options().get("ops", 1500));
+  env.bring_up();
+  Traffic traffic;
+  start_traffic(env, traffic, ops);
+  run_to_end(env, traffic, ops);
+  print_totals(env, "rand_mixed");
+}
+
+// Random traffic with single- and double-bit errors flipped into read beats.
+LBN_TEST(rand_errors) {
+  TopEnv env(h);
+  uint64_t ops = static_cast<uint64_t>(h.options().get("ops", 1200));
+  uint64_t interval = static_cast<uint64_t>(h.options().get("interval", 50));
+  if (!h.build().ecc) {
+    h.error("rand_errors needs a build with ECC");
+    return;
+  }
+  env.bring_up();
+  for (int ch = 0; ch < kChannels; ++ch) h.up(ch).allow_read_error = true;
+  std::array<uint32_t, kChannels> count_before{};
+  for (int ch = 0; ch < kChannels; ++ch) count_before[ch] = env.read_reg(LBN_CHN(ch) + LBN_CHN_ECC_COUNT);
+
+  Traffic traffic;
+  start_traffic(env, traffic, ops);
+  std::mt19937_64 rng(h.options().seed * 6151 + 3);
+  uint64_t limit = static_cast<uint64_t>(h.options().get("limit", 120 * ops + 40000));
+  uint64_t start = h.cycle();
+  while (!(traffic.done() && env.quiet())) {
+    if (h.cycle() - start > limit) {
+      h.error("time-out waiting for random traffic with errors to complete");
+      break;
+    }
+    h.step(1 + rng() % (2 * interval));
+    int ch = static_cast<int>(rng() % kChannels);
+    PhyModel& phy = h.phy(ch);
+    if (!phy.reads_in_flight() || phy.faults_pending()) continue;
+    unsigned word = static_cast<unsigned>(rng() % kBeatWords);
+    std::vector<int> bits = {static_cast<int>(rng() % 72)};
+    if (rng() % 2) {
+      int second;
+      do {
+        second = static_cast<int>(rng() % 72);
+      } while (second == bits[0]);
+      bits.push_back(second);
+    }
+    phy.flip_read_bits(static_cast<int>(word), bits);
+    env.model().expect_dfi_error(ch, word, static_cast<unsigned>(bits.size()));
+  }
+  env.finish();
+  print_totals(env, "rand_errors");
+
+  // every injected error is counted once, as a single-bit error only if it was one
+  for (int ch = 0; ch < kChannels; ++ch) {
+    uint32_t after = env.read_reg(LBN_CHN(ch) + LBN_CHN_ECC_COUNT);
+    unsigned sbe = ((after & LBN_CHN_ECC_COUNT_SBE_MASK) - (count_before[ch] & LBN_CHN_ECC_COUNT_SBE_MASK)) & 0xffff;
+    unsigned dbe = ((after >> LBN_CHN_ECC_COUNT_DBE_SHIFT) - (count_before[ch] >> LBN_CHN_ECC_COUNT_DBE_SHIFT)) &
+                   0xffff;
+    const TxnStats& stats = env.model().stats(ch);
+    std::printf("rand_errors ch%d: injected %llu single-bit and %llu double-bit errors, logged %u and %u, "
+                "%llu beats flagged\n",
+                ch, static_cast<unsigned long long>(stats.sbe_injected),
+                static_cast<unsigned long long>(stats.dbe_injected), sbe, dbe,
+                static_cast<unsigned long long>(stats.error_beats));
+    if (sbe > stats.sbe_injected || sbe + dbe < stats.sbe_injected + stats.dbe_injected) {
+      h.error("ch" + std::to_string(ch) + ": ECC error counts do not match the injected errors");
+    }
+  }
+}
+
+// A core reset alone in mid-traffic, after an odd number of APB writes, with
+// an APB access and upstream requests offered from the first cycle after it.
+LBN_TEST(rand_core_reset) {
+  TopEnv env(h);
+  uint64_t ops = static_cast<uint64_t>(h.options().get("ops", 1500));
+  int resets = static_cast<int>(h.options().get("resets", 2));
+  env.bring_up();
+  Traffic traffic;
+  start_traffic(env, traffic, ops);
+  std::mt19937_64 rng(h.options().seed * 4241 + 9);
+
+  for (int round = 0; round < resets; ++round) {
+    h.step(600 + rng() % 1500);
+    for (int i = 0; i < 3; ++i) env.write_reg(LBN_SCHED_CTRL, sched_value(12 + 4 * i + round));
+
+    // Nothing may be taken or presented while the core is in reset or
+    // initializing. Readies are checked rather than forcing a request, because
+    // a request withdrawn without a handshake would break the port protocol.
+    auto check_closed = [&](int ch) {
+      if (h.io().req_ready(ch) || h.io().wdata_ready(ch)) {
+        h.error("ch" + std::to_string(ch) + ": upstream ready in reset or while up_init_busy is high");
+      }
+      if (h.io().rdata_valid(ch) || h.io().wrsp_valid(ch)) {
+        h.error("ch" + std::to_string(ch) + ": read data or write response valid in reset or initialization");
+      }
+    };
+    h.set_core_reset(true);
+    uint64_t hold = 3 + rng() % 20;
+    for (uint64_t i = 0; i < hold; ++i) {
+      h.step();
+      for (int ch = 0; ch < kChannels; ++ch) check_closed(ch);
+    }
+    h.set_core_reset(false);
+    auto id = h.apb().read(LBN_ID);
+    auto fill = h.apb().write(LBN_FILL_ROWS, h.fill_rows());
+
+    // the slice offers its next request from the first cycle after initialization
+    uint64_t start = h.cycle();
+    bool busy = true;
+    while (busy) {
+      h.step();
+      busy = false;
+      for (int ch = 0; ch < kChannels; ++ch) {
+        if (!h.io().init_busy(ch)) continue;
+        busy = true;
+        check_closed(ch);
+      }
+      if (fill->done && (fill->slverr || fill->abandoned)) fill = h.apb().write(LBN_FILL_ROWS, h.fill_rows());
+      if (h.cycle() - start > 200000) {
+        h.error("initialization after the core reset did not end");
+        break;
+      }
+    }
+    if (!fill->done || fill->slverr) h.error("fill-row register could not be written after the core reset");
+    const Build& build = h.build();
+    uint32_t id_mask = LBN_ID_CHANNELS_MASK | LBN_ID_ECC_EN_MASK | LBN_ID_GUARD_EN_MASK | LBN_ID_RFM_EN_MASK |
+                       LBN_ID_COUNTERS_EN_MASK;
+    uint32_t id_expected = (LBN_NUM_CHANNELS << LBN_ID_CHANNELS_SHIFT) | (build.ecc ? LBN_ID_ECC_EN_MASK : 0) |
+                           (build.guard ? LBN_ID_GUARD_EN_MASK : 0) | (build.rfm ? LBN_ID_RFM_EN_MASK : 0) |
+                           (build.counters ? LBN_ID_COUNTERS_EN_MASK : 0);
+    if (id->done && !id->slverr && !id->abandoned && (id->rdata & id_mask) != id_expected) {
+      char text[96];
+      std::snprintf(text, sizeof text, "ID read in the first cycle after the reset returned 0x%08x", id->rdata);
+      h.error(text);
+    }
+
+    // no write from before the reset is replayed
+    uint32_t sched = env.read_reg(LBN_SCHED_CTRL);
+    if (sched != LBN_SCHED_CTRL_RESET) {
+      char text[96];
+      std::snprintf(text, sizeof text, "SCHED_CTRL reads 0x%08x after the core reset, reset value 0x%08x", sched,
+                    LBN_SCHED_CTRL_RESET);
+      h.error(text);
+    }
+  }
+  run_to_end(env, traffic, ops);
+  print_totals(env, "rand_core_reset");
+  uint64_t abandoned = 0;
+  for (int ch = 0; ch < kChannels; ++ch) abandoned += env.model().stats(ch).abandoned;
+  std::printf("rand_core_reset: %d resets, %llu requests abandoned\n", resets,
+              static_cast<unsigned long long>(abandoned));
+  if (!abandoned) h.error("no core reset fell on outstanding requests");
+}
+
+// An APB reset alone during an APB write and under traffic, after an odd
+// number of transfers, with an access in the first pclk cycle after it.
+LBN_TEST(rand_apb_reset) {
+  TopEnv env(h);
+  uint64_t ops = static_cast<uint64_t>(h.options().get("ops", 1200));
+  int resets = static_cast<int>(h.options().get("resets", 3));
+  env.bring_up();
+  BusyWatch busy;
+  busy.armed = true;
+  h.add_observer(&busy);
+  Traffic traffic;
+  start_traffic(env, traffic, ops);
+  std::mt19937_64 rng(h.options().seed * 7001 + 5);
+
+  for (int round = 0; round < resets; ++round) {
+    h.step(400 + rng() % 800);
+    for (int i = 0; i < 3; ++i) env.write_reg(LBN_SCHED_CTRL, sched_value(10 + 2 * i + 8 * round));
+    uint32_t settled = sched_value(14 + 8 * round);
+    uint32_t in_flight = sched_value(40 + round);
+
+    // reset in the middle of a write
+    auto abandoned = h.apb().write(LBN_SCHED_CTRL, in_flight);
+    h.wait_pclk(1 + rng() % 3);
+    h.set_apb_reset(true);
+    h.wait_pclk(2 + rng() % 4);
+    h.set_apb_reset(false);
+    uint32_t first_value = sched_value(60 + round);
+    auto first_read = h.apb().read(LBN_SCHED_CTRL);
+    auto first_write = h.apb().write(LBN_SCHED_CTRL, first_value);
+    h.wait_until([&] { return first_write->done; }, 20000, "APB access after the APB reset");
+    (void)abandoned;
+
+    // The write in flight is performed whole or not at all, and the first
+    // transfers after the reset wait for the clear handshake instead of failing.
+    if (first_read->slverr || first_write->slverr) h.error("APB transfer after an APB reset alone answered PSLVERR");
+    if (first_read->rdata != settled && first_read->rdata != in_flight) {
+      char text[120];
+      std::snprintf(text, sizeof text, "SCHED_CTRL reads 0x%08x after the APB reset, expected 0x%08x or 0x%08x",
+                    first_read->rdata, settled, in_flight);
+      h.error(text);
+    }
+    uint32_t now = env.read_reg(LBN_SCHED_CTRL);
+    if (now != first_value) {
+      char text[120];
+      std::snprintf(text, sizeof text, "SCHED_CTRL reads 0x%08x after the first write 0x%08x", now, first_value);
+      h.error(text);
+    }
+  }
+  env.write_reg(LBN_SCHED_CTRL, LBN_SCHED_CTRL_RESET);
+  run_to_end(env, traffic, ops);
+  print_totals(env, "rand_apb_reset");
+  if (busy.rises) h.error("up_init_busy rose after an APB reset alone");
+}
+
+// The particle trace on every channel with backpressure and late beats.
+LBN_TEST(trace_particle) {
+  TopEnv env(h);
+  env.bring_up();
+  for (int ch = 0; ch < kChannels; ++ch) {
+    Upstream& up = h.up(ch);
+    up.rdata_ready_percent = 80;
+    up.wrsp_ready_percent = 80;
+    up.wbeat_gap_percent = 20;
+  }
+  std::vector<TraceRequest> trace = env.trace("particle");
+  env.meter().start();
+  env.feed(trace, kChannels);
+  h.wait_until([&] { return env.fed(kChannels) && env.quiet(); },
+               static_cast<uint64_t>(h.options().get("limit", 80 * trace.size() + 40000)),
+               "particle trace to complete");
+  env.finish();
+  for (int ch = 0; ch < kChannels; ++ch) {
+    std::printf("trace_particle ch%d: utilization %s, %.1f B per ACT\n", ch,
+                percent(env.meter().utilization(ch)).c_str(), env.meter().bytes_per_act(ch));
+  }
+  print_totals(env, "trace_particle");
+}

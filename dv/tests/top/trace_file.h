@@ -1,0 +1,58 @@
+#pragma once
+
+#include <cstdint>
+#include <cstdlib>
+#include <fstream>
+#include <sstream>
+#include <string>
+#include <vector>
+
+namespace lbn {
+
+// one request of a trace in dv/tests/cases; masks are per beat, 1 writes the byte
+struct TraceRequest {
+  bool write = false;
+  uint32_t line = 0;
+  uint64_t mask[2] = {~0ull, ~0ull};
+};
+
+// Reads "R <line>" and "W <line> [<mask1> <mask0>]" lines, hex fields, with
+// comments after '#'. An unreadable file or line leaves error set.
+inline std::vector<TraceRequest> load_trace(const std::string& path, std::string& error) {
+  std::vector<TraceRequest> out;
+  std::ifstream file(path);
+  if (!file) {
+    error = "cannot open trace " + path;
+    return out;
+  }
+  std::string text;
+  int number = 0;
+  while (std::getline(file, text)) {
+    ++number;
+    size_t hash = text.find('#');
+    if (hash != std::string::npos) text.resize(hash);
+    std::istringstream fields(text);
+    std::string op;
+    if (!(fields >> op)) continue;
+    std::string addr;
+    std::string mask1;
+    std::string mask0;
+    fields >> addr >> mask1 >> mask0;
+    TraceRequest request;
+    request.write = op == "W";
+    if ((op != "R" && op != "W") || addr.empty() || (request.write && !mask1.empty() && mask0.empty())) {
+      error = path + ":" + std::to_string(number) + ": cannot read \"" + text + "\"";
+      return {};
+    }
+    request.line = static_cast<uint32_t>(std::strtoul(addr.c_str(), nullptr, 16)) & ((1u << 21) - 1);
+    if (request.write && !mask1.empty()) {
+      request.mask[1] = std::strtoull(mask1.c_str(), nullptr, 16);
+      request.mask[0] = std::strtoull(mask0.c_str(), nullptr, 16);
+    }
+    out.push_back(request);
+  }
+  if (out.empty()) error = "trace " + path + " holds no request";
+  return out;
+}
+
+}  // namespace lbn
