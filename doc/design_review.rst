@@ -16,107 +16,107 @@ The plan of the channel was reviewed before any RTL by reviewers who had no part
      - A partial write takes a dependency on write W in the cycle W is granted. The clear has already fired, so the dependency never clears and the channel deadlocks.
      - serious
      - The queue clears a dependency on W for an entry inserted in the grant cycle or the cycle after.
-     - pending
+     - ``txq_verilator`` (insert in the grant cycle and the one after), ``make formal``, ``top_dr1_insert_grant``, ``top_order_grant_meets_insert``
    * - DR2
      - After a forward pins W1 and a newer full write W2 is queued, a read matches both entries and may take W1's stale data.
      - serious
      - A newest-for-line bit qualifies every write compare, so one entry per line matches.
-     - pending
+     - ``model/lbn_order_msg.m``, ``top_dr2_newest_write``, ``top_order_newest_for_line``
    * - DR3
      - A write's beats arrive late, its target line is granted and drained first, and the data is lost or lands in a reused line.
      - serious
      - The target entry is fill-pending until both beats and the mask are written and is not eligible meanwhile.
-     - pending
+     - ``txq_verilator``, ``top_dr3_late_beats``, ``top_order_fill_pending_coalesce``, ``top_order_fill_pending_new_entry``
    * - DR4
      - The scrub RMW reads a mask word nobody wrote, so stale bytes are written back with good check bits.
      - serious
      - Superseded by R1: the scrub correction writes both mask words with zeros when it is allocated.
-     - pending
+     - ``top_order_scrub_after_reset``
    * - DR5
      - The one-cycle scan, grant and hit-bit loop does not fit the clock, and registering the broadcast lets a stale hit bit admit a miss behind a just-granted miss.
      - serious
      - Registered one-hot grant, granted bank masked from the next scan, insert compare against the next-state tail row, ACT or PRE decided from the bank's own open-row state.
-     - pending
+     - ``txq_verilator`` (miss then hit one cycle later), ``make formal`` (guard), ``make synth TOP=lbn_txn_queue``
    * - DR6
      - Two credit returns of one class in one cycle; a one-bit pulse drops one.
      - moderate
      - Credits are returned as a count per cycle.
-     - pending
+     - credit check at the end of every top-level test, ``ingress_verilator``, ``top_order_read_credit_pair``
    * - DR7
      - A read time-out or stray atom shifts the in-order issued-read FIFO and every later read returns shifted data.
      - serious
      - Channel read fault: reads stop, atoms are dropped for the PHY's maximum latency, outstanding reads complete with the error flag, tags are released, the fault is logged.
-     - pending
+     - ``rr_verilator`` (dropped, late, early and stray beats); ``rr_rl16_faults_verilator`` fails at an even RL, see ``known_issues.rst``
    * - DR8
      - The APB toggle handshake replays an old write after a core reset alone, or applies a write answered with PSLVERR.
      - serious
      - Either reset clears both halves; PSLVERR until the core is seen out of reset.
-     - pending
+     - ``apb_fourstate`` (each reset alone after an odd number of transfers), ``top_rand_core_reset``, ``top_rand_apb_reset``
    * - DR9
      - Under saturating traffic a long training window or forced self-refresh entry misses a refresh deadline.
      - serious
      - Early refresh when a bank closes anyway, every quiesce pays all positive debt, the longest PHY window is stated.
-     - pending
+     - ``refresh_verilator`` (quiesce pays debt), ``top_stress_training``, ``top_corner_train_tfaw``
    * - DR10
      - Without the guard, a bank one below the RFM threshold activates twice before the RFMpb.
      - moderate
      - At the threshold the bank issues no further ACT.
-     - pending
+     - ``sched_verilator`` (no ACT to a bank under an RFM request), ``refresh_random_verilator``; the directed no-guard case is not written yet
    * - DR11
      - After a timing-set update a running counter still holds the old value and the next command is early.
      - moderate
      - Every running interval restarts with the larger of its remaining time and its new value.
-     - pending
+     - ``sched_verilator`` (loads to larger values after a PRE and a REFpb)
    * - DR12
      - The budget omitted the 512-bit register stages and the scrubber and undercounted the queues.
      - serious
      - Register stages cut to the DFI registers, macro outputs used as stages, bottom-up count in the specification.
-     - pending
+     - ``make synth TOP=lbn_channel``: 39,262 cells, over the target, see ``known_issues.rst``
    * - DR13
      - Rounded timings and refresh lower the random-read ceiling to about 70%, and RFM at a low threshold to about 62%.
      - moderate
      - Refresh order by load; the RFM default threshold triggers nothing below 80 activations per bank per tREFI.
-     - pending
+     - ``top_perf_gups`` (69.5% with refresh and RFM on), ``refresh_rfm_quiet_verilator``
    * - DR14
      - A hit misses the guard window while the head finishes, and the empty bank queue admits an older miss first.
      - moderate
      - While a bank's row is open and a hit for it waits within the streak limit, the bank's misses are masked.
-     - pending
+     - ``txq_verilator`` (A, M, H case), ``top_perf_spmv``
    * - DR15
      - tREFIpb rounded up falls one refresh behind every 1,755 intervals.
      - serious
      - Maximum intervals round down.
-     - pending
+     - ``refresh_dr15_verilator``
    * - R1
      - A write coalesces into a queued scrub correction, whose forced-zero merge mask lets old DRAM data overwrite it. A read linked to the correction merges under unwritten mask words.
      - serious
      - The scrub correction writes zeros to both mask words when allocated and merges like any partial write.
-     - pending
+     - ``model/lbn_order_msg.m``, ``ingress_verilator``, ``top_order_scrub_coalesce``; ``top_order_scrub_linked_read`` cannot run yet
    * - R2
      - A forwarded beat stalled by the slice changes when a drain reads the shared write-data port.
      - serious
      - A 512-bit hold register keeps a stalled beat stable.
-     - pending
+     - ``rr_verilator`` (stalled beats while drains use the RAM)
    * - R3
      - With ECC, partial writes to never-written DRAM read a double-bit error and stay poisoned for good.
      - serious
      - Initialization fills the array with zeros and valid check bits before upstream ready rises. The fill range is a register that software may lower during the power-up waits.
-     - pending
+     - every top-level test (the device model starts with random contents and the initialization fills the rows in use)
    * - R4
      - After a core reset alone the slice still holds a write beat and has lost its credits, and cannot tell the reset from backpressure.
      - serious
      - ``up_init_busy`` is high from core reset until initialization ends. The slice then drops outstanding requests and beats and reloads its credits.
-     - pending
+     - ``top_rand_core_reset``
    * - R5
      - An APB reset alone clears the core half of the handshake asynchronously and corrupts a register being written.
      - serious
      - Each reset enters the other domain as a synchronized level that clears the handshake synchronously.
-     - pending
+     - ``apb_fourstate``
    * - R6
      - The hazard compare needs column bits that the plan kept in a macro.
      - serious
      - The column bits of every entry are kept in flops and compared.
-     - pending
+     - ``model/lbn_order_msg.m``, ``top_order_column_compare``
    * - M1
      - A write decided while the older write to its line is being granted takes no dependency, and both entries keep the newest-for-line bit for one cycle.
      - moderate

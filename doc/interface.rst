@@ -194,7 +194,7 @@ Every write request is followed by exactly two write-data beats on ``up_wdata`` 
 
 A write response (``up_wrsp``) carries the write's tag. It is sent once both beats of the write are in the write buffer and the write's order against every other request to its line is fixed, and responses come in write request order. Write tags need not be unique.
 
-A read returns its line as two beats back to back, beat 0 first, each with the read's tag, the beat index and an error flag. Lines of different reads may return in any order. Once ``up_rdata_valid`` is high, the beat and its fields stay stable until ``up_rdata_ready`` is high. A read tag stays busy from the read's acceptance until its second beat is accepted. A read whose tag is busy is held at the ingress until the tag is free, and is logged as a protocol error.
+A read returns its line as two beats, beat 0 first, each with the read's tag, the beat index and an error flag. No beat of another line comes between them. A line read from DRAM without a merge has its beats in consecutive cycles, while a forwarded or merged line may have idle cycles between its beats when the drain or a read-modify-write holds the write buffer. The error flag belongs to the line, so both beats are flagged if either held an uncorrectable word. Lines of different reads may return in any order. Once ``up_rdata_valid`` is high, the beat and its fields stay stable until ``up_rdata_ready`` is high. A read tag stays busy from the read's acceptance until its second beat is accepted. A read whose tag is busy is held at the ingress until the tag is free, and is logged as a protocol error.
 
 The ordering of requests that meet on one line or resource is stated in the section on ordering.
 
@@ -217,7 +217,7 @@ A line is four 32 B atoms, each one column command of BL8 on 32 DQ, which takes 
    * - read beat k delivered with ``dfi_rddata_valid``
      - c + 1 + ceil((RL + s + 2) / 2) + k, which is c + 10 + k at RL = 15
 
-The check byte of 64-bit word w of a beat is ``dfi_wrdata_ecc[8 w + 7 : 8 w]`` (likewise for read data). The PHY model of the testbench keeps exactly these latencies. A PHY with other latencies is supported as long as ``dfi_t_wrdata`` and ``dfi_t_rddata_en`` are programmed to match and read data arrives within ``dfi_t_rdlat_max`` cycles of its expected cycle.
+The check byte of 64-bit word w of a beat is ``dfi_wrdata_ecc[8 w + 7 : 8 w]`` (likewise for read data). The PHY model of the testbench keeps exactly these latencies. A PHY with other latencies is supported as long as ``dfi_t_wrdata`` and ``dfi_t_rddata_en`` are programmed to match. Read data must arrive no earlier than the cycle given above and within ``rd_timeout`` cycles after it, or the channel takes a read fault.
 
 Device
 ------
@@ -452,3 +452,1718 @@ Build options
    * - ``COUNTERS_EN``
      - performance counters
      - counter registers read 0
+
+Ordering
+--------
+
+A channel keeps the order of reads and writes to one line with a single
+line-address compare per request against both transaction queues. The compare
+takes place in the hazard decision (pipeline stage 1), and that decision is the
+order point of the request. Requests reach their order point at most one per
+cycle, in the order in which the request port accepted them. A read returns, for every
+byte, the data of the newest write to that byte whose order point precedes the
+read's own, whether that write still sits in the write buffer, waits in a bank
+queue or has reached the device. Two requests to different lines are never
+ordered against each other.
+
+The compare uses the full 21-bit line address (row, bank and the two column
+bits). All of it is kept in flops in every queue entry, because four lines
+share one row and bank and a row and bank compare alone would forward data
+between them.
+
+Hazard decision
+~~~~~~~~~~~~~~~
+
+A read is compared against the write queue. A write, and a scrub correction,
+is compared against both queues. Every compare against the write queue is
+qualified by the newest-for-line bit, so at most one write entry per line can
+match. A write entry is *granting* in the cycle in which the scan grants it
+(stage 2) and *granted* in the following cycle (stage 3), after which it leaves
+the write queue.
+
+.. list-table:: Outcome of the hazard decision
+   :header-rows: 1
+   :widths: 12 30 58
+
+   * - request
+     - finds
+     - outcome
+   * - read
+     - no write to the line in the write queue
+     - Normal read. It is ordered behind every write to the line already in
+       the bank queue, because bank queues are FIFO.
+   * - read
+     - write W whose full-mask bit is set
+     - Forwarded from the buffer line of W with no device access. W is pinned
+       until the read's line is returned, and the read-queue credit is
+       returned at once.
+   * - read
+     - write W whose full-mask bit is clear
+     - Device read linked to W. At the output, the bytes under the mask of W
+       are taken from W's buffer line. W is pinned until the read's line is
+       returned, and the read takes over W's dependency.
+   * - read
+     - write W with three pins
+     - Held in stage 1 until one of the pins is released.
+   * - write
+     - a read to the line in the read queue
+     - Held in stage 1 until no read to the line is left in the read queue.
+   * - write
+     - W unpinned, neither granting nor granted
+     - Coalesced into W under its own mask. The write-buffer credit is
+       returned at once.
+   * - write
+     - W pinned, granting or granted
+     - New entry. It depends on W when W is pinned and neither granting nor
+       granted, and has no dependency otherwise.
+   * - write
+     - no write to the line
+     - New entry with no dependency.
+   * - scrub correction
+     - W unpinned, neither granting nor granted
+     - Dropped, because W rewrites the line with fresh check bits.
+   * - scrub correction
+     - any other case
+     - As a write with an empty mask, on the reserved write-buffer line.
+
+The hold of a read and the hold of a write apply before the match is used, so
+a held request is decided again, against the tables of that later cycle, when
+its hold ends.
+
+Write-queue entry state
+~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table:: Per-entry ordering state, all in flops
+   :header-rows: 1
+   :widths: 22 39 39
+
+   * - field
+     - set
+     - cleared
+   * - newest-for-line
+     - when a write or a scrub correction takes a new entry
+     - on the matched older entry in the same cycle, whether or not the new
+       entry depends on it
+   * - full-mask
+     - when both beats of a write with an all-ones mask are written into the
+       entry
+     - when the entry is freed
+   * - fill-pending
+     - at the hazard decision, on the new entry or on the entry that the write
+       coalesces into
+     - when both data beats and both mask words of that write are written
+   * - dependency index and valid
+     - at insert, as given by the decision table
+     - when the named entry is granted (stage 3)
+   * - pin count (0 to 3)
+     - incremented by a read that is forwarded from or linked to the entry
+     - decremented when that read's line has been returned
+
+The full-mask bit is conservative. Two partial writes whose masks together
+cover the line leave it clear, so a later read is linked rather than forwarded
+and the entry runs as a read-modify-write. Both outcomes return correct data.
+
+An entry with fill-pending set is not eligible for the scan. Without this, a
+write granted and drained before the beats of a write coalesced into it loses
+those bytes, and the late beats land in a line that may already belong to
+another write.
+
+A dependency is never set on a write that is granting or granted, and this
+holds for the dependency that a linked read takes over as well. The clear of
+stage 3 acts on the dependency flops as they stand, so a dependency written in
+the same cycle on the entry being cleared would never clear, and the read or
+write holding it would wait forever. The insert path therefore sees the scan
+result of the current cycle and the registered grant.
+
+A write has a dependency only on the entry it matched. The queued entries of
+one line form a chain in which each depends on the one before it, except an
+entry inserted while the one before it was granting or granted. That one is
+already on its way into the bank queue, and its bank is masked from the scan
+of the next cycle, so the later entry still reaches the bank queue after it. A
+linked read takes over the dependency of its write and is therefore granted
+after the write that its own write waits for, so its device read follows that
+write in the bank queue.
+
+Ingress holds
+~~~~~~~~~~~~~
+
+Three conditions stop a request at the ingress. Stage 0 keeps the next request
+while stage 1 is held.
+
+.. list-table:: Ingress holds
+   :header-rows: 1
+   :widths: 30 70
+
+   * - condition
+     - the request waits until
+   * - any request behind a write or a scrub correction
+     - both data beats and both mask words of that write are written. The
+       next request moves to stage 1 at the end of the following cycle.
+   * - a read whose matching write has three pins
+     - one of those pins is released
+   * - a write or scrub correction that finds a read to its line in the read
+       queue
+     - no read to the line remains in the read queue
+
+The first hold means that no hazard decision ever meets an entry whose data is
+outstanding, so the full-mask bit is always final when a read is decided. Data
+beats of a write are accepted from the cycle after its hazard decision. The
+second hold can always end, because linked and forwarded reads release their
+pins without passing the ingress. The third hold keeps a later write from
+reaching the device, or the buffer line of a linked read, before an older read
+of the line.
+
+Bank queue order and read-modify-write
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Once granted, a transaction keeps its place in the FIFO of its bank, and only
+the head of a bank queue issues. With ECC built in, a write whose full-mask
+bit is clear runs as a read-modify-write at the head: the device read, the
+merge of the decoded data into its buffer line under the inverse of the mask
+read from the mask RAM, and the write of the whole line. Every later
+transaction to the line sits behind it in the same bank queue, so the line is
+held against later accesses without further logic. A read linked to the write
+may sit ahead of it or behind it in the bank queue, and both orders return the
+same bytes because the merge at the output takes the write's bytes from the
+buffer line in either case.
+
+A buffer line is freed when its write has been written to the device and its
+pin count is zero, whichever comes last.
+
+Scrub correction
+~~~~~~~~~~~~~~~~
+
+The patrol scrubber issues a correction as a read-modify-write with an empty
+mask through the same hazard decision as a write. A correction that is not
+dropped takes write-buffer line 31, which is reserved for it. Both mask words
+of that line are written with zeros as its fill, and the entry is fill-pending
+until they are written. The read-modify-write then reads the mask RAM like any
+partial write. A later write to the line may coalesce into the correction,
+which then carries that write's bytes, and a later read may link to it. The
+scrubber issues the next correction only when line 31 is free, and the free of
+line 31 returns no upstream credit.
+
+A correction rewrites what the device holds when its read-modify-write runs,
+so it never writes back old data.
+
+Uncorrectable words
+~~~~~~~~~~~~~~~~~~~
+
+In a read-modify-write, a word that the mask does not fully cover and that
+decodes as uncorrectable is written back with a poison check byte. Every later
+read of the word returns its line with the error flag on both beats, until a
+write covers the whole word. A read linked to a write returns its line with
+the error flag when a word that the merge does not fully supply decoded as
+uncorrectable.
+
+Write responses
+~~~~~~~~~~~~~~~
+
+A write is answered once its order is fixed (its hazard decision) and both of
+its data beats and both mask words are written. A coalesced write is answered
+like any other. Responses leave in write request order, exactly one per write.
+A scrub correction has no response.
+
+Credits and tags
+~~~~~~~~~~~~~~~~
+
+.. list-table:: Credit returns
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - credit
+     - returned
+     - count per cycle
+   * - read queue
+     - at the hazard decision of a forwarded read, otherwise when the read is
+       granted (stage 3)
+     - 0 to 2
+   * - write buffer
+     - at the hazard decision of a coalesced write, otherwise when the line is
+       freed
+     - 0 to 3
+
+Three write credits can return in one cycle: a write coalescing in stage 1, a
+line whose drain completes with no pins, and a line whose last pin is released
+by the output.
+
+A tag is busy from the acceptance of its read until the read's second beat has
+been returned. A read whose tag is busy is held at the ingress and logged as a
+protocol error. The read buffer is indexed by tag, so no two outstanding reads
+share a slot.
+
+Meeting points
+~~~~~~~~~~~~~~
+
+.. list-table:: Requests meeting on one address or resource
+   :header-rows: 1
+   :widths: 25 75
+
+   * - resource
+     - outcome
+   * - same line, read after write
+     - The read returns the newest write before it, by forwarding, a linked
+       merge or bank queue order.
+   * - same line, write after read
+     - The write waits at the ingress while the read is in the read queue.
+       After that the read is ahead of it in the bank queue, or forwarded from
+       a pinned line that the write cannot change.
+   * - same line, write after write
+     - Coalesced, or a new entry granted after the older one. The device
+       receives the bytes in request order.
+   * - same line, read after read
+     - Both return the data as of their own order points. Their return order
+       is free.
+   * - same row and bank, different column
+     - No hazard. Order free.
+   * - same bank, different rows
+     - Bank queue order follows the grant order, which is free.
+   * - same write-buffer line
+     - Later writes coalesce while the line is unpinned and not granting or
+       granted. Pinned lines are never written by the upstream.
+   * - same tag
+     - Second read held at the ingress until the first one's second beat has
+       been returned.
+   * - credits
+     - Returned as a count per cycle, as in the credit table.
+   * - read-buffer slot
+     - One slot per tag. Reuse follows the tag rule.
+   * - read data and write responses
+     - Free relative to each other. Read data returns in any line order, and
+       write responses in request order.
+
+Model checking
+~~~~~~~~~~~~~~
+
+The rules above were checked with two Murphi models before the hazard RTL was
+written. ``model/lbn_order_msg.m`` models the units as messages (request,
+decision with coalesce, link, forward and pin, write data, grant, bank queue
+issue, drain, read-modify-write with a double-bit error variant, scrub
+correction, return, pin release and the free of tags, lines and credits). A
+message that the receiving state does not expect is an error.
+``model/lbn_order_pipe.m`` models the hazard pipeline cycle by cycle: the
+ingress register (stage 0), decision and insert (stage 1), scan with a
+registered grant (stage 2) and entry read, bank queue write and dependency
+clear (stage 3), with data beats that may arrive any number of cycles late.
+There the bank queue head and the output of forwarded lines act between clock
+edges, each at most once per cycle.
+
+Both models run a read-modify-write, and a device read together with the
+return of its line, as one step. Nothing else can touch the line between those
+phases, because later accesses to it wait in the bank queue and the bytes of a
+pinned buffer line cannot change.
+
+Both models check:
+
+* every read returns, for each byte, the newest write before its order point
+  (a ghost copy of the expected contents, taken at the order point)
+* after quiescence the device contents equal the ghost copy, so every write
+  reached the device in request order
+* every request completes exactly once and write responses leave in order
+* credits and pins are conserved, every dependency names a queued write of the
+  same line, and a queued line has exactly one newest entry
+* no buffer data or mask word is read before it was written (the models leave
+  free entries undefined, and the checker stops on a read of an undefined
+  value)
+* no deadlock
+
+Neither model has a cycle apart from the restart of the workload after
+quiescence, so a deadlock can only show as a state with no enabled rule, which
+the checker reports. Quiescence was also shown reachable from every state, as
+a liveness property, at a reduced size (three reads and two writes in the
+message model, two of each in the pipeline model).
+
+.. list-table:: Model sizes and results
+   :header-rows: 1
+   :widths: 46 27 27
+
+   * - parameter
+     - message model
+     - pipeline model
+   * - lines (one row and bank, two columns)
+     - 2
+     - 2
+   * - bytes per line
+     - 2
+     - 2
+   * - write-buffer lines (one reserved for scrub)
+     - 3
+     - 3
+   * - read-queue entries
+     - 2
+     - 2
+   * - bank queues
+     - 1, depth 2
+     - 1, depth 2
+   * - tags
+     - 3
+     - 3
+   * - pin limit
+     - 2
+     - 2
+   * - writes, reads, scrub corrections, double-bit errors
+     - 3, 3, 1, 1
+     - 2, 3, 1, 0
+   * - states
+     - 5,025,671
+     - 4,294,281
+   * - run time, two threads
+     - 89 s
+     - 76 s
+
+``make model`` generates each verifier with rumur, compiles it with
+``cc -O2 -mcx16`` and runs it. A model passes when the verifier reports no
+error and exits with status zero. The run times above were taken with the
+verifier limited to two threads (``rumur --threads 2``).
+
+Each amended rule has a constant at the top of its model. Setting it back
+restores the earlier rule, and the checker then reports the
+counterexample below. Every counterexample is a directed test in
+``dv/tests/cases/order_directed.txt``.
+
+.. list-table:: Earlier rules and their counterexamples
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - constant set back
+     - counterexample
+     - directed test
+   * - ``COMPARE_COLUMN``
+     - Full write to column 0, then a read of column 1 of the same row and
+       bank is forwarded the write's data.
+     - column_compare
+   * - ``NEWEST_QUALIFIES``
+     - Full write W1, forwarded read (pins W1), partial write W2 (new entry),
+       read. The read is forwarded from W1 and misses W2's bytes.
+     - newest_for_line
+   * - ``FILL_PENDING``
+     - Partial write decided, then granted and drained before its beats. The
+       beats arrive for a line that has left the write queue.
+     - fill_pending_coalesce, fill_pending_new_entry
+   * - ``INSERT_SEES_GRANT``
+     - Second write to a line decided in the cycle the first one's registered
+       grant acts. Its dependency never clears and a later linked read
+       deadlocks. A read linked to a write whose dependency clears in that
+       cycle takes over the same stale dependency.
+     - grant_meets_insert, grant_meets_inherited_dependency
+   * - ``NEWEST_CLEARED_ON_INSERT``
+     - Second write decided in the cycle the first one is granting takes no
+       dependency, and both entries keep the newest bit for one cycle. The
+       ingress hold keeps any request from being decided in that cycle, so no
+       data goes wrong, but the one-newest-entry invariant breaks.
+     - grant_meets_newest
+   * - ``SCRUB_RULE`` 0 (mask word read, never written)
+     - Scrub correction granted at once. Its merge reads mask words left by
+       an earlier user of line 31.
+     - scrub_after_reset
+   * - ``SCRUB_RULE`` 1 (merge mask forced to zero)
+     - Write coalesced into a queued scrub correction is overwritten by the
+       old device data. A read linked to the correction merges mask words
+       never written for it.
+     - scrub_coalesce, scrub_linked_read
+   * - ``SCRUB_MASK_ZEROED`` (pipeline model)
+     - Same as ``SCRUB_RULE`` 1.
+     - scrub_linked_read
+   * - ``READ_RETURN_MAX`` 1
+     - Forwarded read decided in the cycle a read of another line is granted.
+       A one-bit return drops a credit.
+     - read_credit_pair
+   * - ``WRITE_RETURN_MAX`` 2
+     - Coalesce, drain of an unpinned line and last pin release in one cycle.
+       A count of 0 to 2 drops a credit. Found with one line, five
+       write-buffer lines, four writes and one read.
+     - write_credit_triple
+
+The models leave out:
+
+* refresh, power-down, training and the row-hit guard, because none of them
+  reorders the transactions of one bank queue (the scan is free to grant any
+  eligible entry, which covers every scan policy)
+* more than one bank, because lines in different banks never meet
+* byte masks finer than one 64-bit word (a model byte stands for one ECC word),
+  so the poisoning of partly covered words is not checked
+* the channel read fault, the issued-read FIFO and read-data backpressure
+* double-bit errors in the pipeline model (the message model covers them)
+* a pin limit of three (both models use two, with a third read held)
+* the three-credit case in the main configuration, which has too few
+  write-buffer lines for it (the separate run in the table finds it)
+* the exact cycle in which a write's data beats may first be accepted, beyond
+  the rule that none is accepted before its hazard decision
+
+Ingress
+-------
+
+The ingress (``lbn_ingress``) takes upstream requests and their write data, decides for each request how it meets the requests already queued for its line, and inserts it into the transaction queues. It owns the write-buffer free list, the pin counts of the write-buffer lines, the 64-bit read-tag busy vector, the write-response FIFO and the credit counts. The decision itself is made by ``lbn_hazard``, which is instantiated inside the ingress and holds the pin counts.
+
+A request passes two registers. The request register (stage 1) holds the request being decided. A holding register in front of it takes one further request while stage 1 waits, so ``up_req_ready`` comes from a flop and the port still takes one request per cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - 0
+     - upstream handshake, into the request register or, while it is occupied, the holding register
+   * - 1
+     - line lookup on ``ing_txq_lookup_s1``, decision, insert or forward, first write beat
+
+Request acceptance
+~~~~~~~~~~~~~~~~~~
+
+``up_req_ready`` is high when the holding register is empty, the first cycle after reset has passed, ``mnt_ing_busy`` is low, and no scrub correction is waiting while line 31 is free (see below). The holding register fills only when a request arrives while stage 1 is still occupied. A read leaves stage 1 in its decision cycle. A write leaves it in the cycle its second beat is written, so the next request is decided no earlier than the cycle after that beat. No other decision is taken while a write waits for its beats. A request that is held (action ``HZ_HOLD``) stays in stage 1 and is decided again in every cycle.
+
+``ing_mnt_busy`` is high while stage 1, the holding register or the forwarding register holds a request.
+
+Decisions
+~~~~~~~~~
+
+The queue answers the lookup in the same cycle. ``txq_ing_rd_match_s1`` shows the reads to the line in the read queue, and ``txq_ing_wr_match_s1`` shows the newest write W to the line in the write queue with its full-mask bit and dependency. The decision uses the pin counts, tag vector, free list and response count as they stand at the start of the cycle. The one exception is a tag released on ``dp_ing_tag_free`` in the same cycle, which counts as free.
+
+.. list-table::
+   :header-rows: 1
+
+   * - request
+     - condition, in order of precedence
+     - action
+   * - read
+     - its tag is busy
+     - ``HZ_HOLD``, protocol error
+   * - read
+     - no W, read queue has space
+     - ``HZ_READ_NEW``
+   * - read
+     - W has three pins
+     - ``HZ_HOLD``
+   * - read
+     - W full-mask, forwarding register free or handing over
+     - ``HZ_READ_FWD``
+   * - read
+     - W partial, read queue has space
+     - ``HZ_READ_LINK``
+   * - write
+     - any read to the line in the read queue
+     - ``HZ_HOLD``
+   * - write
+     - four write responses wait (upstream writes only)
+     - ``HZ_HOLD``
+   * - write
+     - W has no pin
+     - ``HZ_WRITE_MERGE``
+   * - write
+     - W pinned, or no W, and a line is free
+     - ``HZ_WRITE_NEW``
+   * - any
+     - none of the above
+     - ``HZ_HOLD``
+
+The actions put the following on the ports in the decision cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - action
+     - effect
+   * - ``HZ_READ_NEW``
+     - insert a read with no link and no dependency
+   * - ``HZ_READ_LINK``
+     - insert a read with ``link_idx`` = W and W's own dependency, pin W
+   * - ``HZ_READ_FWD``
+     - load the forwarding register (``from_wbuf`` = 1, ``line`` = W), pin W, return a read credit
+   * - ``HZ_WRITE_NEW``
+     - take a free line, insert a write on it, with a dependency on W when W exists
+   * - ``HZ_WRITE_MERGE``
+     - assert ``ing_txq_fill_set_valid`` for W, return a write credit (upstream writes only)
+
+A read that is decided (forwarded or inserted) sets its tag busy. A pinned W takes a new write with a dependency rather than a coalesce, because a linked or forwarded read must see W's bytes as they stood at its decision. W is never fill-pending at a decision, because no decision is taken while a write waits for its beats.
+
+The queue may grant W in the cycle in which a coalesce sets it fill-pending. The queue then cancels that grant (see the transaction queues), so a coalesce never lands in a line that is already on its way to DRAM.
+
+Pins
+~~~~
+
+Each write-buffer line has a pin count from 0 to 3. A link or a forward adds one and ``dp_ing_unpin`` removes one when the datapath has returned the read's second beat. A fourth read to a line with three pins is held until a pin goes. A pin added and a pin removed on one line in one cycle leave the count unchanged.
+
+Write beats
+~~~~~~~~~~~
+
+A write's two beats go to the write buffer on ``ing_dp_wr_*`` in order, beat 0 first. ``up_wdata_ready`` follows ``dp_ing_wr_ready`` from the decision cycle until the second beat is written, so beat 0 can be written in the decision cycle itself and a write with its data at hand takes two cycles. A write whose data comes later holds stage 1 until it does.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - value
+   * - ``ing_dp_wr_line``
+     - the new line (``HZ_WRITE_NEW``) or W (``HZ_WRITE_MERGE``)
+   * - ``ing_dp_wr_beat``
+     - 0, then 1
+   * - ``ing_dp_wr_data``, ``ing_dp_wr_mask``
+     - the upstream beat and its byte mask
+   * - ``ing_dp_wr_merge``
+     - 0 for a new line, which replaces the mask word, and 1 for a coalesce, which ORs into it
+
+The write's target is fill-pending in the queue from the decision until the second beat is written. A new entry starts fill-pending, and a coalesce sets it with ``ing_txq_fill_set_valid``. ``ing_txq_fill_done_valid`` is asserted in the cycle the second beat is written, and ``ing_txq_fill_done_full`` is set when both of this write's masks are full. The queue ORs it into the entry's full-mask bit, so an entry filled by two partial writes stays partial even if their masks cover the line together.
+
+``mnt_ing_busy`` withdraws a beat that is waiting on the write-buffer port. It is high only from reset until initialization ends, when no write is in the ingress.
+
+Write responses
+~~~~~~~~~~~~~~~
+
+A write's tag is pushed into a four-entry response FIFO in the cycle its second beat is written, and ``up_wrsp`` presents the FIFO in write request order. By then the write's beats are in the buffer and its order is fixed, either as a queue entry or as part of W. An upstream write is held at its decision while four responses wait. Scrub corrections send no response.
+
+Credits
+~~~~~~~
+
+Credits are returned as counts in the cycle after the event.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - counts
+     - range
+   * - ``up_rd_credit``
+     - ``txq_ing_rd_free`` and a forwarded read
+     - 0 to 2
+   * - ``up_wr_credit``
+     - lines 0 to 30 freed, and an upstream coalesce
+     - 0 to 3
+
+A write-buffer line is freed when it has drained (``dp_ing_drained``) and its pin count is zero. The drain and the last unpin can come in either order, or in the same cycle, and the line is freed by the later one. A drain of one line and the last unpin of another in one cycle free two lines. A new write takes the lowest free line among 0 to 30. The upstream credit of 31 writes guarantees a free line for every write it sends, and a write finding none is held.
+
+Read tags
+~~~~~~~~~
+
+A read tag is busy from the read's decision until ``dp_ing_tag_free`` names it. A read whose tag is busy is held in stage 1 until the tag is free, and ``ing_crg_proto_err`` pulses once for it, with the tag on ``ing_crg_proto_tag``, in the cycle after it is first held. Requests behind it wait.
+
+Scrub corrections
+~~~~~~~~~~~~~~~~~
+
+A scrub correction on ``dp_ing_scrub_*`` is taken when write-buffer line 31 is free and stage 1 and the holding register are both empty. While one waits and line 31 is free, ``up_req_ready`` is low, so the ingress empties and lets the correction in. A correction is decided like an upstream write with an empty mask, with line 31 as its new line. It is held while a read to its line is in the read queue.
+
+.. list-table::
+   :header-rows: 1
+
+   * - action
+     - result
+   * - ``HZ_WRITE_NEW``
+     - a write on line 31 with ``scrub`` set, both mask words of line 31 written as zero (two beats, empty mask, ``ing_dp_wr_merge`` = 0), then fill done
+   * - ``HZ_WRITE_MERGE``
+     - two empty-mask beats into W, whose own write or read-modify-write rewrites the line, and line 31 stays free
+
+Because its mask words are zero, the correction's read-modify-write keeps every byte read from DRAM except those of writes that coalesce into it later, and a read linked to it merges nothing from it. Line 31 returns no credit when it frees, and a correction returns no credit.
+
+Reset
+~~~~~
+
+A core reset clears every register of the ingress, the tag vector, the pin counts and the free list, and abandons every request and beat in flight. The upstream, scrub and write-buffer ports accept nothing while the core is in reset, in the first cycle after it, and while ``mnt_ing_busy`` is high.
+
+Transaction queues
+------------------
+
+The transaction queues (``lbn_txn_queue``) hold 32 read entries and 32 write entries between the ingress and the bank engine. Each entry keeps in flops only what the per-cycle logic reads: its valid bit, its full line address (row, binary bank and line column), its row-hit bit and its dependency (valid bit and write-entry index). A write entry adds its newest-for-line, fill-pending and full-mask bits. Both queues also keep one age bit per entry. The tag and the link of a read sit in the slot memory described under implementation notes, so the granted entry's payload is ready when the entry is pushed. A write entry's index is its write-buffer line, and a read entry is allocated by the queue (the lowest free index).
+
+Every request passes three stages.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - 1
+     - line compare (``txq_ing_*_match_s1``) and insert
+   * - 2
+     - eligibility, two round-robin scans, one grant, registered one-hot, payload read at the pick
+   * - 3
+     - push to the bank engine, tail-row update and broadcast, dependency clear, entry freed
+
+The grant is registered, so the scan does not wait on the effects of the previous grant. Instead, the bank granted in the previous cycle is masked from the scan. Its hit bits and the bank engine's queue state catch up in that cycle.
+
+Settings
+~~~~~~~~
+
+The queues read five fields of the controller settings. All are in controller cycles or entries.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - reset value
+     - use
+   * - ``wq_high_mark``
+     - 24
+     - write count at which a drain starts
+   * - ``wq_low_mark``
+     - 8
+     - write count at which a drain ends
+   * - ``wq_age_max``
+     - 512
+     - age limit of an epoch, for both queues
+   * - ``drain_max``
+     - 16
+     - writes granted in a row while a read waits before a drain ends
+   * - ``streak_max``
+     - 4
+     - hits admitted to a bank while one of its misses waits
+
+Tail rows and row-hit bits
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The queues keep one tail row per bank, the row of the last transaction pushed to that bank, with a valid bit. A push sets it to the pushed row. ``bke_txq_tail_clear`` clears it, and a push to the same bank in the same cycle wins. The tail row changes at the end of the push cycle.
+
+An entry's row-hit bit always equals the comparison of its row with its bank's tail row as the cycle starts (tail valid and rows equal). A new entry is compared at insert with the tail row as it will be after the insert cycle. In a push cycle every entry of the pushed bank is compared with the pushed row, and a clear resets the hit bits of its bank. Because the pushed bank is masked in the push cycle, no entry is admitted on a hit bit that is about to change.
+
+``txq_bke_pend_hit[b]`` and ``txq_bke_pend_miss[b]`` are set when a valid entry of either queue for bank b, other than the one being pushed, has its hit bit set or clear.
+
+Eligibility and admission
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An entry is waiting when it is valid, not fill-pending and has no dependency. It is ready when it is waiting and its queue's epoch does not exclude it (see below). A ready entry is eligible when its bank accepts and the admission rule admits it.
+
+Bank b accepts when ``bke_txq_bank_full[b]`` and ``bke_txq_bank_block[b]`` are low and the grant registered in the previous cycle was not for bank b. The mask applies even when that grant is cancelled. Nothing is granted while ``mnt_txq_stop`` is high, and the scan pointers then stay where they are.
+
+Without the guard (``GUARD_EN`` = 0), every entry of an accepting bank is admitted. With the guard, the rules below depend on the queue being served, which is the write queue on a write turn and the read queue otherwise (see drain mode).
+
+* A miss waits for bank b when a ready entry of the served queue for bank b has its hit bit clear. A blocked miss does not count, because it could not take the place of the hits that the streak would stop.
+* A hit is ready for bank b when a ready entry of the served queue for bank b has its hit bit set.
+* The streak of bank b is full when a miss waits for it and its streak counter has reached ``streak_max``.
+* A hit is admitted when its bank accepts and the bank's streak is not full. The bank engine's queue then holds at most one entry, and its tail is the hit's row.
+* A miss is admitted when its bank accepts, ``bke_txq_bank_empty[b]`` is set, and no hit is ready for the bank unless its streak is full.
+
+The last rule keeps an empty bank queue from taking a miss while a hit to the open row is waiting, which would cost an extra activation. The streak counter of each bank is cleared when no miss waits for the bank or when a miss is pushed to it, and it counts up, saturating at 15, for each hit pushed to it while a miss waits. A waiting miss therefore sees at most ``streak_max`` hits admitted ahead of it before hits to its bank stop.
+
+Scan and grant
+~~~~~~~~~~~~~~
+
+Each queue has a round-robin pointer. Its scan picks the lowest-index eligible entry at or above the pointer, or the lowest-index eligible entry when there is none above it. On a write turn the write pick is granted if there is one and the read pick otherwise. Outside a write turn the read pick is granted if there is one and the write pick otherwise. At most one entry is granted per cycle. Only the queue whose entry is granted moves its pointer, to the entry after the granted one.
+
+In stage 3 the granted entry is pushed on ``txq_bke_push``. A read is pushed as ``TXN_READ`` with its tag and link. A write is pushed as ``TXN_WRITE`` with its index as ``wr_line``. In ECC builds a write whose full-mask bit is clear is pushed as ``TXN_RMW``. The push frees the entry, clears every dependency that names a pushed write, updates the tail row and, for a read, pulses ``txq_ing_rd_free``.
+
+A coalescing write can set fill-pending on a write entry in the cycle in which that entry is granted. The grant is then cancelled in stage 3. Nothing is pushed, the entry stays queued and fill-pending, and only the scan pointer has moved.
+
+Lookup, insert and dependencies
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The line compare in stage 1 matches valid entries other than the one being pushed in that cycle. Once an entry is pushed, the bank queue keeps its order with later requests to the line. A write entry matches only with its newest-for-line bit set. The bit is set when the entry is inserted. A write inserted with a dependency clears the bit of the entry it names.
+
+A new write entry starts fill-pending with its full-mask bit clear. ``ing_txq_fill_set_valid`` sets fill-pending and ``ing_txq_fill_done_valid`` clears it and ORs ``ing_txq_fill_done_full`` into the full-mask bit. A set and a done for the same entry in one cycle leave it fill-pending.
+
+A dependency clears when the write it names is pushed. An insert in the push cycle that names that write gets no dependency, and entries inserted in the grant cycle are already in the entry flops when the clear happens. Together these cover an insert in the grant cycle and in the cycle after it. Later inserts cannot name the write, because it no longer matches.
+
+Drain mode
+~~~~~~~~~~
+
+The queues start in read mode. Read mode becomes write mode when the write count reaches ``wq_high_mark`` or the write queue is urgent, unless a read is owed. Write mode returns to read mode when the write count is at most ``wq_low_mark`` and the write queue is not urgent, or when the drain count has reached ``drain_max``. The drain count is zero in read mode. It is cleared when a read is granted and counts the writes granted on a write turn while a read is ready. A write turn is a cycle in write mode with the drain count below ``drain_max``. Ending a drain at its limit leaves a read owed, and the owed read is cleared when a read is pushed or the read queue is empty. The write count and read count include an entry until its push.
+
+Writes are still granted in read mode when no read is eligible, and reads in write mode when no write is eligible.
+
+Each queue divides time into epochs. When no old entry of the queue is waiting, the entries that are waiting become old (except one being pushed) and the epoch age restarts at zero. Otherwise the age counts up each cycle, saturating at 1023, and an entry loses its age bit when it is pushed. The queue is urgent when an old entry is waiting and the age has reached ``wq_age_max``. While a queue is urgent only its old entries are ready, so new entries cannot overtake them. An urgent write queue also starts a drain. A blocked entry (fill-pending or with a dependency) does not keep an epoch open, and it joins the next epoch once it is unblocked.
+
+Wait bound
+~~~~~~~~~~
+
+The bound counts from the cycle in which an entry is waiting until it is pushed. The queues are assumed to be neither stopped nor in a quiesce window. Let :math:`T` be the longest time a line holds the head of its bank queue. With the default timing, one per-bank refresh (126 cycles), one RFM (90), a row cycle and an RMW round trip bound it by :math:`T = 300` cycles. While an epoch is urgent, its old entries only leave and no new entry is ready, so each push of an old entry comes within
+
+.. math::
+
+   G = (\mathrm{drain\_max} + \mathrm{streak\_max} + 2)\,T
+
+cycles of the last one. This allows for one drain, one streak of hits and two lines already in the bank queue. An epoch then ends within :math:`A + N G`, where :math:`A` is ``wq_age_max`` and :math:`N = 32` is the queue depth. An entry that starts waiting just after an epoch began is old in the next epoch, so it is pushed within
+
+.. math::
+
+   W = 2\,(A + N G) + 1 .
+
+At the default values :math:`G = 22 \times 300 = 6600`, :math:`N G = 211200` and :math:`W = 423425` cycles (0.94 ms). A read that depends on a write waits at most the write's bound before it starts waiting, so its total bound is :math:`2W`. The time a write spends fill-pending depends on the upstream write data and is not included.
+
+Build options
+~~~~~~~~~~~~~
+
+Without the guard there are no streak counters and no admission rule beyond the bank's acceptance. The row-hit bits and ``txq_bke_pend_*`` are kept for the bank engine's page policy. ``ECC_EN`` only selects ``TXN_RMW`` for partial writes.
+
+Maintenance
+-----------
+
+The maintenance unit (``lbn_maint``) runs the device initialization, keeps the refresh and refresh-management accounts of the eight banks, moves the channel between its power states and runs the quiesce sequence shared by PHY training, timing-set updates and self-refresh entry. It contains three modules.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - function
+   * - ``lbn_init_seq``
+     - PHY initialization handshake, device reset and power-up waits, mode-register writes, initialization fill
+   * - ``lbn_refresh``
+     - refresh interval counter, per-bank debt, refresh and RFM requests, activation counters
+   * - ``lbn_power``
+     - power states, quiesce, training and timing-set handshakes, idle timer, self-refresh residency
+
+The unit issues no DRAM command itself. Mode-register writes and power commands go to the scheduler on the maintenance command port (``mnt_bke_cmd``), fill and scrub lines go into the bank queues on the admission port (``mnt_bke_adm``), and refresh, RFM and all-bank refresh are requested from the bank engine with level signals. The bank engine reports each REFpb, REFab, RFMpb and ACT in the cycle the command is on the DFI.
+
+Initialization
+~~~~~~~~~~~~~~
+
+Initialization runs after every core reset. ``up_init_busy`` and ``mnt_ing_busy`` are high from the reset until the last step ends, so no upstream request is taken meanwhile. ``mnt_bke_hold`` is high until the last mode-register write has been issued.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - action
+     - ends
+   * - 1
+     - ``dfi_init_start`` high, ``dfi_reset_n`` low
+     - in the first cycle with ``dfi_init_complete`` high
+   * - 2
+     - ``dfi_reset_n`` low
+     - 451 cycles later (at least 900 tCK)
+   * - 3
+     - ``dfi_reset_n`` high, wait
+     - 900 cycles later (at least 1,800 tCK before the first command)
+   * - 4
+     - five MRWs presented in order on ``mnt_bke_cmd``, each until the scheduler takes it
+     - when MR_REF is issued
+   * - 5
+     - fill, with ECC built in and a fill of at least one row
+     - when the last fill line is admitted
+   * - 6
+     - ``up_init_busy`` and ``mnt_ing_busy`` fall
+     -
+
+The scheduler spaces the writes by tMRD. They carry the address in row[15:8] and the value in row[7:0].
+
+.. list-table::
+   :header-rows: 1
+
+   * - order
+     - register
+     - value
+   * - 1
+     - ``MR_RL``
+     - ``t_rl`` of the active timing set
+   * - 2
+     - ``MR_WL``
+     - ``t_wl``
+   * - 3
+     - ``MR_WR``
+     - ``t_wr``
+   * - 4
+     - ``MR_DATA``
+     - 0x02 with ECC built in (ECC lanes on), 0x01 without (data mask on)
+   * - 5
+     - ``MR_REF``
+     - 0x00
+
+The fill writes zeros with valid check bits to rows 0 to N - 1 of every bank, where N is ``grp_chn_fill_rows`` sampled in the cycle MR_REF is issued (values above 65,536 count as 65,536). It admits one ``TXN_FILL`` line per cycle at most, in the order row, then line column, then bank, with the bank changing fastest, so that the eight banks work in parallel and each keeps its row open for four lines. A line waits until the bank engine takes it, which it does only into an empty bank queue. The fill is 32 x N lines. Refresh runs during the fill.
+
+Refresh
+~~~~~~~
+
+Refresh counting starts in the cycle after MR_REF is issued, which is the cycle it is on the DFI. From then on one refresh falls due per interval, and each bank keeps a debt of owed refreshes. A positive debt is postponed work, a negative debt is work done in advance (pulled in).
+
+Interval and ticks
+^^^^^^^^^^^^^^^^^^
+
+The interval is ``t_refi_pb`` in per-bank mode (``ref_pb_en`` = 1) and ``t_refi`` in all-bank mode, scaled by ``dfi_temp_rate`` and rounded down.
+
+.. list-table::
+   :header-rows: 1
+
+   * - rate
+     - interval
+     - tREFIpb_eff at the default (tCK)
+     - tREFI_eff at the default (tCK)
+   * - ``TEMP_RATE_HALF``
+     - 2 x base
+     - 876
+     - 7,020
+   * - ``TEMP_RATE_1X``
+     - base
+     - 438
+     - 3,510
+   * - ``TEMP_RATE_2X``
+     - floor(base / 2)
+     - 219
+     - 1,755
+   * - ``TEMP_RATE_4X``
+     - floor(base / 4)
+     - 109
+     - 877
+
+A counter holds the DRAM clocks left to the next tick. It loses two in every counted cycle, and when it reaches the tick it is reloaded with the interval and keeps the remainder, so a tick falls exactly every interval on average at any rate. ``dfi_temp_rate`` and the base interval are registered at the input, so each cycle is counted at the rate shown in the cycle before. A cycle is counted from the start of refresh counting, except while ``ref_en`` is 0 and while the channel is in self-refresh, which is from the cycle SRE is on the DFI to the cycle before SRX is on the DFI. Tick k (counted from 0 after each core reset) is due to bank k mod 8 in per-bank mode and to every bank in all-bank mode.
+
+When the rate changes, the time left is scaled by the ratio of the two intervals, a power of two, rounded toward the tick. When the rate rises, three more DRAM clocks are taken off, for the rounding of the intervals and for the cycle already counted at the old rate. A rate change therefore never delays a tick. Any other change of the interval (a new timing set, or a change of ``ref_pb_en``) makes a tick in the next cycle and restarts the interval, because the time left cannot be scaled without a divide.
+
+Debt
+^^^^
+
+Each bank's debt lies between -``ref_pullin_max`` and +``ref_postpone_max``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - event in a cycle
+     - debt of the bank
+   * - a tick due to the bank
+     - +1
+   * - a REFpb of the bank, or a REFab
+     - -1, unless it already is -``ref_pullin_max``, where the refresh earns no credit
+   * - both
+     - unchanged
+
+The debt changes in the cycle after the event. It never exceeds ``ref_postpone_max`` as long as PHY training windows keep the limit stated below, and the bound checker treats any excess as an error.
+
+Deadline
+^^^^^^^^
+
+Let D(t) be the number of refreshes due per bank at the end of cycle t: D grows by 2 / P in every counted cycle, with P = 8 x tREFIpb_eff in per-bank mode and P = tREFI_eff in all-bank mode at the rate of that cycle, starting from 0 at the start of refresh counting. At the end of every cycle, every bank b has received at least
+
+    floor(D(t)) - ``ref_postpone_max``
+
+refreshes (a REFpb to b or a REFab) since the start of refresh counting. The controller holds the stronger rule that bank b has received at least ticks_b(t) - ``ref_postpone_max`` refreshes, where ticks_b(t) is the number of ticks due to bank b up to cycle t. At a constant rate bank b's j-th tick falls (8 (j - 1) + b + 1) intervals after the start, no later than D reaches j, and a rate change only brings ticks forward. The one exception is the cycle in which the rate rises, which the controller counts at the old rate and makes up in the next cycle, and in which no bank can reach its deadline unless it has already waited a whole round at the postpone limit. The device model may start its count later, for example tMRD after MR_REF, without changing the rule.
+
+Requests in per-bank mode
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A bank is loaded while its bank queue holds a line or either transaction queue holds a transaction for it (``txq_bke_pend_hit`` or ``txq_bke_pend_miss``). The channel is idle in normal operation when the transaction queues and the ingress are empty, no request is offered and no read is outstanding.
+
+.. list-table::
+   :header-rows: 1
+
+   * - output
+     - high for bank b when
+   * - ``mnt_bke_ref_req[b]``
+     - debt > 0 and the bank is not loaded, or debt >= ``ref_early_debt`` and no row hit is pending for it, or a quiesce is paying debt; or the channel is idle, the bank is not loaded and closed, and debt > -``ref_pullin_max``
+   * - ``mnt_bke_ref_urgent[b]``
+     - debt >= ``ref_postpone_max``, or the bank's activation count has reached ``rfm_ref_decrement`` and debt > -``ref_pullin_max``
+   * - ``mnt_bke_rfm_req[b]``
+     - the bank's activation count has reached ``rfm_threshold`` (RFM built in, ``rfm_en`` = 1, ``rfm_threshold`` > 0)
+   * - ``mnt_bke_refab_req``
+     - two or more banks at debt >= ``ref_postpone_max``, or a quiesce paying debt with two or more banks owing, or the REFab owed after self-refresh exit
+
+The bank engine refreshes a bank on ``mnt_bke_ref_req`` as soon as its bank queue is empty, closing it first if it is open. So an idle bank pays at once, an idle channel pulls refreshes in down to the limit, and a busy bank refreshes at the early mark when it closes anyway because no hit waits for its row. Each round of eight ticks thus gets its refreshes in an order set by load, idle banks first. A bank with row hits always waiting postpones until it is urgent. ``mnt_bke_ref_urgent`` stops admissions and ACTs to the bank, lets its queued row hits finish and then closes and refreshes it. While ``mnt_bke_refab_req`` is high the bank engine issues no per-bank refresh, finishes the row hits of every bank, closes every bank (PREA) and issues REFab.
+
+All-bank mode
+^^^^^^^^^^^^^
+
+With ``ref_pb_en`` = 0, tREFI governs, every bank's debt rises at each tick and only REFab is used. ``mnt_bke_ref_req`` and ``mnt_bke_ref_urgent`` stay low. ``mnt_bke_refab_req`` is high when any bank is at the postpone limit, when a bank owes and has reached the early mark, when a bank owes and the channel is idle or quiescing, when the channel is idle with no bank loaded and no bank at the pull-in limit, or when the REFab after self-refresh exit is owed.
+
+``ref_en`` = 0 stops the interval count and every refresh request except the REFab after self-refresh exit, and a quiesce then does not wait for positive debt. It is meant for tests.
+
+Refresh management
+~~~~~~~~~~~~~~~~~~
+
+With RFM built in, each bank keeps a 9-bit activation count, updated in every cycle from the reports of the bank engine.
+
+    count = max(0, count - ``rfm_ref_decrement`` x [bank refreshed] - ``rfm_threshold`` x [RFMpb to the bank]) + [ACT to the bank]
+
+The count saturates at 511. A count at ``rfm_threshold`` raises ``mnt_bke_rfm_req``, which the bank engine treats like an urgent refresh: no further ACT to the bank, its row hits finish, and it is closed and given an RFMpb. A count at ``rfm_ref_decrement`` makes the bank urgent for a refresh, pulled in if need be. That refresh is owed anyway, and it keeps a bank that activates often from postponing its refreshes while its count climbs to the RFM threshold. At the defaults (threshold 96, decrement 80) a bank that gets fewer than 80 activations per tREFI is therefore never given an RFMpb.
+
+The device allows 192 activations by its own count (+1 per ACT, -80 per refresh, -96 per RFMpb, never below 0). With ``rfm_threshold`` at most 96 and ``rfm_ref_decrement`` at most 80, the controller's count is never below the device's, and no ACT is issued at a count of ``rfm_threshold``, so the device stays at or below 96. Larger settings, ``rfm_en`` = 0, ``rfm_threshold`` = 0 and builds without RFM do not keep the device within its limit.
+
+Quiesce
+~~~~~~~
+
+A PHY training request (``dfi_phymstr_req``), a timing-set update (``grp_chn_tset_req``) and self-refresh entry share one sequence.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - action
+   * - 1
+     - ``mnt_txq_stop`` stops new grants, patrol-scrub reads are held
+   * - 2
+     - lines already in the bank queues finish, ``mnt_bke_close_all`` closes every bank once its queue is empty
+   * - 3
+     - every positive debt is paid, by REFab while two or more banks owe, then by REFpb
+   * - 4
+     - when ``bke_mnt_idle`` is high, ``dp_mnt_busy`` is low and no bank owes a refresh, the request is acknowledged in the next cycle
+
+The reason is taken when the channel is quiet, in the order training, timing-set update, self-refresh. If the request has gone by then, the channel returns to normal operation without an acknowledge. Step 3 takes at most about ``ref_postpone_max`` REFab after the last line has finished (1,368 cycles at the defaults).
+
+While ``dfi_phymstr_ack`` or ``chn_grp_tset_ack`` is high, ``mnt_bke_hold`` and ``mnt_txq_stop`` are high and no command is issued. Every timer keeps running, so ticks go on falling due. The acknowledge falls in the cycle after the request falls, and normal operation resumes with it.
+
+Training window
+^^^^^^^^^^^^^^^
+
+The PHY must drop ``dfi_phymstr_req`` so that ``dfi_phymstr_ack`` is high for at most
+
+    W = (``ref_postpone_max`` - 2) x 8 x tREFIpb_eff at ``TEMP_RATE_4X``
+
+DRAM clocks, which is 5,232 tCK or 2,616 cycles at the defaults. The limit follows from the refresh debt. At the acknowledge no bank owes a refresh. A bank's ticks fall 8 x tREFIpb_eff apart, and the first may fall in the first cycle of the window, so a window of W brings a bank at most 1 + floor(W / (8 x tREFIpb_eff)) = ``ref_postpone_max`` - 1 ticks. No bank is therefore urgent when the window ends, and each has at least a full round of 8 x tREFIpb_eff (436 cycles at 4X) before it could reach its deadline, which leaves room for several urgent banks and the traffic that resumes with them. A pending refresh that reaches its deadline during a window is a violation, which is why the window is bounded. The limit is taken at the highest rate because the PHY cannot know the rate in advance. In all-bank mode the same derivation gives (``ref_postpone_max`` - 2) x tREFI_eff = 5,262 tCK at 4X, so W covers both modes.
+
+Timing-set update
+^^^^^^^^^^^^^^^^^
+
+The group raises ``grp_chn_tset_req``, and the channel quiesces and raises ``chn_grp_tset_ack``. While every channel acknowledges, the group switches the timing set and pulses ``grp_chn_tset_load``, then drops the request. The channel drops its acknowledge in the next cycle and resumes with the new set. A new refresh interval makes a tick at once (see above).
+
+Power states
+~~~~~~~~~~~~
+
+``chn_grp_pwr_state`` reports the state. Power-down is reported from the cycle PDE is on the DFI to the cycle before PDX is on the DFI, self-refresh likewise from SRE to SRX, and active otherwise, so an automatic power-down is reported too. Upstream requests are taken in both low-power states. They wait in the queues and wake the channel.
+
+The channel counts idle cycles in normal operation and in power-down, and restarts the count at any upstream activity. Refresh does not restart it. It is idle, for entry, when the channel is idle as defined above, every bank queue is empty, every bank is closed and no patrol-scrub read waits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - entered when the channel is idle and
+     - entry
+     - left on
+     - exit
+   * - power-down
+     - no refresh or RFM is owed, and ``grp_chn_pwr_req`` = ``PWR_POWER_DOWN`` or ``pd_en`` = 1 with ``pd_idle`` idle cycles
+     - PDE
+     - a request, any positive debt, an RFM request, a scrub read, a training or timing-set request, a self-refresh request, or ``grp_chn_pwr_req`` not ``PWR_POWER_DOWN`` with ``pd_en`` = 0
+     - PDX, then tXP before the next command
+   * - self-refresh
+     - ``grp_chn_pwr_req`` = ``PWR_SELF_REF``, or ``sr_en`` = 1 with ``sr_idle`` idle cycles
+     - quiesce, then SRE
+     - a request, a training or timing-set request, or ``grp_chn_pwr_req`` not ``PWR_SELF_REF`` with ``sr_en`` = 0, but never within tXS after SRE
+     - SRX, then tXS before the next command, then one REFab before any ACT
+
+PDE, like every command on the port, is held until the scheduler takes it, and work that arrives meanwhile wakes the channel right after it. Self-refresh has priority over power-down, and a power-down in progress is left when self-refresh is wanted. The scheduler honors tXP and tXS. The unit itself keeps SRX at least tXS after SRE by presenting it no earlier than floor(tXS / 2) + 3 cycles after the cycle SRE is issued.
+
+The quiesce before SRE pays every positive debt. The interval count and every debt are frozen from SRE to SRX, because the device refreshes itself. After SRX the channel stays stopped until one REFab has been issued and every positive debt has been paid, so normal traffic resumes with no refresh owed. That REFab lowers every debt by one like any other.
+
+Scrub admission
+~~~~~~~~~~~~~~~
+
+In normal operation a patrol-scrub read on ``dp_mnt_scrub_*`` is passed to ``mnt_bke_adm`` as ``TXN_SCRUB`` and taken when the bank engine takes it. During initialization, a quiesce, an acknowledged window, a low-power state and the REFab after self-refresh, ``mnt_dp_scrub_hold`` is high and the read waits.
+
+Settings
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - reset value
+     - use
+   * - ``ref_en``
+     - 1
+     - refresh counting and requests (tests only at 0)
+   * - ``ref_pb_en``
+     - 1
+     - per-bank refresh; all-bank at 0
+   * - ``ref_postpone_max``
+     - 8
+     - highest debt, urgent at it
+   * - ``ref_pullin_max``
+     - 8
+     - lowest debt is minus this
+   * - ``ref_early_debt``
+     - 2
+     - debt at which a busy bank refreshes when it closes
+   * - ``rfm_en``, ``rfm_threshold``, ``rfm_ref_decrement``
+     - 1, 96, 80
+     - refresh management
+   * - ``pd_en``, ``pd_idle``
+     - 1, 64
+     - power-down on idle, after this many idle cycles
+   * - ``sr_en``, ``sr_idle``
+     - 0, 8,192
+     - self-refresh on idle, after this many idle cycles
+
+The timing set supplies ``t_refi_pb``, ``t_refi``, ``t_xs`` and the mode-register values.
+
+Reset
+~~~~~
+
+A core reset clears every state, counter, debt and activation count of the unit. In reset and until ``dfi_init_complete`` is seen, ``dfi_init_start`` is high, ``dfi_reset_n`` is low, ``up_init_busy``, ``mnt_ing_busy``, ``mnt_bke_hold`` and ``mnt_txq_stop`` are high, no acknowledge is given and no refresh is requested.
+
+Datapath
+--------
+
+The datapath (``lbn_datapath``) moves every data beat of the channel. It holds the write buffer (``lbn_wbuf``), drives the DFI write lanes and the read enable (``lbn_dfi_data``), checks and decodes read data and returns it upstream (``lbn_read_return``), and runs the patrol scrubber (``lbn_scrub``). With ECC built in, every 64-bit word on the DFI carries a Hsiao (72,64) check byte. The encoders sit on the write lanes and the decoders on the read data register, eight of each, so one 512-bit beat is coded per cycle in each direction.
+
+.. list-table:: Modules
+   :header-rows: 1
+
+   * - module
+     - contains
+   * - ``lbn_wbuf``
+     - write-data and write-mask RAMs, write-port and read-port arbitration
+   * - ``lbn_dfi_data``
+     - drain schedule and started-line FIFO, eight ``lbn_ecc_enc``, DFI write registers, read-enable schedule
+   * - ``lbn_read_return``
+     - ``lbn_read_capture`` (issued-read FIFO, arrival checks, read fault recovery, DFI read register, eight ``lbn_ecc_dec``, RMW merge), read buffer RAM, ``lbn_read_output`` (completion FIFO, output stage, hold register, merge)
+   * - ``lbn_scrub``
+     - patrol timer and address, correction request
+   * - ``lbn_ram_fifo``
+     - FIFO with its body in a register-file macro and a one-entry output register
+
+RAMs
+~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - words x bits
+     - macros in synthesis
+     - write port
+     - read port, in priority order
+   * - write data
+     - 64 x 520 (512 data, 8 poison); 64 x 512 without ECC
+     - 9 (8 without ECC) fakeregfile_64x64
+     - RMW merge, then upstream beats
+     - drain, then output
+   * - write mask
+     - 64 x 64 byte enables
+     - 1 fakeregfile_64x64
+     - upstream beats
+     - RMW merge (ECC) or drain (no ECC), then output
+   * - read buffer
+     - 128 x 512, word = 2 tag + beat
+     - 8 fakeregfile_128x64
+     - decoded read beats
+     - output
+   * - issued reads
+     - 32 x 61
+     - 1 fakeregfile_64x64
+     - line start
+     - arrival
+   * - completions
+     - 64 x 14
+     - 1 fakeregfile_64x64
+     - DRAM reads, then forwarded reads
+     - output
+
+Write-buffer words are addressed as 2 line + beat. The drain and the RMW merge follow the DFI and never wait, so they win the port they use. Upstream beats and the output take the remaining cycles: ``dp_ing_wr_ready`` is low in a merge cycle, and the output does not issue a read that needs a port the drain or the merge holds in that cycle. Every RAM read is registered in the RAM, and its data is held until the next read of that RAM.
+
+An upstream beat with ``ing_dp_wr_merge`` low writes its data bytes under its mask, replaces the mask word and clears the beat's eight poison bits. With ``ing_dp_wr_merge`` high it writes its data bytes and ORs its mask into the mask word, and the poison bits are kept.
+
+Write drain
+~~~~~~~~~~~
+
+``bke_dp_wr_start_valid`` in cycle c pushes the line into the started-line FIFO (eight entries) and sets a bit in a 32-bit schedule shift register, so that beat 0 is read from the write-data RAM in cycle c + ``dfi_t_wrdata`` - 2 and beat 1 in the next cycle. The RAM output feeds the encoders, and the DFI write registers take the beat and its check bytes, so beat k is on the DFI in cycle c + ``dfi_t_wrdata`` + k with ``dfi_wrdata_en``. ``dp_ing_drained_*`` reports the line in the cycle after its beat 1 is read, which is cycle c + ``dfi_t_wrdata``.
+
+A fill line (``bke_dp_wr_start_zero``) reads no RAM. Its beats are zero data with zero check bytes, which is the valid code word of zero, and no drained report is sent.
+
+``dfi_t_wrdata`` must be 3 to 17. The lower bound is the RAM read and the encode stage, and the upper bound is the depth of the started-line FIFO at one line per two cycles.
+
+ECC code
+~~~~~~~~
+
+The code is a Hsiao (72,64) SEC-DED code. Codeword bit j of a word is data bit j for j < 64 and check bit j - 64 otherwise. Check bit r is the XOR of the data bits whose column below has bit r set, so every column of the parity-check matrix has odd weight and the check bits have unit columns. The data columns are the 56 bytes of weight 3 in ascending order, followed by 8'h1f rotated left by 0 to 7. Every check bit then covers exactly 26 data bits.
+
+.. list-table:: Data columns of the check matrix (hex)
+   :header-rows: 1
+   :stub-columns: 1
+
+   * - bits
+     - +0
+     - +1
+     - +2
+     - +3
+     - +4
+     - +5
+     - +6
+     - +7
+   * - 0
+     - 07
+     - 0b
+     - 0d
+     - 0e
+     - 13
+     - 15
+     - 16
+     - 19
+   * - 8
+     - 1a
+     - 1c
+     - 23
+     - 25
+     - 26
+     - 29
+     - 2a
+     - 2c
+   * - 16
+     - 31
+     - 32
+     - 34
+     - 38
+     - 43
+     - 45
+     - 46
+     - 49
+   * - 24
+     - 4a
+     - 4c
+     - 51
+     - 52
+     - 54
+     - 58
+     - 61
+     - 62
+   * - 32
+     - 64
+     - 68
+     - 70
+     - 83
+     - 85
+     - 86
+     - 89
+     - 8a
+   * - 40
+     - 8c
+     - 91
+     - 92
+     - 94
+     - 98
+     - a1
+     - a2
+     - a4
+   * - 48
+     - a8
+     - b0
+     - c1
+     - c2
+     - c4
+     - c8
+     - d0
+     - e0
+   * - 56
+     - 1f
+     - 3e
+     - 7c
+     - f8
+     - f1
+     - e3
+     - c7
+     - 8f
+
+The decoder computes the syndrome (the check byte recomputed from the data XOR the received check byte) and classifies the word.
+
+.. list-table:: Decode
+   :header-rows: 1
+
+   * - syndrome
+     - result
+     - data returned
+   * - zero
+     - no error
+     - as received
+   * - equal to a data column
+     - single-bit error
+     - that data bit corrected
+   * - of weight 1
+     - single-bit error in the check byte
+     - as received
+   * - any other
+     - uncorrectable
+     - as received
+
+A poisoned word is written with its check byte inverted (the computed check byte XOR 8'hff). Its syndrome is 8'hff, which has even weight and decodes as uncorrectable for any data. Of the even-weight patterns, 8'hff is the one that the fewest single-bit errors (16 of 72) turn into a correctable syndrome. The write-data RAM keeps one poison bit per word, which the encoder applies when the word is drained.
+
+Read return
+~~~~~~~~~~~
+
+``bke_dp_rd_start_valid`` in cycle c pushes ``rd_issue_t`` into the issued-read FIFO together with the first and the last cycle in which its beat 0 is accepted. It also sets ``dfi_rddata_en`` for cycles c + ``dfi_t_rddata_en`` and c + ``dfi_t_rddata_en`` + 1 through a second schedule shift register. ``dfi_t_rddata_en`` must be at least 1.
+
+The expected cycle of beat 0 is c + 1 + ceil((RL + 2) / 2), which is the PHY read latency for slot 0. A line is accepted when its beat 0 arrives in that cycle or up to W cycles later, where W is ``rd_timeout`` plus 1 at an even RL (the slot is not known to the datapath, and at an even RL slot 1 returns one cycle later) and plus 0 at an odd RL. Beat 1 must follow in the next cycle. The oldest issued line is the only one that can match a beat, because the PHY returns lines in issue order.
+
+An accepted beat is registered once at the DFI (data, check bytes and the line's FIFO entry). In the next cycle it is decoded and written, depending on its kind.
+
+.. list-table:: Read kinds
+   :header-rows: 1
+
+   * - kind
+     - written to
+     - after beat 1
+   * - ``TXN_READ``
+     - read buffer word 2 tag + beat
+     - completion entry pushed, error flag = uncorrectable word in either beat
+   * - ``TXN_RMW``
+     - write-data RAM word 2 ``wr_line`` + beat, under the inverse of the line's mask, with the poison bits
+     - ``dp_bke_rmw_done_*`` with the line's bank, one cycle later
+   * - ``TXN_SCRUB``
+     - nothing
+     - result to the scrubber
+
+For an RMW the mask word is read in the arrival cycle, so it is at the RAM output with the registered beat. A word whose mask bytes are not all set and that decoded as uncorrectable gets its poison bit set, and every other word gets it cleared. Words that the write covers completely are not changed, because their bytes are masked from the merge. The merge mask of a scrub correction on line 31 is read from the mask RAM like any other. The ingress writes it as zero when it accepts the correction, and a later write that coalesces into line 31 adds its own bytes.
+
+The completion FIFO takes one entry per cycle. A DRAM completion wins, and ``dp_ing_fwd_ready`` is low in its cycle. It holds 64 entries, one per tag, so it cannot overflow. A push into an empty FIFO reaches its output register in the next cycle.
+
+The output stage works on the FIFO's output entry and reads beat 0, then beat 1. A plain read takes its beat from the read buffer, a forwarded read (``from_wbuf``) from the write-data RAM, and a linked read takes the write line's bytes where the line's mask is set and the read buffer's elsewhere. The RAM outputs pass the merge mux straight to ``up_rdata``. A read is issued only when the output stage is free in the next cycle (``up_rdata_valid`` low or ``up_rdata_ready`` high) and the write-buffer ports the line needs are not held by the drain or the RMW merge. A beat that is not accepted in its first cycle is copied into a 512-bit hold register, and ``up_rdata`` is driven from it until the beat is accepted, because the drain and the merge can change the RAM outputs during the stall.
+
+.. list-table:: Output timing
+   :header-rows: 1
+
+   * - event
+     - cycle
+   * - beat 1 of a DRAM read written to the read buffer, completion pushed
+     - t
+   * - beat 0 read from the read buffer, if nothing is ahead in the completion FIFO
+     - t + 1
+   * - beat 0 valid on ``up_rdata``
+     - t + 2, which is 3 cycles after beat 1 is on the DFI
+   * - beat 1 valid on ``up_rdata``
+     - the cycle after beat 0 is accepted, for a plain read
+   * - ``dp_ing_tag_free_*`` and, for forwarded and linked reads, ``dp_ing_unpin_*``
+     - the cycle after beat 1 is accepted
+
+Beat 1 of a line always follows beat 0 of the same line with no other beat between them. For a plain read it is valid in the cycle after beat 0 is accepted. A forwarded or linked beat 1 waits while the drain or the RMW merge holds the port it needs, so ``up_rdata_valid`` can be low for such cycles between the two beats.
+
+Error logging
+~~~~~~~~~~~~~
+
+Errors are logged once per line, one cycle after the line's beat 1 is decoded, with the line address on ``dp_crg_ecc_addr``. The channel registers raise the interrupt.
+
+.. list-table::
+   :header-rows: 1
+
+   * - output
+     - set for a line of any kind with
+   * - ``dp_crg_ecc_sbe``
+     - at least one corrected word in either beat
+   * - ``dp_crg_ecc_dbe``
+     - at least one uncorrectable word in either beat, poisoned words included
+   * - ``dp_crg_rd_fault``
+     - one pulse at the end of each read fault recovery
+   * - ``dp_crg_scrub_fix``
+     - one pulse when the ingress takes a scrub correction
+
+Both ECC outputs can be set in the same cycle. Lines completed by a read fault recovery log no ECC errors. ``dp_crg_rd_beat`` is ``dfi_rddata_valid`` registered, dropped beats included, and ``dp_crg_wr_beat`` is ``dfi_wrdata_en``.
+
+Read fault
+~~~~~~~~~~
+
+The channel has a read fault when, while no recovery runs:
+
+- a beat arrives with no read outstanding, or before the expected cycle of the oldest read;
+- the oldest read's beat 0 has not arrived W cycles after its expected cycle;
+- beat 1 does not arrive in the cycle after beat 0.
+
+The beat that shows the fault is dropped. Recovery then runs in three steps.
+
+1. ``dp_bke_rd_block`` is asserted in the next cycle and stays high until recovery ends. The bank engine may still start a line in the first two cycles of the block, and no later. The datapath waits ``dfi_t_rdlat_max`` cycles, restarting the count at every RD start that still arrives, and drops every beat.
+2. Every line still in the issued-read FIFO is completed in order, one beat per cycle, through the normal write path with every word marked uncorrectable. A read completes upstream with the error flag set and its tag is released as usual. An RMW writes its merge with the poison bit set in every word that its mask does not fully cover and reports ``dp_bke_rmw_done_*``. A scrub read is dropped. A line whose beat 0 had already been accepted completes only its beat 1 this way.
+3. When the FIFO is empty, ``dp_crg_rd_fault`` pulses and ``dp_bke_rd_block`` falls.
+
+The data of a beat completed this way is unspecified, and only its error flag and poison bits are defined.
+
+A late beat of a faulted read arrives during the wait and is dropped. One that arrives after recovery is a stray beat and starts another recovery.
+
+Detection relies on the return window. At the reset value of ``rd_timeout`` (64), a beat lost in the middle of a stream of back-to-back lines shifts every following beat by one cycle, which the window absorbs, and the lines behind it are returned with the wrong data until a gap in the stream shows the missing beat. With ``rd_timeout`` set to 0 and an odd RL, a lost or late beat is found at the first line it affects. At an even RL a shift of one cycle stays hidden when the line started in slot 0.
+
+Patrol scrubber
+~~~~~~~~~~~~~~~
+
+With ECC built in and ``scrub_en`` set, the scrubber counts cycles while ``mnt_dp_scrub_hold`` is low and raises ``dp_mnt_scrub_valid`` after ``scrub_interval`` cycles. The request holds its address until ``mnt_dp_scrub_ready``, and the timer restarts after it is taken. The address is a 21-bit line counter that starts at 0 after reset and wraps, so the whole array is visited in address order. The maintenance unit admits the request into the bank engine as a ``TXN_SCRUB`` read at the lowest priority.
+
+A scrub read is checked and not returned. A line with a corrected word is sent to the ingress on ``dp_ing_scrub_*`` for a correction. The ingress turns it into an RMW write with an empty mask on write-buffer line 31, which rewrites what DRAM holds at that moment. One correction waits at a time, and a single-bit error found while one waits is left for the next pass. An uncorrectable scrub line is only logged.
+
+Builds without ECC
+~~~~~~~~~~~~~~~~~~
+
+With ``ECC_EN`` at 0 there are no encoders, decoders, poison bits, RMW merge or scrubber. ``dfi_wrdata_ecc`` is 0, and the drain reads the mask word with the data word and drives its inverse on ``dfi_wrdata_mask``, so bytes that no write set are left unwritten in DRAM. ``dfi_rddata_ecc`` is ignored. The read fault recovery still returns faulted reads with the error flag set. ``dp_mnt_scrub_valid``, ``dp_ing_scrub_valid``, ``dp_crg_ecc_sbe``, ``dp_crg_ecc_dbe`` and ``dp_crg_scrub_fix`` are 0.
+
+Settings
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - supported values
+     - use
+   * - ``t_rl`` (timing set)
+     - any
+     - expected cycle of read beat 0
+   * - ``dfi_t_wrdata``
+     - 3 to 17
+     - drain offset
+   * - ``dfi_t_rddata_en``
+     - 1 to 31
+     - read enable offset
+   * - ``rd_timeout``
+     - 0 to 255
+     - return window
+   * - ``dfi_t_rdlat_max``
+     - 0 to 31
+     - wait of a read fault recovery
+   * - ``scrub_en``, ``scrub_interval``
+     - any
+     - patrol scrubber
+
+Registers and group control
+---------------------------
+
+Software configures the channel group through one APB slave port. Every register lives in the
+core clock domain. Registers that the eight channels share (controller settings, the two timing
+sets, the fill size and the power-state request) are held once in the group and broadcast. Status,
+error logs and counters are held in each channel and reached through that channel's register
+window. The C header ``include/lbn_regs.h`` carries every offset, field position and reset value
+given here.
+
+Clock domains
+~~~~~~~~~~~~~
+
+======  ========  ==========================================================  ==================================================
+domain  clock     reset                                                       contents
+======  ========  ==========================================================  ==================================================
+core    ``clk``   ``rst_n``, asserted asynchronously, released on ``clk``     channels, group registers, core half of the bridge
+APB     ``pclk``  ``presetn``, asserted asynchronously, released on ``pclk``  APB half of the bridge
+======  ========  ==========================================================  ==================================================
+
+The two clocks are unrelated. Each reset is released through a two-stage synchronizer on its own
+clock, so the logic behind it leaves reset two clock edges after the reset input rises.
+
+APB bridge
+~~~~~~~~~~
+
+The bridge is the only crossing between the domains. The APB half captures a transfer into a set
+of address and data registers, raises a request level and holds both until the core has answered.
+The core half sees the request through a two-stage synchronizer, performs the register access,
+stores the read data and error in its own registers and raises an acknowledge level, which the APB
+half sees through a synchronizer in turn. The APB half then completes the transfer and lowers the
+request, and the core half lowers the acknowledge. The captured address, data and response
+registers are not reset, because they are only read while the request or acknowledge that covers
+them is stable.
+
+The handshake is four-phase rather than a toggle. A reset of either half returns its level to the
+idle value, and an idle level never reads as a new request, so no transfer is replayed after a
+reset.
+
+Each reset is carried into the other domain as a clear handshake. After its reset, a half holds a
+clear level high until the other half acknowledges it, and the other half clears its own side of
+the transfer handshake synchronously when it sees that level. The core half acknowledges the APB
+clear only when no access is in progress and its acknowledge is low. The APB half acknowledges the
+core clear after it has ended the transfer in flight with PSLVERR and lowered its request. Both
+halves wait until the clear level and its acknowledge are low again before they take the next
+transfer. No half is cleared by the other domain's reset signal directly, so a register write in
+the core domain is never cut short by the APB reset.
+
+Transfers
+^^^^^^^^^
+
+The port follows APB with wait states and PSLVERR, without PSTRB or PPROT. PREADY is high only in
+the access phase. Address bits 1:0 are ignored. A transfer in normal operation ends at most 10
+``clk`` cycles plus 8 ``pclk`` cycles after its setup phase begins, whether or not another transfer
+precedes it directly. A read that is answered with PSLVERR returns zero data.
+
+==================================================================  ==============================
+condition                                                           answer
+==================================================================  ==============================
+address not in the map                                              PSLVERR, no effect
+write to the active timing set                                      PSLVERR, no effect
+write to either timing set or to ``TSET_CTRL`` while an apply runs  PSLVERR, no effect
+core domain in reset, or its clear handshake not yet complete       PSLVERR, no effect
+APB clear handshake not yet complete, core domain running           wait states until it completes
+write to a read-only register or field                              OKAY, no effect
+==================================================================  ==============================
+
+Register map
+~~~~~~~~~~~~
+
+Group registers occupy 0x0000 to 0x0FFF. Channel n has a window of 0x100 bytes at 0x1000 + n *
+0x100, for n from 0 to 7. Every register is 32 bits wide. Access types are RO (read only), RW, W1C
+(write one to clear) and WO (write only, reads as zero). Reserved bits read as zero and ignore
+writes.
+
+======  =================  ======  ==========  =======================================
+offset  register           access  reset       content
+======  =================  ======  ==========  =======================================
+0x000   ``ID``             RO      0x0001080F  build options, channel count, version
+0x010   ``REF_CTRL``       RW      0x00002883  refresh settings
+0x014   ``RFM_CTRL``       RW      0x00506001  refresh-management settings
+0x018   ``SCHED_CTRL``     RW      0x00100410  page policy and scheduling limits
+0x01C   ``WQ_CTRL``        RW      0x02000818  write-queue drain settings
+0x020   ``PD_CTRL``        RW      0x00400001  power-down and self-refresh enables
+0x024   ``SR_IDLE``        RW      0x00002000  self-refresh idle time
+0x028   ``SCRUB_CTRL``     RW      0x10000000  patrol scrubber
+0x02C   ``DFI_CTRL``       RW      0x40100407  DFI latencies and read time-out
+0x030   ``FILL_ROWS``      RW      0x00010000  rows filled at initialization
+0x040   ``TSET_CTRL``      RW, WO  0x00000000  timing-set select and apply
+0x044   ``TSET_STATUS``    RO      0x00000000  active timing set, apply busy
+0x050   ``PSTATE_REQ``     RW      0x00000000  power-state request
+0x054   ``PSTATE_STATUS``  RO      0x00000100  agreed power state, acknowledge, target
+0x060   ``IRQ_STATUS``     W1C,RO  0x00000000  group interrupt causes, channel lines
+0x064   ``IRQ_ENABLE``     RW      0x0000FF00  interrupt enables
+0x080   ``TSET_A``         RW      see below   timing set A, eight registers
+0x0C0   ``TSET_B``         RW      see below   timing set B, eight registers
+======  =================  ======  ==========  =======================================
+
+The reset value of ``ID`` is that of the default build. Its option bits read as the build's own
+parameters.
+
+Build ID
+^^^^^^^^
+
+=====  ===============  =============================
+bits   field            value
+=====  ===============  =============================
+0      ``ECC_EN``       ECC built in
+1      ``GUARD_EN``     row-hit guard built in
+2      ``RFM_EN``       refresh management built in
+3      ``COUNTERS_EN``  performance counters built in
+11:8   ``CHANNELS``     8
+31:16  ``VERSION``      0x0001
+=====  ===============  =============================
+
+Controller settings
+^^^^^^^^^^^^^^^^^^^
+
+These registers hold every field of the controller settings (``ctrl_cfg_t`` in ``lbn_pkg``) and
+drive all eight channels. A write takes effect in the channels in the cycle after it is performed.
+The refresh, RFM and DFI settings must be changed only while the channels are idle, because the
+channels do not quiesce for them.
+
+==============  =====  ===================  =====  =============================================
+register        bits   field                reset  meaning
+==============  =====  ===================  =====  =============================================
+``REF_CTRL``    0      ``REF_EN``           1      refresh enabled
+``REF_CTRL``    1      ``REF_PB_EN``        1      per-bank refresh, else all-bank
+``REF_CTRL``    7:4    ``POSTPONE_MAX``     8      refreshes a bank may owe
+``REF_CTRL``    11:8   ``PULLIN_MAX``       8      refreshes a bank may pull in
+``REF_CTRL``    15:12  ``EARLY_DEBT``       2      debt at which a closing bank refreshes early
+``RFM_CTRL``    0      ``RFM_EN``           1      refresh management enabled
+``RFM_CTRL``    15:8   ``THRESHOLD``        96     activations that schedule an RFMpb
+``RFM_CTRL``    23:16  ``REF_DECREMENT``    80     count removed by one refresh
+``SCHED_CTRL``  7:0    ``PAGE_IDLE_CLOSE``  16     idle cycles before an open row is closed
+``SCHED_CTRL``  11:8   ``STREAK_MAX``       4      row hits admitted while a miss waits
+``SCHED_CTRL``  21:16  ``DRAIN_MAX``        16     writes per drain while reads wait
+``WQ_CTRL``     5:0    ``HIGH_MARK``        24     write-queue level that starts a drain
+``WQ_CTRL``     13:8   ``LOW_MARK``         8      write-queue level that ends a drain
+``WQ_CTRL``     25:16  ``AGE_MAX``          512    cycles before the oldest write forces a drain
+``PD_CTRL``     0      ``PD_EN``            1      power-down on idle
+``PD_CTRL``     1      ``SR_EN``            0      self-refresh on long idle
+``PD_CTRL``     25:16  ``PD_IDLE``          64     idle cycles before power-down
+``SR_IDLE``     15:0   ``SR_IDLE``          8192   idle cycles before self-refresh
+``SCRUB_CTRL``  0      ``SCRUB_EN``         0      patrol scrubber enabled
+``SCRUB_CTRL``  31:16  ``INTERVAL``         4096   cycles between scrub reads
+``DFI_CTRL``    4:0    ``T_RDDATA_EN``      7      ``dfi_t_rddata_en``
+``DFI_CTRL``    12:8   ``T_WRDATA``         4      ``dfi_t_wrdata``
+``DFI_CTRL``    20:16  ``T_RDLAT_MAX``      16     longest PHY read latency
+``DFI_CTRL``    31:24  ``RD_TIMEOUT``       64     cycles before a missing read is a fault
+``FILL_ROWS``   16:0   ``ROWS``             65536  rows filled at initialization
+==============  =====  ===================  =====  =============================================
+
+``FILL_ROWS`` drives ``grp_chn_fill_rows``. Each channel samples it when its initialization fill
+starts, so software that wants a smaller fill must write it during the power-up waits.
+
+Timing sets and apply
+^^^^^^^^^^^^^^^^^^^^^
+
+Two timing sets, A and B, each hold every field of ``timing_t`` in DRAM clocks. Both reset to the
+default timing table, and set A is active after reset. The channels see only the active set
+(``grp_chn_timing``), which is copied from the register set at the moment of an apply.
+
+======  ====  ============  ============  ===============  ==============
+offset  name  bits 7:0      bits 15:8     bits 23:16       bits 31:24
+======  ====  ============  ============  ===============  ==============
++0x00   TIM0  ``T_RC`` 41   ``T_RAS`` 27  ``T_RP`` 15      ``T_RRD`` 2
++0x04   TIM1  ``T_FAW`` 15  ``T_CCD`` 1   ``T_RCD_RD`` 15  ``T_RCD_WR`` 6
++0x08   TIM2  ``T_RL`` 15   ``T_WL`` 9    ``T_WTR`` 3      ``T_RTP`` 4
++0x0C   TIM3  ``T_WR`` 18   ``T_RTRS`` 1  ``T_RREFD`` 8    ``T_MRD`` 9
++0x10   TIM4  ``T_XP`` 7    reserved      reserved         reserved
+======  ====  ============  ============  ===============  ==============
+
+======  ====  =================  ===================
+offset  name  bits 9:0 or 11:0   bits 25:16 or 27:16
+======  ====  =================  ===================
++0x14   TIM5  ``T_RFC_PB`` 252   ``T_RFC_AB`` 342
++0x18   TIM6  ``T_RFM_PB`` 180   ``T_XS`` 351
++0x1C   TIM7  ``T_REFI_PB`` 438  ``T_REFI`` 3510
+======  ====  =================  ===================
+
+Each field is shown with its reset value. ``T_REFI_PB`` and ``T_REFI`` use 12-bit fields (11:0
+and 27:16), and the other four in TIM5 to TIM7 use 10-bit fields. The register reset values are TIM0 0x020F1B29, TIM1 0x060F010F, TIM2 0x0403090F, TIM3 0x09080112,
+TIM4 0x00000007, TIM5 0x015600FC, TIM6 0x015F00B4 and TIM7 0x0DB601B6.
+
+===============  ====  ==========  ======  ====================================
+register         bits  field       access  meaning
+===============  ====  ==========  ======  ====================================
+``TSET_CTRL``    0     ``SELECT``  RW      set to make active on the next apply
+``TSET_CTRL``    8     ``APPLY``   WO      one starts an apply of ``SELECT``
+``TSET_STATUS``  0     ``ACTIVE``  RO      set that drives the channels
+``TSET_STATUS``  8     ``BUSY``    RO      an apply is running
+===============  ====  ==========  ======  ====================================
+
+Software writes the new values into the inactive set, then writes ``TSET_CTRL`` with ``SELECT``
+naming that set and ``APPLY`` set, and polls ``BUSY``. The apply runs as follows.
+
+1. The group raises ``grp_chn_tset_req`` to all channels.
+2. Each channel quiesces (admissions stop, lines in flight finish, banks close within their
+   timings, owed refreshes are paid) and raises ``chn_grp_tset_ack``.
+3. When every acknowledge is high, the group copies the selected set to ``grp_chn_timing`` and, in
+   the next cycle, pulses ``grp_chn_tset_load`` for one cycle with the new values present.
+4. In the cycle after the load pulse the group lowers ``grp_chn_tset_req``. Each channel restarts
+   every running interval with the larger of its remaining time and the new value, resumes and
+   lowers its acknowledge.
+5. When every acknowledge is low, ``BUSY`` falls, ``ACTIVE`` shows the new set and
+   ``IRQ_STATUS.TSET_DONE`` is set.
+
+``grp_chn_timing`` does not change before every acknowledge is high. An apply that names the
+active set reloads the same values through the same sequence.
+
+Power state
+^^^^^^^^^^^
+
+The ``pwr_req`` port and ``PSTATE_REQ`` each request a power state: 0 active, 1 power-down, 2
+self-refresh. The value 3 counts as self-refresh. The deeper of the two requests goes to every
+channel as ``grp_chn_pwr_req``, two ``clk`` cycles after a change of the port or one cycle after the
+register write. ``pwr_state`` is the state that every channel reports on ``chn_grp_pwr_state``,
+updated one cycle after all eight agree and held while they disagree. ``pwr_ack`` is high one
+cycle after every channel reports the state in ``grp_chn_pwr_req``. ``IRQ_STATUS.PSTATE_DONE`` is
+set when ``pwr_ack`` rises.
+
+=================  =====  ==========  =====  ===================
+register           bits   field       reset  meaning
+=================  =====  ==========  =====  ===================
+``PSTATE_REQ``     1:0    ``STATE``   0      register request
+``PSTATE_STATUS``  1:0    ``STATE``   0      ``pwr_state``
+``PSTATE_STATUS``  8      ``ACK``     1      ``pwr_ack``
+``PSTATE_STATUS``  17:16  ``TARGET``  0      ``grp_chn_pwr_req``
+=================  =====  ==========  =====  ===================
+
+Interrupt
+^^^^^^^^^
+
+``irq`` is high one cycle after any bit of ``IRQ_STATUS`` is set together with its bit in
+``IRQ_ENABLE``. A channel line is the channel's own interrupt, which is its ``CHN_IRQ_STATUS``
+masked by its ``CHN_IRQ_ENABLE``. A cause that is set in the same cycle as its W1C write stays
+set.
+
+==============  ====  ===============  ======  =====  ================================
+register        bits  field            access  reset  meaning
+==============  ====  ===============  ======  =====  ================================
+``IRQ_STATUS``  0     ``TSET_DONE``    W1C     0      a timing-set apply finished
+``IRQ_STATUS``  1     ``PSTATE_DONE``  W1C     0      ``pwr_ack`` rose
+``IRQ_STATUS``  15:8  ``CHANNEL``      RO      0      interrupt line of channel 0 to 7
+``IRQ_ENABLE``  0     ``TSET_DONE``    RW      0
+``IRQ_ENABLE``  1     ``PSTATE_DONE``  RW      0
+``IRQ_ENABLE``  15:8  ``CHANNEL``      RW      0xFF
+==============  ====  ===============  ======  =====  ================================
+
+Channel registers
+~~~~~~~~~~~~~~~~~
+
+Each window is served by the channel's own register block (``lbn_chan_regs``) on the
+``grp_chn_reg_*`` ports. A write takes effect in the cycle of the access and read data is returned
+in the next cycle. Offsets 0x1C and 0x50 to 0xFC are unmapped.
+
+======  ===================  ======  ==========  ===============================================
+offset  register             access  reset       content
+======  ===================  ======  ==========  ===============================================
+0x00    ``CHN_IRQ_STATUS``   W1C     0x00000000  error causes
+0x04    ``CHN_IRQ_ENABLE``   RW      0x00000000  enables of the causes
+0x08    ``CHN_ECC_FIRST``    RO      0x00000000  first ECC error since the log was cleared
+0x0C    ``CHN_ECC_LAST``     RO      0x00000000  latest ECC error
+0x10    ``CHN_ECC_COUNT``    RO      0x00000000  single- and double-bit error counts
+0x14    ``CHN_PROTO_LOG``    RO      0x00000000  latest protocol error
+0x18    ``CHN_LOG_CTRL``     WO      0x00000000  bit 0 clears the error log
+0x20    ``CHN_CNT_CTRL``     RW, WO  0x00000001  counter enable and clear
+0x24    ``CHN_CNT_ACT``      RO      0           ACT commands
+0x28    ``CHN_CNT_RD_LINE``  RO      0           lines read from DRAM
+0x2C    ``CHN_CNT_WR_LINE``  RO      0           lines written to DRAM
+0x30    ``CHN_CNT_RD_BEAT``  RO      0           512-bit read beats on the DFI
+0x34    ``CHN_CNT_WR_BEAT``  RO      0           512-bit write beats on the DFI
+0x38    ``CHN_CNT_REF``      RO      0           REFpb and REFab commands
+0x3C    ``CHN_CNT_RFM``      RO      0           RFMpb commands
+0x40    ``CHN_CNT_CYCLE``    RO      0           controller cycles, 48 bits in two words
+0x48    ``CHN_CNT_OCC``      RO      0           sum of read- and write-queue occupancy, 48 bits
+======  ===================  ======  ==========  ===============================================
+
+Status and error log
+^^^^^^^^^^^^^^^^^^^^
+
+======================  =====  =============  ====================================
+register                bits   field          set by
+======================  =====  =============  ====================================
+``CHN_IRQ_STATUS``      0      ``ECC_SBE``    corrected single-bit error
+``CHN_IRQ_STATUS``      1      ``ECC_DBE``    uncorrectable error
+``CHN_IRQ_STATUS``      2      ``RD_FAULT``   channel read fault
+``CHN_IRQ_STATUS``      3      ``PROTO_ERR``  read with an outstanding tag
+``CHN_IRQ_STATUS``      4      ``SCRUB_FIX``  patrol-scrub correction written back
+``CHN_ECC_FIRST/LAST``  20:0   ``ADDR``       line address of the error
+``CHN_ECC_FIRST/LAST``  30     ``DBE``        1 for an uncorrectable error
+``CHN_ECC_FIRST/LAST``  31     ``VALID``      an error is logged
+``CHN_ECC_COUNT``       15:0   ``SBE``        single-bit errors, saturating
+``CHN_ECC_COUNT``       31:16  ``DBE``        uncorrectable errors, saturating
+``CHN_PROTO_LOG``       5:0    ``TAG``        tag of the latest protocol error
+``CHN_PROTO_LOG``       31     ``VALID``      a protocol error is logged
+======================  =====  =============  ====================================
+
+``CHN_IRQ_ENABLE`` has the bit layout of ``CHN_IRQ_STATUS``. A status bit and the log take a cause
+at the end of the cycle in which the channel reports it. Writing one to ``CHN_LOG_CTRL`` bit 0 zeroes ``CHN_ECC_FIRST``,
+``CHN_ECC_LAST``, ``CHN_ECC_COUNT`` and ``CHN_PROTO_LOG``. The status bits are cleared only by
+their W1C writes. Without ECC the ECC log reads as zero and bits 0, 1 and 4 of the status and
+enable registers are reserved.
+
+Counters
+^^^^^^^^
+
+With ``COUNTERS_EN`` the window holds the counters below. Without it every counter register and
+``CHN_CNT_CTRL`` read as zero and no counter logic is built.
+
+================  ====  ==========  ======  ========================
+register          bits  field       access  meaning
+================  ====  ==========  ======  ========================
+``CHN_CNT_CTRL``  0     ``ENABLE``  RW      counters count while set
+``CHN_CNT_CTRL``  1     ``CLEAR``   WO      one zeroes every counter
+================  ====  ==========  ======  ========================
+
+The 32-bit counters wrap. The 48-bit counters read as two words, bits 31:0 at the lower offset
+and bits 47:32 in bits 15:0 of the upper one. A counter counts an event one cycle after the
+channel reports it, and ``CLEAR`` acts one cycle after its write. Writing ``ENABLE`` as zero stops
+every counter in the same cycle, so the
+values read afterwards form one snapshot. Software stops the counters, reads them, and writes
+``CLEAR`` and ``ENABLE`` together to start a new interval. A read of a running 48-bit counter may
+combine the two words of different cycles.
+
+The measures of the channel follow from one snapshot:
+
+- bytes per activate = 128 * (``RD_LINE`` + ``WR_LINE``) / ``ACT``
+- data-bus utilization = (``RD_BEAT`` + ``WR_BEAT``) / ``CYCLE``, because the DFI moves at most
+  one 512-bit beat (two 32 B atoms) per controller cycle
+- average number of entries in the read and write queues together = ``OCC`` / ``CYCLE``
+
+Reset of one clock domain alone
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An APB reset alone (``presetn`` low, ``rst_n`` high) touches only the APB half of the bridge.
+
+===================================  ====================================================================
+port or state                        behaviour
+===================================  ====================================================================
+APB port                             PREADY and PSLVERR low during the reset. A transfer in flight is
+                                     abandoned, and its write is performed whole or not at all. After the
+                                     reset, the first transfer waits until the clear handshake completes,
+                                     at most 32 ``clk`` plus 32 ``pclk`` cycles after ``presetn`` rises.
+core registers                       keep their values, including timing sets and an apply in progress
+channels, upstream and DFI ports     unaffected
+``irq``, ``pwr_state``, ``pwr_ack``  unaffected
+===================================  ====================================================================
+
+A core reset alone (``rst_n`` low, ``presetn`` high) returns the whole core domain to its reset
+state.
+
+===================================  ======================================================================
+port or state                        behaviour
+===================================  ======================================================================
+APB port                             A transfer in flight ends with PSLVERR, or with OKAY if the core had
+                                     answered it before the reset, and the reset undoes its effect either
+                                     way. Every transfer that starts during the reset is answered PSLVERR
+                                     with no effect, and so is every transfer until the bridge has seen
+                                     the core leave reset, at most 32 ``clk`` plus 32 ``pclk`` cycles after
+                                     ``rst_n`` rises.
+group registers                      reset values, set A active, an apply in progress abandoned
+channel registers                    reset values, logs and counters zero
+upstream request and write data      ``up_req_ready`` and ``up_wdata_ready`` low from the reset until
+                                     initialization ends
+upstream read data and responses     every accepted request is abandoned and gets no read data or write
+                                     response
+``up_init_busy``                     high from the reset until initialization ends. The upstream slice
+                                     must then drop its outstanding requests and write beats, free its tags
+                                     and reload 32 read and 31 write credits
+queues                               every queue, bank queue and buffer is cleared
+DFI                                  the device initialization reruns from ``dfi_init_start`` once the
+                                     reset ends
+``irq``, ``pwr_state``, ``pwr_ack``  ``irq`` low, ``pwr_state`` active and ``pwr_ack`` high until the
+                                     channels report otherwise
+===================================  ======================================================================

@@ -1,0 +1,273 @@
+Verification
+============
+
+The block is verified at three levels. Unit testbenches check the hardest units against models of their own. A C++ harness runs the whole group against a PHY model, a device model that checks every timing and refresh deadline, and a transaction-level model of the expected data. Formal proofs cover the transaction queues at small sizes, and one-line RTL faults (mutants) check that the tests can fail. ``make test`` runs every test listed in ``dv/tests.list``, and ``dv/known_fail.list`` names the tests that are known to fail, each with its reason.
+
+Targets
+-------
+
+The measurement tests run the committed traces in ``dv/tests/cases/`` (written by ``dv/tests/gen/gen_traces.py``) on every channel with refresh on. ``top_perf_streaming`` and ``top_perf_gups`` report data-bus utilization as column commands over twice the cycles from the first to the last column command. ``top_perf_spmv`` compares bytes per activate with the full-window FR-FCFS model in ``dv/model/frfcfs.cpp``, which gets each request at the cycle the channel accepted it. ``top_perf_latency`` measures from the request handshake to the first data beat. Each prints a line starting with ``RESULT`` and fails below its target. The measured figures are in the README.
+
+Ingress
+-------
+The testbench in ``dv/unit/ingress`` drives the ingress with stand-ins for the transaction queues and the datapath and checks every decision against a reference of the decision table, written from this specification. The queue stand-in answers the lookup, takes inserts and fill updates, grants at random (cancelling a write grant that meets a coalesce), and clears dependencies. The datapath stand-in keeps the mask words, drains granted writes and returns reads with their tags and pins. Credits, write responses, protocol errors, beat fields, mask contents and line allocation are checked in every cycle, and every credit must be back at the end of each test. The bound checkers ``lbn_ingress_chk`` and ``lbn_hazard_chk`` run in the same simulation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - case
+   * - actions
+     - every action, a coalesce, a pinned write taking a new line with a dependency
+   * - pin limit
+     - three forwards, a fourth read held until an unpin
+   * - write after read
+     - a write held until the read to its line is granted
+   * - coalesce credit
+     - one write credit in the cycle after a coalesce
+   * - line release
+     - drain then unpin, and unpin then drain
+   * - busy tag
+     - a read on a busy tag held, one protocol error
+   * - write responses
+     - responses withheld, the fifth write held, responses in order
+   * - credit counts
+     - two line releases and a coalesce in one cycle (3), a grant and a forward in one cycle (2)
+   * - scrub correction
+     - allocation on line 31, a coalesce and a link into it, a second correction waiting for line 31, a correction held by a read, a correction coalescing into a write
+   * - random
+     - 12 phases of 1,500 requests on two to seven lines with random readies, grants, drains, returns, maintenance holds and a reset in mid-traffic in three phases
+
+Run it with ``make sim TB=dv/unit/ingress SEED=1``. It passes with seeds 1 to 6 under Verilator and with seed 2 under the four-state simulator.
+
+Bank engine, scheduler and timing engine
+----------------------------------------
+The unit testbench (``dv/unit/sched``) drives ``lbn_bank_engine`` with a model of the transaction queues that grants a bank only when it is not full, not blocked and was not granted in the previous cycle, and pushes one cycle after the grant. It adds random scrub and fill admissions, merge completions after random delays, read-fault blocks, random hold windows and random per-bank, urgent, RFM and all-bank refresh requests withdrawn in the cycle after their report. An independent checker times every DFI command against every rule of the table above at its programmed value, with the DR11 restart, and checks bank states, the line split, power states and PREA during a pending auto-precharge. A scoreboard keeps each bank queue in push order and checks every line start against its head (kind, column, open row, datapath start and payload), the queue flags, tail clears, reports, idle and stops in the cycle they rise. Each run also checks the unloaded ACT path, loads a random legal timing set with tRC above tRAS + tRP, performs two loads to larger sets right after a PRE and a REFpb with lines waiting for both banks, resets in mid-traffic with a push right after, and drains. It fails when any rule never binds at its minimum, when no interval is restarted, or when no RMW or auto-precharge line ran.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - result
+   * - ``make sim TB=dv/unit/sched SIM=verilator SEED=1..12``
+     - pass, about 90,000 cycles and 120,000 commands each, every rule binding
+   * - same, with ``DEFINES=TB_NO_RFM``, seeds 1 to 3
+     - pass
+   * - ``make sim TB=dv/unit/sched SIM=fourstate``, seeds 2 and 5
+     - pass
+   * - Verilator line and branch coverage, seed 3
+     - all lines and branches of the four modules but the ``RFM_EN`` = 0 branch
+   * - synthesis of ``lbn_bank_engine`` alone at 450 MHz, slow corner
+     - 7,495 cells (1,555 registers, 17 clock gates), 1,135 um2, worst setup slack +32 ps
+
+The bound checkers (``lbn_bank_engine_chk``, ``lbn_cmd_sched_chk``) assert bank-queue overflow and underflow, at most one ACT per cycle, no two column commands in one slot, NOP in every slot without a command, commands only in legal bank states, and the admission and command-port handshakes.
+
+Maintenance
+-----------
+The testbench in ``dv/unit/refresh`` runs ``lbn_maint`` with a stand-in for the bank engine, the transaction queues, the ingress handshake, the datapath's busy and scrub signals and the PHY's initialization handshake. The stand-in keeps bank queues, open rows and the timing of PRE, ACT, REFpb, REFab, RFMpb and the maintenance commands in controller cycles, honors every request as the bank engine does and reports commands one cycle after it issues them. Traffic comes from per-bank load profiles with a chosen share of row hits. An independent model written from this specification keeps D(t) and each bank's ticks with exact integer phase across rate changes, the debt with its clamp, and both activation counts. In every cycle it checks the deadline rule, the controller's stronger rule, urgency at the limit, the idle and pull-in requests, the all-bank refresh for two urgent banks, the RFM requests and the device's activation limit. Port checks cover the initialization order, waits, MR values and fill, the acknowledges (only after idle with no debt owed, dropped after the request), the hold in windows and low-power states, the self-refresh residency, the REFab before any ACT after SRX, the state report and the scrub admission. The bound checkers ``lbn_refresh_chk``, ``lbn_power_chk`` and ``lbn_init_seq_chk`` run in the same simulation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - case
+   * - ``reset``
+     - initialization with fills of 2, 3 and 1 rows, a core reset during traffic, outputs in reset
+   * - ``rates``
+     - each temperature rate held under 12 random load profiles, then 60 random rate changes
+   * - ``urgent``
+     - every bank kept loaded with row hits at 4X until it sits at the postpone limit
+   * - ``pullin``
+     - an idle channel pulls every bank in to the limit
+   * - ``two_urgent``
+     - windows of 7.5 rounds at 4X under load leave several banks urgent, which an all-bank refresh serves
+   * - ``rfm``
+     - one bank with only row misses at a threshold of 24, RFMpb issued and counted
+   * - ``rfm_quiet``
+     - random misses on every bank at about 70 activations per bank per tREFI for 200,000 cycles, no RFMpb (default settings)
+   * - ``dr15``
+     - every bank held at the postpone limit for 2,000 rounds at the default 438 tCK
+   * - ``train``
+     - six windows of the stated limit at 4X after saturating traffic, then 20 random windows
+   * - ``power``
+     - power-down on idle, forced and automatic self-refresh, a request right after SRE, forced power-down, a timing-set update that changes the interval, training in power-down
+   * - ``all_bank``
+     - all-bank mode at 4X under ten load profiles
+   * - ``random``
+     - 60 phases mixing rates, scrub, training, timing-set updates, power requests, settings and refresh switched off
+
+The default test runs all but ``rfm_quiet`` and ``dr15`` in sequence. Run one with ``make sim TB=dv/unit/refresh SIM=verilator SEED=1 PLUSARGS=+test=train``. Define ``MAINT_NO_RFM`` to build the testbench against ``lbn_maint`` without RFM.
+
+Datapath
+--------
+The codec test (``dv/unit/ecc``) checks the encoder and decoder against a model built from the column rule above, which decodes by searching for the codeword one flip away. It covers every single-bit error in 64 words, every double-bit error in 40 random words, and poisoned words. The read-return test (``dv/unit/rr``) runs the datapath with a stand-in ingress, bank engine and PHY and checks every upstream beat, DFI write beat, release, log and merge against a model of the write buffer and the DRAM, with random ``up_rdata_ready`` stalls while drains use the write-data RAM. It covers forwarded, linked and plain reads, RMW merges with and without a double-bit error, a dropped, a late, an early and a stray beat, a lost line, an RMW and a scrub read caught by a fault, the scrubber, and a reset in the middle of traffic followed by writes and reads from the first cycle after it. It runs in both builds and from a random start state. The fault cases run at RL = 15. At an even RL they run only with the fault cases left out (``+nofaults``), because of the limit stated under the read fault. The bound checkers (``lbn_read_capture_chk``, ``lbn_read_output_chk``, ``lbn_dfi_data_chk``, ``lbn_wbuf_chk``, ``lbn_scrub_chk``, ``lbn_ram_fifo_chk``) hold FIFO overflow and underflow, port ownership, output stability under a stall and beat order.
+
+Formal proofs
+-------------
+
+The queue logic of the transaction queues (``lbn_txq_core`` with ``lbn_txq_entries`` and ``lbn_txq_scan``) is proved with SymbiYosys at four read entries, four write entries and two banks. The proof wrapper ``dv/formal/txq/lbn_txq_formal.sv`` instantiates the core with the sizes below and drives every input freely within the environment rules. The wrapper keeps shadow state for each entry as the ingress inserted it (address, payload, dependency, fill and full-mask state) and a small model of the bank engine that counts each bank queue and keeps the tail rows. Every property is an immediate assertion in the wrapper and is written again as a concurrent assertion for simulation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - parameter
+     - value
+   * - ``RQ_DEPTH``, ``WQ_DEPTH``
+     - 4, 4
+   * - ``NUM_BANKS``
+     - 2
+   * - ``ROW_W``, ``COL_W``
+     - 2, 1
+   * - ``PAYLOAD_W``
+     - 2, in flops (``PAYLOAD_MACRO`` = 0)
+   * - bank queue depth of the model
+     - 2
+
+Two row bits are enough to give every bank a hit and a miss against its tail row. Uninitialized flops start at any value, which stands for the four-state start of the design.
+
+Environment
+~~~~~~~~~~~
+
+The inputs follow the ingress and bank-engine contracts of the channel microarchitecture. The settings, the lookup address, ``bke_txq_bank_block`` and ``mnt_txq_stop`` are free in every cycle, and so is ``rst_n`` after the first cycle, which is always in reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - input
+     - rule
+   * - read insert
+     - only while ``txq_ing_rd_space`` is set
+   * - write insert
+     - only into a write entry that is free (never inserted, or pushed in an earlier cycle)
+   * - ``ing_txq_ins_dep_*``
+     - names an occupied write entry
+   * - ``ing_txq_fill_set_*``
+     - names an occupied write entry that is not being pushed in that cycle
+   * - ``ing_txq_fill_done_*``
+     - names a write entry whose fill is outstanding since its insert or its last fill set
+   * - ``bke_txq_bank_empty``, ``bke_txq_bank_full``
+     - from the model, empty at zero entries and full at two
+   * - bank queue pop
+     - free, from a non-empty bank queue only
+   * - ``bke_txq_tail_clear``
+     - free, only while the model's bank queue is empty
+
+The model counts the pushes of the queues only. A maintenance admission (``mnt_bke_adm``) can enter an empty bank queue in the cycle in which a miss to that bank is granted, and the miss is then pushed behind it. That case is outside the proof.
+
+Properties
+~~~~~~~~~~
+
+The wrapper assertion names are listed with their counterparts in simulation. Names in ``lbn_txn_queue_chk`` are the existing checker's, and all others are in ``rtl/chk/lbn_txq_core_formal_chk.sv``, which is bound to ``lbn_txq_core``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - wrapper assertions
+     - simulation assertions
+   * - An entry is valid exactly while it is inserted and not yet pushed, and the counts match.
+     - ``*_valid_owned_a``, ``*_count_a``
+     - ``*_valid_tracks_inserts_a``, ``*_count_a`` (``lbn_txn_queue_chk``)
+   * - A read is inserted into a free entry.
+     - ``read_insert_free_a``
+     - ``read_insert_free_a``
+   * - Every push is of an occupied entry, one entry per push, and frees it.
+     - ``*_push_owned_a``, ``grant_register_a``, ``rd_free_a``
+     - ``*_push_once_a`` (``lbn_txn_queue_chk``), ``grant_register_a``, ``rd_free_a``
+   * - A push carries the row, bank and column inserted, a read its payload, and a write its own index and the full-mask bit of its fills.
+     - ``read_push_*_a``, ``write_push_*_a``
+     - ``read_push_fields_a``, ``write_push_fields_a``
+   * - The line compare matches exactly the occupied entries with the lookup address that are not being pushed, and for writes only the newest for the line.
+     - ``read_match_a``, ``write_match_a``
+     - ``read_match_a``, ``write_match_a``
+   * - No entry is pushed before the write it depends on, and no write before its fill is done.
+     - ``*_push_dep_a``, ``write_push_filled_a``
+     - ``*_push_dep_a``, ``write_push_filled_a``
+   * - The dependency and fill-pending bits of an entry equal the shadow, so no entry is held by a stale bit.
+     - ``*_dep_exact_a``, ``write_fill_exact_a``
+     - ``*_dep_exact_a``, ``write_fill_exact_a``
+   * - At most one entry is granted per cycle, only an eligible one, never one being pushed, and none while stopped.
+     - ``one_grant_a``, ``*_grant_eligible_a``, ``*_grant_not_pushing_a``, ``stop_a``
+     - ``one_grant_a``, ``*_grant_eligible_a`` (``lbn_txn_queue_chk``), ``*_grant_not_pushing_a``, ``stop_a``
+   * - A grant goes to a bank that is neither full nor blocked nor granted in the previous cycle, so a bank queue never holds more than two entries.
+     - ``*_grant_bank_a``, ``bank_count_a``
+     - ``*_grant_bank_a``, ``*_not_regranted_bank_a`` (``lbn_txn_queue_chk``)
+   * - Some entry is granted in every cycle without stop in which an entry is eligible.
+     - ``work_conserving_a``
+     - ``work_conserving_a``
+   * - Every row-hit bit equals the compare with its bank's tail row.
+     - ``*_hit_a``
+     - ``*_hit_current_a`` (``lbn_txn_queue_chk``)
+   * - With the guard, a miss is granted only while its bank queue is empty, and a row miss is pushed only into an empty bank queue.
+     - ``*_miss_grant_empty_a``, ``miss_push_empty_a``
+     - ``*_miss_to_empty_a`` (``lbn_txn_queue_chk``), ``miss_push_empty_a``
+   * - An entry that is eligible at every grant of its queue is passed over at most ``DEPTH`` - 1 times.
+     - ``*_passes_a``
+     - ``*_passes_a``
+   * - At two banks, an entry that stays eligible is granted within two cycles.
+     - ``*_wait_a``
+     - ``*_wait_two_banks_a``
+   * - With a read eligible, at most ``drain_max`` writes are granted in a row.
+     - ``write_run_a``
+     - ``write_run_a``
+   * - A read that stays eligible is granted within ``RQ_DEPTH`` (``drain_max`` + 1) cycles.
+     - follows from ``*_passes_a``, ``work_conserving_a`` and ``write_run_a``
+     - ``read_wait_a``
+
+Progress bounds
+~~~~~~~~~~~~~~~
+
+The scan picks the first eligible entry at or above its pointer, wrapping, and moves the pointer past the pick. While an entry is eligible, every other pick of its queue lies between the pointer and the entry, so each one shortens that distance by at least one. The distance starts below the queue depth, so an entry that is eligible at every grant of its queue is granted at the latest on the queue's ``DEPTH``-th grant. This holds at every bank count and every setting.
+
+The cycle bound is counted over cycles without ``mnt_txq_stop``, because a stop holds every grant. In a cycle in which an entry is eligible some entry is granted. If that is another entry of the same bank, the bank is masked in the next cycle and the entry is no longer eligible. If it is an entry of the other bank, that bank is masked in the next cycle, so the next grant goes to the entry's own bank. An entry that stays eligible is therefore granted in its first or second eligible cycle, and N = 2 at two banks. The bound comes from the mask of the bank granted in the previous cycle and does not hold at more banks.
+
+For reads there is a bound at every bank count. While a read is eligible, a write is granted only on a write turn, and each such write raises the drain count, so at most ``drain_max`` writes follow one another before a read is granted. Each read grant is a pass or the grant of the entry itself. A read that stays eligible with fixed settings is granted within N = ``RQ_DEPTH`` (``drain_max`` + 1) cycles, which is 544 cycles at the reset settings. Writes have no such bound at more than two banks, because outside a drain the reads keep priority until the write count reaches ``wq_high_mark`` or the write queue is urgent (see the wait bound of the transaction queues).
+
+Proof runs
+~~~~~~~~~~
+
+``make formal`` runs every task of every ``.sby`` file under ``dv/formal/``, one after another, into ``build/formal/<job>_<task>/`` with the log beside it. The target fails unless every task ends in PASS, so a counterexample, an unknown result and a timeout (900 s in SymbiYosys) all fail it. The run times below were taken on the shared eight-core build machine under load.
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - build
+     - engine
+     - result
+     - time
+   * - ``prove_guard``
+     - ``GUARD_EN`` = 1, settings free
+     - ``abc pdr``
+     - unbounded, every property except the drain run
+     - 23 s
+   * - ``prove_no_guard``
+     - ``GUARD_EN`` = 0, settings free
+     - ``abc pdr``
+     - unbounded, as above without the guard properties
+     - 17 s
+   * - ``prove_drain``
+     - ``GUARD_EN`` = 1, settings fixed after reset
+     - ``smtbmc yices``, k-induction of depth 4
+     - unbounded, ``write_run_a`` with three invariants of the drain counter
+     - 2 s
+   * - ``cover``
+     - ``GUARD_EN`` = 1, settings fixed after reset
+     - ``smtbmc yices``, 24 cycles
+     - all 28 cover statements reached
+     - 37 s
+
+The drain run is proved on its own by k-induction, because ``abc pdr`` did not decide it within ten minutes with free or with fixed settings. The cover statements show that the properties are exercised and that the environment rules leave the cases of interest reachable:
+
+* full read and write queues, pushes of both kinds and a cancelled grant
+* a miss push, and a hit push to a bank queue that is not empty
+* a dependency cleared by a push, and one already met in the insert cycle
+* a drain ended at its limit, and an urgent write queue
+* a run of exactly ``drain_max`` writes, and for every entry a grant after ``DEPTH`` - 1 passes and one after a cycle of waiting
+
+The last two items reach each progress bound exactly, so none of the bounds can be tightened.
+
+Simulation
+~~~~~~~~~~
+
+``lbn_txq_core_formal_chk`` runs in every testbench that reads ``rtl/lbn_chk.f``, among them the unit tests of the transaction queues in both simulators. At the channel's eight banks the two-bank cycle bounds are not built, and ``read_wait_a`` and ``write_run_a`` check the bounds that hold at every size. Both reset their counters for a cycle in which ``drain_max`` changes.

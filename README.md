@@ -1,0 +1,79 @@
+# Leoben-MC
+
+Leoben-MC is an eight-channel DRAM memory-controller group for fine-grained 3D-stacked DRAM, written in SystemVerilog. Each channel drives one DRAM channel of 32 DQ plus ECC, eight banks and 512 B rows at 28.8 GB/s through a DFI-style PHY interface at a 1:2 clock ratio. The channel follows the minimally sorting controller of *PARE: A Power and Area-Efficient Memory Controller for High-Bandwidth DRAM* (sections V and VI): shallow read and write queues that compare only bank and line addresses, a round-robin scan that advances on a grant, eight two-entry bank queues and a row-hit guard.
+
+```
+            APB (pclk)                     pwr_req, pwr_state, irq
+                |                                   |
++---------------v-----------------------------------v---------------------+
+| lbn_group   lbn_apb_bridge --> lbn_grp_regs (control, timing sets A/B)  |
+|                                      | settings, register windows       |
+|  +-----------------------------------v-------------------------------+  |
+|  | lbn_channel (x8)                                                  |  |
+|  |                                                                   |  |
+|  |  up_req, up_wdata --> lbn_ingress (decode, hazard, credits)       |  |
+|  |                           |                                       |  |
+|  |                       lbn_txn_queue (32 read + 32 write entries,  |  |
+|  |                           |          scan, guard, drain)          |  |
+|  |                       lbn_bank_engine (8 x 2 bank queues,         |  |
+|  |                           |  lbn_cmd_sched, lbn_timing)           |  |
+|  |                           +--> DFI row and column commands        |  |
+|  |  lbn_maint (init, refresh, RFM, power, quiesce)                   |  |
+|  |  lbn_datapath (write buffer, ECC, read return, scrubber)          |  |
+|  |        <--> DFI write and read data,  --> up_rdata                |  |
+|  |  lbn_chan_regs (status, error log, counters)                      |  |
+|  +-------------------------------------------------------------------+  |
++--------------------------------------------------------------------------+
+```
+
+## Features
+
+- Eight channels with shared, broadcast control and two shadowed timing sets applied through a quiesce.
+- Upstream port per channel: valid-ready requests with credits (32 read, 31 write), 128 B lines, 6-bit tags, 512-bit write beats with byte masks, out-of-order read return by tag, write responses.
+- Read-after-write forwarding and merge under the byte mask, write coalescing, write-after-write and write-after-read ordering (model-checked in Murphi).
+- Grant-advanced round-robin scan, row-hit guard with a streak limit, write drain between watermarks with an age timer and a drain-length limit.
+- Bank engine with open-page policy, idle-close timer and auto-precharge, lines split into four column commands, two command slots per cycle on each bus.
+- Per-bank refresh with postpone and pull-in, all-bank fallback, temperature rate, refresh management (RFM).
+- Hsiao (72,64) SEC-DED with read-modify-write for partial writes, poison, patrol scrubber, read-fault recovery.
+- Power-down, self-refresh, PHY training windows and timing-set updates through one quiesce sequence.
+- Initialization sequencer with mode-register writes and an ECC fill of the array.
+- Build options `ECC_EN`, `GUARD_EN`, `RFM_EN`, `COUNTERS_EN` (parameters of `lbn_group`).
+
+## Layout
+
+| folder | contents |
+| --- | --- |
+| `rtl/` | the design, file lists (`lbn.f`, `lbn_chk.f`, `builds/*.f`), bound checkers in `rtl/chk/`, macro simulation models in `rtl/macro/` |
+| `include/` | `lbn_regs.h`, the C register header |
+| `doc/` | `interface.rst` (the specification), `channel.rst` (microarchitecture), `verification.rst`, `design_review.rst`, `known_issues.rst` |
+| `dv/` | unit testbenches (`dv/unit/`), the C++ harness and models (`dv/harness/`, `dv/model/`), top-level tests (`dv/tests/`), formal proofs (`dv/formal/`), mutants (`dv/mutants/`) |
+| `model/` | Murphi models of the ordering rules |
+| `syn/` | constraints and platform settings |
+| `tools/` | the tool include, synthesis script and the notes on which tool runs each step (`tools/README.rst`) |
+
+## Build and test
+
+The test command, which CI runs:
+
+```
+make lint elab test
+```
+
+`make lint` runs Verilator `-Wall` and slang on the five builds, `make elab` runs the synthesis tool's elaboration check on them, and `make test` runs every test in `dv/tests.list` and ends with a line `N passed, N failed`. Tests listed in `dv/known_fail.list` are reported but do not fail the target. Further targets: `make formal` (SymbiYosys), `make model` (Murphi, outside CI), `make synth TOP=<module>`, `make coverage`, `make mutants`. The tools and their versions are listed in `tools/README.rst`.
+
+## Measured results
+
+Measured in this tree with refresh on at the default rate and the default timing set. Each figure names the test or make target that measured it.
+
+| target | required | measured | measured by |
+| --- | --- | --- | --- |
+| data-bus utilization, full-row streaming reads over all banks | at least 88% | 96.0% | `top_perf_streaming` |
+| data-bus utilization, uniform random 128 B reads | at least 60% | 69.5% | `top_perf_gups` |
+| SPMV-like bytes per activate against full-window FR-FCFS | at least 95% | 100.1% | `top_perf_spmv` |
+| unloaded closed-bank read, first data beat after tRCD + RL | at most 10 cycles | 10 cycles (25 from the request) | `top_perf_latency` |
+| cells per channel, every feature built in, macros excluded | at most 20,000 | 39,262 (missed) | `make synth TOP=lbn_channel` |
+| controller clock on ASAP7, slow corner | 450 MHz | worst setup slack -227.8 ps (missed) | `make synth TOP=lbn_channel` |
+
+Formal proofs of the transaction queues at four entries and two banks pass unbounded (`make formal`), and both Murphi models of the ordering rules finish without error (`make model`). Place and route (`make pnr`) is not provided yet.
+
+Known issues, missed targets and features not yet complete are listed in `doc/known_issues.rst`.
