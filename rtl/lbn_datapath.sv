@@ -239,7 +239,7 @@ module lbn_datapath
   end
 
   // status, with write data still owed to the DFI counted as busy
-  assign dp_mnt_busy = read_busy || drain_pending || dfi_wrdata_en || bke_dp_wr_start_valid;
+  assign dp_mnt_busy = read_busy || drain_pending || dfi_wrdata_en;
   assign dp_crg_wr_beat = dfi_wrdata_en;
 
   logic unused_datapath;
