@@ -364,9 +364,10 @@ class Runner {
         fail(step, "no completion found for the read");
         continue;
       }
+      // the error flag belongs to the line, so both beats carry it
+      bool poisoned = false;
+      for (int w = 0; w < 2 * kBeatWords; ++w) poisoned |= step->expect[w] == 'p';
       for (unsigned k = 0; k < 2; ++k) {
-        bool poisoned = false;
-        for (int w = 0; w < kBeatWords; ++w) poisoned |= step->expect[k * kBeatWords + w] == 'p';
         bool flagged = (record->error_mask >> k) & 1;
         if (flagged != poisoned) {
           fail(step, "beat " + std::to_string(k) + (flagged ? " has" : " lacks") + " the error flag");
