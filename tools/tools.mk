@@ -31,3 +31,6 @@ tools_check = for tool in $(TEAM_TOOLS); do \
 		printf '%-8s ' $$tool; $$tool --version 2>&1 | head -n 1; \
 	done; \
 	test -d $(PLATFORM_DIR) || { echo "no platform folder $(PLATFORM_DIR)"; exit 1; }
+
+# a changed copy of the tree proved equal to the tree, $(1) top, $(2) copy, $(3) work folder
+equiv_copy_run = bash tools/equiv_copy '$(1)' '$(abspath $(2))' '$(abspath $(3))' '$(SLOW_LIB_FILES)'
