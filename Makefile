@@ -35,7 +35,7 @@ CHECK_PAIRS := $(foreach build,$(CHECK_BUILDS),$(addprefix $(build)/,$(CHECK_TOP
 pair_build = $(firstword $(subst /, ,$(1)))
 pair_top = $(lastword $(subst /, ,$(1)))
 
-.PHONY: all lint elab test sim sim-check sim-verilator sim-fourstate model synth coverage formal mutants pnr tools clean
+.PHONY: all lint elab test sim sim-check sim-verilator sim-fourstate model synth coverage formal mutants mutant-equiv pnr tools clean
 
 all: lint elab test
 
@@ -145,6 +145,13 @@ formal:
 # mutants from dv/mutants/table.tsv
 mutants:
 	@python3 scripts/mutants_run --jobs $(JOBS) $(if $(IDS),--ids '$(IDS)')
+
+# a surviving mutant proved equal to the tree: make mutant-equiv TOP=lbn_cmd_sched COPY=build/mutants/m016
+COPY ?=
+
+mutant-equiv:
+	@test -n "$(COPY)" -a -d "$(COPY)/rtl" || { echo "mutant-equiv: COPY must name a copy of the tree"; exit 1; }
+	@$(call equiv_copy_run,$(TOP),$(COPY),$(BUILD)/mutants/equiv/$(notdir $(COPY)))
 
 # line and branch coverage of the Verilator runs
 COVERAGE_MIN ?= 90

@@ -49,4 +49,3 @@ Not yet provided
 
 - ``make pnr`` (place and route, equivalence of the routed netlist, gate-level simulation) is not written.
 - ``make coverage`` runs, but line and branch coverage of the whole design has not been brought to 90%, so it is not in CI.
-- The mutant table is drawn unit by unit as each unit's tests pass. Units whose share is not drawn yet are named in ``verification.rst``.

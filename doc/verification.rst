@@ -271,3 +271,334 @@ Simulation
 ~~~~~~~~~~
 
 ``lbn_txq_core_formal_chk`` runs in every testbench that reads ``rtl/lbn_chk.f``, among them the unit tests of the transaction queues in both simulators. At the channel's eight banks the two-bank cycle bounds are not built, and ``read_wait_a`` and ``write_run_a`` check the bounds that hold at every size. Both reset their counters for a cycle in which ``drain_max`` changes.
+
+Mutants
+-------
+
+A mutant is a one-line fault placed in the RTL on purpose to show that a unit test can fail. The 30 mutants are deliberate test bugs. Each is applied to a copy of the tree in ``build/mutants/<id>/``, never to the design itself, and is run against the one test that is meant to catch it. Mutants are drawn and run per unit, so they do not wait for the top level.
+
+Table
+~~~~~
+
+All rows are kept in ``dv/mutants/table.tsv``, one tab-separated row per mutant under a header line. Lines starting with ``#`` are notes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - column
+     - content
+   * - ``id``
+     - ``m`` and a three-digit number, never reused
+   * - ``file``, ``line``
+     - the RTL file and the line number at the draw
+   * - ``old``
+     - the line as drawn, without its indentation
+   * - ``new``
+     - the faulty line that replaces it
+   * - ``test``
+     - the name of the test in ``dv/tests.list`` that must catch it
+
+The table is committed before any run. Later draws only add rows. A row leaves the table only when its mutant does not build or its line is gone, and a note ``# dropped <id> <file>:<line>`` with the reason takes its place, so that its id and line are not drawn again. A line that has moved since the draw is still found, because the runner follows the file's history from the commit that added the row.
+
+Drawing
+~~~~~~~
+
+``scripts/mutants_draw`` draws the lines of one unit and appends its rows:
+
+.. code-block:: sh
+
+   python3 scripts/mutants_draw rtl/lbn_ingress.sv rtl/lbn_hazard.sv -n 5 \
+       --test rtl/lbn_ingress.sv=ingress_fourstate --test rtl/lbn_hazard.sv=ingress_fourstate
+
+Candidate lines are the statements inside ``always`` blocks and the single-line continuous assignments to which at least one operator applies. A line is data logic when it names data, a beat, an atom, a mask, a syndrome, a check, ECC, poison or a payload, and control logic otherwise. Half of each share, rounded up, is drawn from the control lines and the rest from the data lines. A unit short of data lines takes the rest from its control lines. The lines are shuffled by ``shuf`` with a random source made from ``dv/mutants/seed``, so a draw can be repeated exactly. The fault comes from a fixed list of operators, starting at the row number modulo 8 and taking the first operator that changes the line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - operator
+     - fault
+   * - ``flip_equality``
+     - ``==`` and ``!=`` swapped
+   * - ``flip_relation``
+     - ``<`` and ``<=``, or ``>`` and ``>=``, swapped
+   * - ``flip_logic``
+     - ``&&`` and ``||`` swapped
+   * - ``invert_condition``
+     - ``if (c)`` becomes ``if (!(c))``
+   * - ``swap_constant``
+     - ``1'b0`` and ``1'b1``, or ``'0`` and ``'1``, swapped
+   * - ``off_by_one`` (twice)
+     - ``+ 1'b1`` or ``- 1'b1`` added to a comparison's right operand or to the assigned value
+   * - ``drop_enable_term``
+     - one operand of ``&&`` dropped
+
+A share is drawn once ``make test`` passes on the tests of its unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - files
+     - share
+     - test
+   * - transaction queues
+     - ``lbn_txn_queue``, ``lbn_txq_core``, ``lbn_txq_entries``, ``lbn_txq_scan``
+     - 7
+     - ``txq_fourstate``
+   * - ingress
+     - ``lbn_ingress``, ``lbn_hazard``
+     - 5
+     - ``ingress_fourstate``
+   * - bank engine
+     - ``lbn_bank_engine``, ``lbn_cmd_sched``, ``lbn_timing``
+     - 6
+     - ``sched_fourstate``
+   * - datapath
+     - ``lbn_wbuf``, ``lbn_read_return``, ``lbn_read_capture``, ``lbn_read_output``, ``lbn_ecc_enc``, ``lbn_ecc_dec``, ``lbn_dfi_data``, ``lbn_scrub``
+     - 6
+     - ``ecc_fourstate``, ``rr_fourstate``
+   * - maintenance
+     - ``lbn_maint``, ``lbn_refresh``, ``lbn_power``, ``lbn_init_seq``
+     - 3
+     - ``refresh_fourstate``
+   * - registers
+     - ``lbn_group``, ``lbn_apb_bridge``, ``lbn_grp_regs``, ``lbn_chan_regs``
+     - 3
+     - ``apb_fourstate``
+
+The maintenance files have no data lines, so their share is all control.
+
+Running
+~~~~~~~
+
+``make mutants`` runs ``scripts/mutants_run``. It first runs every named test on the unchanged tree and stops a row whose test fails there. Each mutant then gets a fresh copy of the tree (all but ``build/``, ``doc/`` and ``.git``) with its line replaced, and its test runs in that copy with ``MUTANT=1``, which lets Verilator build with warnings. The four-state simulator is used for every share because it builds a unit testbench much faster than Verilator. ``IDS=m005,m012`` runs a subset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - outcome
+     - meaning
+   * - killed
+     - the test built and failed, including a stop by the testbench's cycle watchdog or by a bound checker
+   * - equivalent
+     - the test passed, and the copy was proved equal to the tree
+   * - waived
+     - the test passed, and ``dv/mutants/waived.tsv`` gives the reason
+   * - survived
+     - the test passed
+   * - not built
+     - the copy did not build, so the row must be dropped
+   * - timed out
+     - the run passed the wall-clock limit (300 s by default)
+   * - line gone, no test, baseline fails
+     - the line cannot be found, the test is not listed, or the test fails on the unchanged tree
+
+A build error or a wall-clock time-out is never a kill. The register testbench (``dv/unit/apb``) stops once it has counted ten errors (``error_limit.sv``), because a broken bridge times out every later transfer one at a time and would reach the watchdog only after minutes. The target passes only when every row is killed or equivalent, with at most two rows waived.
+
+Survivors
+~~~~~~~~~
+
+A survivor gets a new test that kills it, or is proved equivalent, or is waived with a reason. New tests go into testbenches of their own (``dv/unit/sched_mut``) so that the unit testbenches stay as they are. An equivalent mutant is listed in ``dv/mutants/equivalent.tsv`` with the module that the proof runs on, and ``make mutant-equiv TOP=<module> COPY=build/mutants/<id>`` synthesizes that module from the copy and checks the netlist against the unchanged RTL with the equivalence checker, in both directions from reset. ``make mutants`` repeats the proof for every listed survivor, so a change to the RTL that makes it false fails the target. ``tools/README.rst`` names the tools.
+
+``dv/unit/sched_mut`` drives ``lbn_bank_engine`` with an all-bank refresh requested during hold, for holds of one to 33 cycles, then with a bank left open so that PREA comes first, and then with a per-bank refresh and an activate waiting for hold to fall. It checks that no command but those of the command port is decided while hold is high or in the cycle after it falls, because hold reaches the scheduler both directly and through its flop, like the other requests of the maintenance unit. It also checks that each request is served once after hold falls.
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - id
+     - line
+     - operator
+     - logic
+     - test
+     - outcome
+   * - m001
+     - ``lbn_txq_entries.sv:114``
+     - ``invert_condition``
+     - control
+     - ``txq_fourstate``
+     - killed
+   * - m004
+     - ``lbn_txq_core.sv:496``
+     - ``off_by_one``
+     - control
+     - ``txq_fourstate``
+     - killed
+   * - m005
+     - ``lbn_txn_queue.sv:139``
+     - ``off_by_one``
+     - data
+     - ``txq_fourstate``
+     - killed
+   * - m006
+     - ``lbn_txn_queue.sv:141``
+     - ``off_by_one``
+     - data
+     - ``txq_fourstate``
+     - killed
+   * - m007
+     - ``lbn_txn_queue.sv:142``
+     - ``off_by_one``
+     - data
+     - ``txq_fourstate``
+     - killed
+   * - m008
+     - ``lbn_ingress.sv:137``
+     - ``off_by_one``
+     - control
+     - ``ingress_fourstate``
+     - killed
+   * - m009
+     - ``lbn_ingress.sv:247``
+     - ``off_by_one``
+     - control
+     - ``ingress_fourstate``
+     - killed
+   * - m010
+     - ``lbn_ingress.sv:142``
+     - ``off_by_one``
+     - control
+     - ``ingress_fourstate``
+     - killed
+   * - m011
+     - ``lbn_ingress.sv:275``
+     - ``off_by_one``
+     - data
+     - ``ingress_fourstate``
+     - killed
+   * - m012
+     - ``lbn_ingress.sv:285``
+     - ``off_by_one``
+     - data
+     - ``ingress_fourstate``
+     - killed
+   * - m013
+     - ``lbn_bank_engine.sv:571``
+     - ``off_by_one``
+     - control
+     - ``sched_fourstate``
+     - killed
+   * - m014
+     - ``lbn_timing.sv:208``
+     - ``off_by_one``
+     - control
+     - ``sched_fourstate``
+     - killed
+   * - m015
+     - ``lbn_bank_engine.sv:283``
+     - ``drop_enable_term``
+     - control
+     - ``sched_mut_fourstate``
+     - killed (survived ``sched_fourstate``)
+   * - m016
+     - ``lbn_cmd_sched.sv:462``
+     - ``swap_constant``
+     - data
+     - ``sched_fourstate``
+     - equivalent
+   * - m017
+     - ``lbn_cmd_sched.sv:454``
+     - ``off_by_one``
+     - data
+     - ``sched_fourstate``
+     - killed
+   * - m018
+     - ``lbn_cmd_sched.sv:458``
+     - ``swap_constant``
+     - data
+     - ``sched_fourstate``
+     - equivalent
+   * - m019
+     - ``lbn_txq_entries.sv:117``
+     - ``off_by_one``
+     - control
+     - ``txq_fourstate``
+     - killed
+   * - m020
+     - ``lbn_txq_entries.sv:129``
+     - ``swap_constant``
+     - control
+     - ``txq_fourstate``
+     - killed
+   * - m022
+     - ``lbn_init_seq.sv:84``
+     - ``off_by_one``
+     - control
+     - ``refresh_fourstate``
+     - killed
+   * - m023
+     - ``lbn_apb_bridge.sv:204``
+     - ``swap_constant``
+     - control
+     - ``apb_fourstate``
+     - killed
+   * - m024
+     - ``lbn_apb_bridge.sv:180``
+     - ``invert_condition``
+     - control
+     - ``apb_fourstate``
+     - killed
+   * - m025
+     - ``lbn_grp_regs.sv:460``
+     - ``off_by_one``
+     - data
+     - ``apb_fourstate``
+     - killed
+   * - m026
+     - ``lbn_init_seq.sv:199``
+     - ``invert_condition``
+     - control
+     - ``refresh_fourstate``
+     - killed
+   * - m027
+     - ``lbn_maint.sv:189``
+     - ``swap_constant``
+     - control
+     - ``refresh_fourstate``
+     - waived
+   * - m028
+     - ``lbn_read_capture.sv:140``
+     - ``off_by_one``
+     - control
+     - ``rr_fourstate``
+     - killed
+   * - m029
+     - ``lbn_scrub.sv:37``
+     - ``invert_condition``
+     - control
+     - ``rr_fourstate``
+     - killed
+   * - m030
+     - ``lbn_read_capture.sv:360``
+     - ``off_by_one``
+     - control
+     - ``rr_fourstate``
+     - killed
+   * - m031
+     - ``lbn_read_capture.sv:146``
+     - ``drop_enable_term``
+     - data
+     - ``rr_fourstate``
+     - killed
+   * - m032
+     - ``lbn_read_capture.sv:337``
+     - ``off_by_one``
+     - data
+     - ``rr_fourstate``
+     - killed
+   * - m033
+     - ``lbn_dfi_data.sv:171``
+     - ``invert_condition``
+     - data
+     - ``rr_no_ecc_fourstate``
+     - killed
+
+Every row is killed but m016 and m018, which are equivalent, and m027, which is waived. ``make mutants`` took 51 s with eight jobs on the shared build machine.
+
+m016 and m018 set the auto-precharge flag on the first and second atom of a line, and the flag is read only on the fourth, so the netlists are equal. m027 fills the unused fields of a scrub admission (tag, write-buffer line and link) with ones. The bank engine is the only reader of ``mnt_bke_adm`` and keeps only the kind and the address of a scrub line, so no output of the channel shows the change, and a proof over the whole channel did not finish within 10 minutes.
+
+Three rows were dropped. m002 and m003 lost their lines when the queue entries were moved into the slot memory and the scan was changed to start above its pointer, and m019 and m020 replaced them. m021 (an enum state plus one) does not build, and m027 replaced it. m026 completed the maintenance share after the first draw found no data line in those files.
+
+m033 lies in the branch of ``lbn_dfi_data`` that is built without ECC, so its test is the no-ECC run of the datapath testbench. m015 survived ``sched_fourstate``, whose random hold windows never end while an all-bank refresh waits with every bank closed, and is killed by ``sched_mut_fourstate``.

@@ -1,2 +1,3 @@
 regs_table.c
 tb.sv
+error_limit.sv

@@ -59,7 +59,7 @@ The test command:
 make lint elab test
 ```
 
-`make lint` runs Verilator `-Wall` and slang on the five builds, `make elab` runs the synthesis tool's elaboration check on them, and `make test` runs every test in `dv/tests.list` and ends with a line `N passed, N failed`. Tests listed in `dv/known_fail.list` are reported but do not fail the target. CI (`.ci/run`) runs the test command and then `make formal`. Further targets: `make formal` (SymbiYosys), `make model` (Murphi, outside CI), `make synth TOP=<module>`, `make coverage`, `make mutants`. The tools and their versions are listed in `tools/README.rst`.
+`make lint` runs Verilator `-Wall` and slang on the five builds, `make elab` runs the synthesis tool's elaboration check on them, and `make test` runs every test in `dv/tests.list` and ends with a line `N passed, N failed`. Tests listed in `dv/known_fail.list` are reported but do not fail the target. CI (`.ci/run`) runs the test command, then `make formal` and `make mutants`. Further targets: `make formal` (SymbiYosys), `make model` (Murphi, outside CI), `make synth TOP=<module>`, `make coverage`, `make mutants`. The tools and their versions are listed in `tools/README.rst`.
 
 ## Measured results
 
