@@ -1,7 +1,7 @@
 Verification
 ============
 
-The block is verified at three levels. Unit testbenches check the hardest units against models of their own. A C++ harness runs the whole group against a PHY model, a device model that checks every timing and refresh deadline, and a transaction-level model of the expected data. Formal proofs cover the transaction queues at small sizes, and one-line RTL faults (mutants) check that the tests can fail. ``make test`` runs every test listed in ``dv/tests.list``, and ``dv/known_fail.list`` names the tests that are known to fail, each with its reason.
+The block is checked at three levels. Unit testbenches check the hardest units against models of their own. A C++ harness runs the whole group against a PHY model, a device model that checks every timing and refresh deadline, and a transaction-level model of the expected data. Formal proofs cover the transaction queues at small sizes, and one-line RTL faults (mutants) check that the tests can fail. ``make test`` runs every test listed in ``dv/tests.list``, and ``dv/known_fail.list`` names the tests that are known to fail, each with its reason.
 
 Targets
 -------
