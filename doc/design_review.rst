@@ -50,7 +50,7 @@ The plan of the channel was reviewed before any RTL by reviewers who had no part
    * - DR8
      - The APB toggle handshake replays an old write after a core reset alone, or applies a write answered with PSLVERR.
      - serious
-     - Either reset clears both halves; PSLVERR until the core is seen out of reset.
+     - Either reset clears both halves through an acknowledged clear level, the request is four-phase rather than a toggle, and the APB side answers PSLVERR until the core is seen out of reset.
      - ``apb_fourstate`` (each reset alone after an odd number of transfers), ``top_rand_core_reset``, ``top_rand_apb_reset``
    * - DR9
      - Under saturating traffic a long training window or forced self-refresh entry misses a refresh deadline.
