@@ -20,7 +20,7 @@ Missed targets
    * - 450 MHz on ASAP7 at the slow corner
      - worst setup slack -227.8 ps
      - ``make synth TOP=lbn_channel``
-     - The worst paths run from the ``grp_chn_cfg`` input through the refresh urgency, the bank block and the queue eligibility and scan to the slot-memory read address. The refresh requests are not registered yet. The ``GUARD_EN`` = 0 build of the queues alone misses by 23.7 ps on the bank-block path.
+     - The worst paths run from the ``grp_chn_cfg`` input through the refresh urgency, the bank block and the queue eligibility and scan to the slot-memory read address. The refresh requests are not registered yet. The ``GUARD_EN`` = 0 build of the queues alone misses by 23.7 ps on the bank-block path. Synthesized whole (``make synth TOP=lbn_group``, 325,202 cells) the group misses by 366.1 ps on the queues' registered grant through the bank mask, eligibility and write scan into the slot-memory read address.
 
 Failing tests
 -------------
