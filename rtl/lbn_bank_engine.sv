@@ -138,6 +138,7 @@ module lbn_bank_engine
   logic [NUM_BANKS-1:0] ref_grant;
   logic refab_grant;
   logic [NUM_BANKS-1:0] line_grant;
+  logic line_slot;
   logic [NUM_BANKS-1:0] ap_grant;
   logic [NUM_BANKS-1:0] bank_rest;
   logic [NUM_BANKS-1:0] rcd_done;
@@ -317,6 +318,7 @@ module lbn_bank_engine
       .sch_eng_ref          (ref_grant),
       .sch_eng_refab        (refab_grant),
       .sch_eng_line         (line_grant),
+      .sch_eng_line_slot    (line_slot),
       .sch_eng_ap           (ap_grant),
       .sch_eng_bank_rest    (bank_rest),
       .sch_eng_rcd_done     (rcd_done),
@@ -519,6 +521,7 @@ module lbn_bank_engine
     end else begin
       bke_dp_rd_start <= '0;
       bke_dp_rd_start.kind <= line_entry.kind;
+      bke_dp_rd_start.start_p1 <= line_slot;
       bke_dp_rd_start.addr <= '{row: line_entry.row, bank: line_bank, col: line_entry.col};
       if (line_entry.kind == TXN_READ) begin
         {bke_dp_rd_start.tag, bke_dp_rd_start.link_valid, bke_dp_rd_start.link_idx} <=

@@ -43,6 +43,7 @@ module lbn_cmd_sched
     output logic [NUM_BANKS-1:0] sch_eng_ref,
     output logic                 sch_eng_refab,
     output logic [NUM_BANKS-1:0] sch_eng_line,
+    output logic                 sch_eng_line_slot,
     output logic [NUM_BANKS-1:0] sch_eng_ap,
     output logic [NUM_BANKS-1:0] sch_eng_bank_rest,
     output logic [NUM_BANKS-1:0] sch_eng_rcd_done,
@@ -574,6 +575,7 @@ module lbn_cmd_sched
   assign sch_eng_ref = ref_grant;
   assign sch_eng_refab = refab_grant;
   assign sch_eng_line = line_grant;
+  assign sch_eng_line_slot = line_slot;
   assign sch_eng_ap = ap_grant;
   assign sch_eng_col_busy = col_left_q != 2'd0;
 

@@ -154,6 +154,8 @@ module tb;
   int rmw_lines;
   int ap_lines;
   int bypass_acts;
+  int p0_read_starts;
+  int p1_read_starts;
   longint tb_cycle;
 
   bq_entry_t forced_q[$];
@@ -339,12 +341,14 @@ module tb;
     line_left = 0;
   endtask
 
-  // a read start carries the tag and link of a read and the write-buffer
-  // line of an RMW; fields a kind does not use are zero
-  function automatic rd_issue_t expected_read_start(input bq_entry_t entry);
+  // A read start carries the tag and link of a read and the write-buffer line
+  // of an RMW, and fields a kind does not use are zero. Its start slot is the
+  // slot of the first RD seen on the column bus.
+  function automatic rd_issue_t expected_read_start(input bq_entry_t entry, input int slot);
     rd_issue_t start;
     start = '0;
     start.kind = entry.kind;
+    start.start_p1 = slot == 1;
     start.addr = entry.addr;
     if (entry.kind == TXN_READ) begin
       start.tag = entry.tag;
@@ -399,9 +403,11 @@ module tb;
     // datapath start in the same cycle
     if (!write) begin
       if (!rd_start_valid) fail("no read start with the first RD");
-      else if (rd_start != expected_read_start(expected)) begin
+      else if (rd_start != expected_read_start(expected, slot)) begin
         fail($sformatf("read start payload mismatch on bank %0d", bank));
       end
+      if (rd_start_valid && rd_start.start_p1) p1_read_starts++;
+      if (rd_start_valid && !rd_start.start_p1) p0_read_starts++;
       if (wr_start_valid) fail("write start with a read line");
       if (!crg_rd_line || crg_wr_line) fail("line counter events wrong for a read line");
     end else begin
@@ -888,6 +894,8 @@ module tb;
     rmw_lines = 0;
     ap_lines = 0;
     bypass_acts = 0;
+    p0_read_starts = 0;
+    p1_read_starts = 0;
     tb_cycle = 0;
     traffic_en = 1'b0;
     adm_en = 1'b0;
@@ -973,6 +981,8 @@ module tb;
     end
     $display("intervals restarted by timing-set loads: %0d", u_check.dr11_restarts);
     if (u_check.dr11_restarts == 0) fail("no interval restarted by a timing-set load");
+    $display("read starts in p0 %0d, in p1 %0d", p0_read_starts, p1_read_starts);
+    if (p0_read_starts == 0 || p1_read_starts == 0) fail("read starts not seen in both slots");
     if (ap_lines == 0) fail("no auto-precharge");
     if (rmw_lines == 0) fail("no read-modify-write line");
     errors += u_check.errors;
