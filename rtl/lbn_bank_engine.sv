@@ -55,14 +55,6 @@ module lbn_bank_engine
     output logic bke_crg_wr_line
 );
 
-  typedef enum logic [2:0] {
-    BANK_IDLE        = 3'd0,
-    BANK_ACTIVATING  = 3'd1,
-    BANK_ACTIVE      = 3'd2,
-    BANK_PRECHARGING = 3'd3,
-    BANK_REFRESHING  = 3'd4
-  } bank_state_e;
-
   // Bank queue entry. The bank is implied by the queue, and one field holds
   // what the line's kind needs: tag and link for a read, the write-buffer
   // line for a write or an RMW, nothing for a scrub or a fill.
@@ -101,17 +93,12 @@ module lbn_bank_engine
     return index;
   endfunction
 
-  function automatic logic is_open(input bank_state_e state);
-    return state == BANK_ACTIVATING || state == BANK_ACTIVE;
-  endfunction
-
   // state
   queue_entry_t [NUM_BANKS-1:0][BQ_DEPTH-1:0] queue_entry;
   logic [NUM_BANKS-1:0] queue_head_q;
   count_t [NUM_BANKS-1:0] queue_count_q;
-  bank_state_e [NUM_BANKS-1:0] bank_state_q;
+  logic [NUM_BANKS-1:0] bank_open_q;
   logic [NUM_BANKS-1:0] head_hit_q;
-  logic [NUM_BANKS-1:0][7:0] idle_timer_q;
   logic [NUM_BANKS-1:0] rmw_read_done_q;
   logic [NUM_BANKS-1:0] rmw_merge_done_q;
   logic engine_ready_q;
@@ -140,8 +127,6 @@ module lbn_bank_engine
   logic [NUM_BANKS-1:0] line_grant;
   logic line_slot;
   logic [NUM_BANKS-1:0] ap_grant;
-  logic [NUM_BANKS-1:0] bank_rest;
-  logic [NUM_BANKS-1:0] rcd_done;
   logic col_busy;
 
   // per-bank view
@@ -153,6 +138,7 @@ module lbn_bank_engine
   logic [NUM_BANKS-1:0] head_miss;
   logic [NUM_BANKS-1:0] read_phase;
   logic [NUM_BANKS-1:0] write_phase;
+  logic [NUM_BANKS-1:0] idle_hold;
   logic [NUM_BANKS-1:0] idle_expired;
   logic [NUM_BANKS-1:0] rfm_request;
   logic [NUM_BANKS-1:0] act_block;
@@ -161,14 +147,14 @@ module lbn_bank_engine
   logic [NUM_BANKS-1:0] queue_write;
   logic [NUM_BANKS-1:0] queue_pop;
   count_t [NUM_BANKS-1:0] queue_count_next;
-  bank_state_e [NUM_BANKS-1:0] bank_state_next;
   queue_entry_t push_entry;
   queue_entry_t adm_entry;
   logic adm_fire;
 
   // Requests from the maintenance unit and the read-fault block are taken
-  // into flops before they steer the picks. Hold, the read-fault block and
-  // the activate stops also act directly on the picks in the cycle they rise.
+  // into flops before they steer the picks and the block toward the queues.
+  // Hold, the read-fault block and the activate stops also act directly on
+  // the picks in the cycle they rise.
   logic [NUM_BANKS-1:0] ref_req_q;
   logic [NUM_BANKS-1:0] ref_urgent_q;
   logic [NUM_BANKS-1:0] rfm_req_q;
@@ -236,7 +222,7 @@ module lbn_bank_engine
       second[bank] = queue_entry[bank][!queue_head_q[bank]];
       has_head[bank] = queue_count_q[bank] != '0;
       has_second[bank] = queue_count_q[bank] == count_t'(BQ_DEPTH);
-      bank_open[bank] = is_open(bank_state_q[bank]);
+      bank_open[bank] = bank_open_q[bank];
       head_hit[bank] = bank_open[bank] && has_head[bank] && head_hit_q[bank];
       head_miss[bank] = bank_open[bank] && has_head[bank] && !head_hit_q[bank];
       push_hit[bank] = txq_bke_push_valid && txq_bke_push.addr.bank == bank_t'(bank);
@@ -255,7 +241,7 @@ module lbn_bank_engine
       ap_policy[bank] = !head_hit[bank] && txq_bke_pend_miss[bank] && !txq_bke_pend_hit[bank];
 
       // row commands
-      idle_expired[bank] = idle_timer_q[bank] == '0;
+      idle_hold[bank] = bank_open[bank] && has_head[bank];
       act_block[bank] = ref_urgent_q[bank] || rfm_request[bank] || refab_req_q || hold_q;
       act_req[bank] = !bank_open[bank] && has_head[bank] && !act_block[bank];
       act_row[bank] = head[bank].row;
@@ -306,6 +292,8 @@ module lbn_bank_engine
       .eng_sch_col_write    (col_write),
       .eng_sch_ap_policy    (ap_policy),
       .eng_sch_col_lcol     (col_lcol),
+      .eng_sch_idle_hold    (idle_hold),
+      .eng_sch_idle_close   (grp_chn_cfg.page_idle_close),
       .eng_sch_hold         (mnt_bke_hold),
       .eng_sch_act_stop     (act_stop),
       .eng_sch_rd_block     (dp_bke_rd_block),
@@ -320,9 +308,8 @@ module lbn_bank_engine
       .sch_eng_line         (line_grant),
       .sch_eng_line_slot    (line_slot),
       .sch_eng_ap           (ap_grant),
-      .sch_eng_bank_rest    (bank_rest),
-      .sch_eng_rcd_done     (rcd_done),
       .sch_eng_col_busy     (col_busy),
+      .sch_eng_idle_done    (idle_expired),
       .dfi_row_cmd_p0       (dfi_row_cmd_p0),
       .dfi_row_cmd_p1       (dfi_row_cmd_p1),
       .dfi_col_cmd_p0       (dfi_col_cmd_p0),
@@ -393,32 +380,16 @@ module lbn_bank_engine
     end
   end
 
-  // bank state
-  always_comb begin
-    for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      bank_state_next[bank] = bank_state_q[bank];
-      case (bank_state_q[bank])
-        BANK_ACTIVATING, BANK_ACTIVE: begin
-          if (pre_grant[bank] || prea_grant || ap_grant[bank]) begin
-            bank_state_next[bank] = BANK_PRECHARGING;
-          end else if (rcd_done[bank]) begin
-            bank_state_next[bank] = BANK_ACTIVE;
-          end
-        end
-        default: begin
-          if (act_grant[bank]) bank_state_next[bank] = BANK_ACTIVATING;
-          else if (ref_grant[bank] || refab_grant) bank_state_next[bank] = BANK_REFRESHING;
-          else if (bank_rest[bank]) bank_state_next[bank] = BANK_IDLE;
-        end
-      endcase
-    end
-  end
-
+  // A bank is open from its ACT until it is closed. Its rest after a close is
+  // the timing engine's.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bank_state_q <= {NUM_BANKS{BANK_IDLE}};
+      bank_open_q <= '0;
     end else begin
-      bank_state_q <= bank_state_next;
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        if (act_grant[bank]) bank_open_q[bank] <= 1'b1;
+        else if (pre_grant[bank] || prea_grant || ap_grant[bank]) bank_open_q[bank] <= 1'b0;
+      end
     end
   end
 
@@ -439,21 +410,6 @@ module lbn_bank_engine
               : push_hit[bank] && push_same_row;
         end else if (queue_write[bank] && !has_head[bank]) begin
           head_hit_q[bank] <= bank_open[bank] && push_same_row;
-        end
-      end
-    end
-  end
-
-  // page policy
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      idle_timer_q <= '0;
-    end else begin
-      for (int bank = 0; bank < NUM_BANKS; bank++) begin
-        if (!bank_open[bank] || has_head[bank]) begin
-          idle_timer_q[bank] <= grp_chn_cfg.page_idle_close;
-        end else if (idle_timer_q[bank] != '0) begin
-          idle_timer_q[bank] <= idle_timer_q[bank] - 8'd1;
         end
       end
     end
@@ -588,8 +544,10 @@ module lbn_bank_engine
     end
   end
 
-  assign bke_mnt_bank_open = bank_open;
-  assign bke_txq_bank_block = mnt_bke_ref_urgent | (RFM_EN ? mnt_bke_rfm_req : '0)
-      | {NUM_BANKS{mnt_bke_refab_req}};
+  assign bke_mnt_bank_open  = bank_open;
+  // The block toward the queues is taken from the request flops to keep it
+  // off the queues' grant path. A line granted in the cycle a stop rises is
+  // pushed and waits, because the stop itself reaches the ACT pick at once.
+  assign bke_txq_bank_block = ref_urgent_q | rfm_req_q | {NUM_BANKS{refab_req_q}};
 
 endmodule

@@ -25,6 +25,8 @@ module lbn_cmd_sched
     input logic  [NUM_BANKS-1:0] eng_sch_col_write,
     input logic  [NUM_BANKS-1:0] eng_sch_ap_policy,
     input lcol_t [NUM_BANKS-1:0] eng_sch_col_lcol,
+    input logic  [NUM_BANKS-1:0] eng_sch_idle_hold,
+    input logic  [          7:0] eng_sch_idle_close,
 
     // late stops, applied to the picks
     input logic                 eng_sch_hold,
@@ -45,9 +47,8 @@ module lbn_cmd_sched
     output logic [NUM_BANKS-1:0] sch_eng_line,
     output logic                 sch_eng_line_slot,
     output logic [NUM_BANKS-1:0] sch_eng_ap,
-    output logic [NUM_BANKS-1:0] sch_eng_bank_rest,
-    output logic [NUM_BANKS-1:0] sch_eng_rcd_done,
     output logic                 sch_eng_col_busy,
+    output logic [NUM_BANKS-1:0] sch_eng_idle_done,
 
     // dfi command registers
     output row_cmd_t dfi_row_cmd_p0,
@@ -71,13 +72,13 @@ module lbn_cmd_sched
 
   // timing engine
   logic [NUM_BANKS-1:0][1:0] act_ok;
+  logic [1:0] act_channel_ok;
   logic [NUM_BANKS-1:0][1:0] pre_ok;
   logic [NUM_BANKS-1:0][1:0] ref_ok;
   logic [NUM_BANKS-1:0][1:0] rd_ok;
   logic [NUM_BANKS-1:0][1:0] wr_ok;
   logic [NUM_BANKS-1:0][1:0] bank_rest;
-  logic [NUM_BANKS-1:0] ap_rd_ok;
-  logic [NUM_BANKS-1:0] ap_wr_ok;
+  logic ap_ok;
   logic [1:0] cmd_ok;
 
   logic [NUM_BANKS-1:0] act_grant;
@@ -95,46 +96,59 @@ module lbn_cmd_sched
   logic srx_grant;
   logic maint_slot;
   logic [NUM_BANKS-1:0] line_grant;
+  logic line_valid;
   logic line_slot;
   logic line_write;
   logic [NUM_BANKS-1:0] ap_grant;
-  logic ap_slot;
-  logic ap_write;
+
+  // column bus: atoms of the current line still to place
+  logic [1:0] col_left_q;
+  logic [1:0] col_atom_q;
+  bank_t col_bank_q;
+  lcol_t col_lcol_q;
+  logic col_write_q;
+  logic col_slot_q;
+  logic col_new_q;
+  logic col_ap_q;
 
   lbn_timing u_timing (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .grp_chn_timing    (grp_chn_timing),
-      .grp_chn_tset_load (grp_chn_tset_load),
-      .sch_tim_act       (act_grant),
-      .sch_tim_act_slot  (act_slot),
-      .sch_tim_pre       (pre_grant),
-      .sch_tim_pre_slot  (pre_slot),
-      .sch_tim_prea      (prea_grant ? eng_sch_open : '0),
-      .sch_tim_ref       (refpb_grant),
-      .sch_tim_rfm       (rfm_grant),
-      .sch_tim_refab     (refab_grant),
-      .sch_tim_mrw       (mrw_grant),
-      .sch_tim_pdx       (pdx_grant),
-      .sch_tim_sre       (sre_grant),
-      .sch_tim_srx       (srx_grant),
-      .sch_tim_maint_slot(maint_slot),
-      .sch_tim_line      (line_grant),
-      .sch_tim_line_slot (line_slot),
-      .sch_tim_line_write(line_write),
-      .sch_tim_ap        (ap_grant),
-      .sch_tim_ap_slot   (ap_slot),
-      .sch_tim_ap_write  (ap_write),
-      .tim_sch_act_ok    (act_ok),
-      .tim_sch_pre_ok    (pre_ok),
-      .tim_sch_ref_ok    (ref_ok),
-      .tim_sch_rd_ok     (rd_ok),
-      .tim_sch_wr_ok     (wr_ok),
-      .tim_sch_bank_rest (bank_rest),
-      .tim_sch_rcd_done  (sch_eng_rcd_done),
-      .tim_sch_ap_rd_ok  (ap_rd_ok),
-      .tim_sch_ap_wr_ok  (ap_wr_ok),
-      .tim_sch_cmd_ok    (cmd_ok)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .grp_chn_timing        (grp_chn_timing),
+      .grp_chn_tset_load     (grp_chn_tset_load),
+      .sch_tim_act           (act_grant),
+      .sch_tim_act_slot      (act_slot),
+      .sch_tim_pre           (pre_grant),
+      .sch_tim_pre_slot      (pre_slot),
+      .sch_tim_prea          (prea_grant ? eng_sch_open : '0),
+      .sch_tim_ref           (refpb_grant),
+      .sch_tim_rfm           (rfm_grant),
+      .sch_tim_refab         (refab_grant),
+      .sch_tim_mrw           (mrw_grant),
+      .sch_tim_pdx           (pdx_grant),
+      .sch_tim_sre           (sre_grant),
+      .sch_tim_srx           (srx_grant),
+      .sch_tim_maint_slot    (maint_slot),
+      .sch_tim_line          (line_valid),
+      .sch_tim_line_slot     (line_slot),
+      .sch_tim_line_write    (line_write),
+      .sch_tim_ap            (ap_grant),
+      .sch_tim_started       (col_new_q),
+      .sch_tim_started_bank  (col_bank_q),
+      .sch_tim_started_slot  (col_slot_q),
+      .sch_tim_started_write (col_write_q),
+      .sch_tim_idle_hold     (eng_sch_idle_hold),
+      .sch_tim_idle_close    (eng_sch_idle_close),
+      .tim_sch_act_ok        (act_ok),
+      .tim_sch_act_channel_ok(act_channel_ok),
+      .tim_sch_pre_ok        (pre_ok),
+      .tim_sch_ref_ok        (ref_ok),
+      .tim_sch_rd_ok         (rd_ok),
+      .tim_sch_wr_ok         (wr_ok),
+      .tim_sch_bank_rest     (bank_rest),
+      .tim_sch_ap_ok         (ap_ok),
+      .tim_sch_cmd_ok        (cmd_ok),
+      .tim_sch_idle_done     (sch_eng_idle_done)
   );
 
   // admission order: older_q[i][j] for i < j is set when bank i's head is older
@@ -179,17 +193,6 @@ module lbn_cmd_sched
   logic asleep;
 
   assign asleep = power_down_q || self_refresh_q;
-
-  // column bus: atoms of the current line still to place
-  logic [1:0] col_left_q;
-  logic [1:0] col_atom_q;
-  bank_t col_bank_q;
-  lcol_t col_lcol_q;
-  logic col_write_q;
-  logic col_slot_q;
-  logic col_new_q;
-  logic col_ap_ok_q;
-  logic col_ap_q;
 
   // maintenance candidates
   logic [1:0] prea_cand;
@@ -268,46 +271,35 @@ module lbn_cmd_sched
     cmd_slot = !cmd_cand[0];
   end
 
-  // activate pick: oldest head ready in p0, then the bypassed push, then p1
+  // Activate pick: the oldest head ready in either slot, in p0 if it can go
+  // there. A head ready in p0 is also ready in p1, so one age pick serves both
+  // slots. The channel's own flags are the same for every bank and join after
+  // the pick. The bypassed push goes only when no head is ready, which keeps
+  // the late push off the head pick.
   logic [NUM_BANKS-1:0] act_cand0;
   logic [NUM_BANKS-1:0] act_cand1;
   logic [NUM_BANKS-1:0] push_onehot;
   logic [1:0] push_ok;
   logic act_valid;
   logic act_from_push;
+  logic [NUM_BANKS-1:0] act_oldest;
   logic [NUM_BANKS-1:0] act_pick;
   row_t act_row;
 
   always_comb begin
     push_onehot = '0;
     push_onehot[eng_sch_push_act_bank] = 1'b1;
-    push_ok = act_ok[eng_sch_push_act_bank] & {2{eng_sch_push_act_req}};
+    push_ok = act_ok[eng_sch_push_act_bank] & act_channel_ok & {2{eng_sch_push_act_req}};
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       act_cand0[bank] = eng_sch_act_req[bank] && act_ok[bank][0];
       act_cand1[bank] = eng_sch_act_req[bank] && act_ok[bank][1];
     end
 
-    act_valid = 1'b0;
-    act_from_push = 1'b0;
-    act_slot = 1'b0;
-    act_pick = '0;
-    if (!maint_valid && !asleep) begin
-      if (|act_cand0) begin
-        act_valid = 1'b1;
-        act_pick  = oldest(act_cand0, older_q);
-      end else if (push_ok[0]) begin
-        act_valid = 1'b1;
-        act_from_push = 1'b1;
-      end else if (|act_cand1) begin
-        act_valid = 1'b1;
-        act_slot  = 1'b1;
-        act_pick  = oldest(act_cand1, older_q);
-      end else if (push_ok[1]) begin
-        act_valid = 1'b1;
-        act_from_push = 1'b1;
-        act_slot = 1'b1;
-      end
-    end
+    act_oldest = oldest(act_cand1, older_q);
+    act_from_push = !(|act_cand1);
+    act_valid = !maint_valid && !asleep && (act_from_push ? push_ok[1] : act_channel_ok[1]);
+    act_slot = act_from_push ? !push_ok[0] : !(act_channel_ok[0] && |(act_oldest & act_cand0));
+    act_pick = act_oldest;
 
     act_row = '0;
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
@@ -370,16 +362,14 @@ module lbn_cmd_sched
   assign sre_grant   = cmd_go && mnt_bke_cmd.op == ROW_SRE;
   assign srx_grant   = cmd_go && mnt_bke_cmd.op == ROW_SRX;
 
-  // line start: oldest ready head in the first free column slot
+  // line start: oldest ready head, in p0 if it can go there
   logic [1:0] col_free;
   logic [NUM_BANKS-1:0] line_cand0;
   logic [NUM_BANKS-1:0] line_cand1;
   logic line_pick_valid;
   logic [NUM_BANKS-1:0] line_pick;
-  logic line_valid;
   bank_t line_bank;
   lcol_t line_lcol;
-  logic line_ap_ok;
 
   always_comb begin
     col_free[0] = col_left_q == 2'd0;
@@ -390,21 +380,12 @@ module lbn_cmd_sched
       line_cand1[bank] = eng_sch_col_req[bank] && col_free[1]
           && (eng_sch_col_write[bank] ? wr_ok[bank][1] : rd_ok[bank][1]);
     end
-    line_pick_valid = 1'b0;
-    line_slot = 1'b0;
-    line_pick = '0;
-    if (|line_cand0) begin
-      line_pick_valid = 1'b1;
-      line_pick = oldest(line_cand0, older_q);
-    end else if (|line_cand1) begin
-      line_pick_valid = 1'b1;
-      line_slot = 1'b1;
-      line_pick = oldest(line_cand1, older_q);
-    end
-    line_bank  = encode(line_pick);
+    line_pick_valid = |line_cand1;
+    line_pick = oldest(line_cand1, older_q);
+    line_slot = !(|(line_pick & line_cand0));
+    line_bank = encode(line_pick);
     line_write = |(line_pick & eng_sch_col_write);
-    line_ap_ok = |(line_pick & ((eng_sch_col_write & ap_wr_ok) | (~eng_sch_col_write & ap_rd_ok)));
-    line_lcol  = '0;
+    line_lcol = '0;
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       if (line_pick[bank]) line_lcol = line_lcol | eng_sch_col_lcol[bank];
     end
@@ -421,11 +402,9 @@ module lbn_cmd_sched
   logic ap_flag;
 
   always_comb begin
-    ap_now = col_new_q && col_ap_ok_q && eng_sch_ap_policy[col_bank_q];
+    ap_now = ap_ok && eng_sch_ap_policy[col_bank_q];
     ap_grant = '0;
     ap_grant[col_bank_q] = ap_now;
-    ap_slot = col_slot_q;
-    ap_write = col_write_q;
     ap_flag = col_new_q ? ap_now : col_ap_q;
   end
 
@@ -488,13 +467,11 @@ module lbn_cmd_sched
       col_lcol_q  <= '0;
       col_write_q <= 1'b0;
       col_slot_q  <= 1'b0;
-      col_ap_ok_q <= 1'b0;
     end else if (line_valid) begin
       col_bank_q  <= line_bank;
       col_lcol_q  <= line_lcol;
       col_write_q <= line_write;
       col_slot_q  <= line_slot;
-      col_ap_ok_q <= line_ap_ok;
     end
   end
 
@@ -578,11 +555,5 @@ module lbn_cmd_sched
   assign sch_eng_line_slot = line_slot;
   assign sch_eng_ap = ap_grant;
   assign sch_eng_col_busy = col_left_q != 2'd0;
-
-  always_comb begin
-    for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      sch_eng_bank_rest[bank] = bank_rest[bank][0];
-    end
-  end
 
 endmodule

@@ -4,29 +4,37 @@ module lbn_slot_timer #(
     input  logic             clk,
     input  logic             rst_n,
     input  logic             load,
-    input  logic [WIDTH-1:0] load_value,
-    input  logic [      1:0] load_ready,
+    input  logic [WIDTH-1:0] load_count,
+    input  logic             load_slot,
     output logic [      1:0] ready
 );
 
-  // slots left from p0 of this cycle, and ready flags per slot
-  logic [WIDTH-1:0] remaining;
-  logic [WIDTH-1:0] remaining_step;
+  // The command may go once count + slot - 2 slots have passed from p0 of
+  // the cycle that carries this cycle's decisions. The start slot is kept
+  // apart from the count, so a load needs no adder.
+  function automatic logic fits(input logic [WIDTH-1:0] value, input logic odd,
+                                input int unsigned limit);
+    return odd ? value <= WIDTH'(limit - 1) : value <= WIDTH'(limit);
+  endfunction
 
-  assign remaining_step = (remaining[WIDTH-1:1] == '0) ? '0
-      : {remaining[WIDTH-1:1] - 1'b1, remaining[0]};
+  logic [WIDTH-1:0] count;
+  logic slot;
+  logic [WIDTH-1:0] count_step;
+
+  assign count_step = (count[WIDTH-1:1] == '0) ? count : {count[WIDTH-1:1] - 1'b1, count[0]};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      remaining <= '0;
-      ready <= 2'b11;
+      count <= '0;
+      slot  <= 1'b0;
     end else if (load) begin
-      remaining <= load_value;
-      ready <= load_ready;
+      count <= load_count;
+      slot  <= load_slot;
     end else begin
-      remaining <= remaining_step;
-      ready <= {remaining <= WIDTH'(3), remaining <= WIDTH'(2)};
+      count <= count_step;
     end
   end
+
+  assign ready = {fits(count, slot, 3), fits(count, slot, 2)};
 
 endmodule

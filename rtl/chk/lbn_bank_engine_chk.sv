@@ -40,6 +40,13 @@ module lbn_bank_engine_chk
   assign bank_blocked = mnt_bke_ref_urgent | (RFM_EN ? mnt_bke_rfm_req : '0)
       | {NUM_BANKS{mnt_bke_refab_req}};
 
+  logic [NUM_BANKS-1:0] bank_blocked_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) bank_blocked_q <= '0;
+    else bank_blocked_q <= bank_blocked;
+  end
+
   default clocking @(posedge clk);
   endclocking
 
@@ -106,7 +113,7 @@ module lbn_bank_engine_chk
     assert property (bank_blocked[bank] |-> !act_grant[bank]);
 
     block_a :
-    assert property (bke_txq_bank_block[bank] == bank_blocked[bank]);
+    assert property (bke_txq_bank_block[bank] == bank_blocked_q[bank]);
 
     // the tail row is cleared only for an empty bank queue
     tail_clear_empty_a :

@@ -318,6 +318,7 @@ module tb;
   logic hold_before;
   logic rd_block_before;
   logic [NUM_BANKS-1:0] act_stop_before;
+  logic [NUM_BANKS-1:0] block_before;
   longint first_rd_cycle[NUM_BANKS];
   int first_rd_slot[NUM_BANKS];
 
@@ -459,6 +460,7 @@ module tb;
       hold_before = 1'b0;
       rd_block_before = 1'b0;
       act_stop_before = '0;
+      block_before = '0;
     end else begin
       int acts;
       int refpbs;
@@ -593,9 +595,7 @@ module tb;
         if (tail_clear[bank] && model_q[bank].size() != 0) fail("tail clear with a queued line");
         if (!sb_open[bank] && bank_open[bank])
           fail($sformatf("bank %0d reported open while closed", bank));
-        if (bank_block[bank] != (ref_urgent[bank] || (RfmEn && rfm_req[bank]) || refab_req)) begin
-          fail("bank block wrong");
-        end
+        if (bank_block[bank] != block_before[bank]) fail("bank block wrong");
       end
       if (engine_idle) begin
         for (int bank = 0; bank < NUM_BANKS; bank++) begin
@@ -623,6 +623,7 @@ module tb;
       hold_before = hold;
       rd_block_before = rd_block;
       act_stop_before = ref_urgent | (RfmEn ? rfm_req : '0) | {NUM_BANKS{refab_req || hold}};
+      block_before = ref_urgent | (RfmEn ? rfm_req : '0) | {NUM_BANKS{refab_req}};
       cmd_fired = cmd_valid && cmd_ready;
     end
     tb_cycle++;
