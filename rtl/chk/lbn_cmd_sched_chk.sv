@@ -24,7 +24,20 @@ module lbn_cmd_sched_chk
     input logic                     line_valid,
     input logic                     line_slot,
     input logic     [NUM_BANKS-1:0] line_grant,
-    input logic     [          1:0] col_left_q
+    input logic     [          1:0] col_left_q,
+    input logic                     line_write,
+    input logic                     col_write_q,
+    input logic     [NUM_BANKS-1:0] ap_grant,
+    input logic                     prea_grant,
+    input logic                     refab_grant,
+    input logic     [NUM_BANKS-1:0] refpb_grant,
+    input logic     [NUM_BANKS-1:0] rfm_grant,
+    input logic     [NUM_BANKS-1:0] eng_sch_ref_urgent,
+    input logic     [NUM_BANKS-1:0] act_cand1,
+    input logic                     faw_ok,
+    input logic                     rrd_ok,
+    input logic                     rrefd_ok,
+    input logic                     any_ok
 );
 
   logic maint_used;
@@ -109,31 +122,96 @@ module lbn_cmd_sched_chk
       mnt_bke_cmd.op
   ));
 
+  // cover points
+  logic line_seen_q;
+  logic prea_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_seen_q <= 1'b0;
+      prea_seen_q <= 1'b0;
+    end else begin
+      if (line_valid) line_seen_q <= 1'b1;
+      if (prea_grant) prea_seen_q <= 1'b1;
+      else if (refab_grant) prea_seen_q <= 1'b0;
+    end
+  end
+
+  // a bank ready for its ACT that only the tFAW window stops
+  cov_faw_block :
+  cover property (|act_cand1 && !maint_used && !faw_ok && rrd_ok && rrefd_ok && any_ok);
+
+  cov_read_to_write :
+  cover property (line_valid && line_seen_q && line_write && !col_write_q);
+
+  cov_write_to_read :
+  cover property (line_valid && line_seen_q && !line_write && col_write_q);
+
+  cov_auto_precharge :
+  cover property (|ap_grant);
+
+  cov_prea_refab :
+  cover property (refab_grant && prea_seen_q);
+
+  cov_refpb_urgent :
+  cover property (|(refpb_grant & eng_sch_ref_urgent));
+
+  cov_rfmpb :
+  cover property (|rfm_grant);
+
+  cov_mrw :
+  cover property (cmd_go && mnt_bke_cmd.op == ROW_MRW);
+
+  cov_pde :
+  cover property (cmd_go && mnt_bke_cmd.op == ROW_PDE);
+
+  cov_pdx :
+  cover property (cmd_go && mnt_bke_cmd.op == ROW_PDX);
+
+  cov_sre :
+  cover property (cmd_go && mnt_bke_cmd.op == ROW_SRE);
+
+  cov_srx :
+  cover property (cmd_go && mnt_bke_cmd.op == ROW_SRX);
+
 endmodule
 
 bind lbn_cmd_sched lbn_cmd_sched_chk cmd_sched_chk (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .dfi_row_cmd_p0   (dfi_row_cmd_p0),
-    .dfi_row_cmd_p1   (dfi_row_cmd_p1),
-    .dfi_col_cmd_p0   (dfi_col_cmd_p0),
-    .dfi_col_cmd_p1   (dfi_col_cmd_p1),
-    .mnt_bke_cmd_valid(mnt_bke_cmd_valid),
-    .bke_mnt_cmd_ready(bke_mnt_cmd_ready),
-    .mnt_bke_cmd      (mnt_bke_cmd),
-    .cmd_go           (cmd_go),
-    .maint_go         (maint_go),
-    .maint_slot       (maint_slot),
-    .maint_exclusive  (maint_exclusive),
-    .act_go           (act_go),
-    .act_slot         (act_slot),
-    .act_grant        (act_grant),
-    .pre_go           (pre_go),
-    .pre_slot         (pre_slot),
-    .pre_grant        (pre_grant),
-    .ref_grant        (ref_grant),
-    .line_valid       (line_valid),
-    .line_slot        (line_slot),
-    .line_grant       (line_grant),
-    .col_left_q       (col_left_q)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .dfi_row_cmd_p0    (dfi_row_cmd_p0),
+    .dfi_row_cmd_p1    (dfi_row_cmd_p1),
+    .dfi_col_cmd_p0    (dfi_col_cmd_p0),
+    .dfi_col_cmd_p1    (dfi_col_cmd_p1),
+    .mnt_bke_cmd_valid (mnt_bke_cmd_valid),
+    .bke_mnt_cmd_ready (bke_mnt_cmd_ready),
+    .mnt_bke_cmd       (mnt_bke_cmd),
+    .cmd_go            (cmd_go),
+    .maint_go          (maint_go),
+    .maint_slot        (maint_slot),
+    .maint_exclusive   (maint_exclusive),
+    .act_go            (act_go),
+    .act_slot          (act_slot),
+    .act_grant         (act_grant),
+    .pre_go            (pre_go),
+    .pre_slot          (pre_slot),
+    .pre_grant         (pre_grant),
+    .ref_grant         (ref_grant),
+    .line_valid        (line_valid),
+    .line_slot         (line_slot),
+    .line_grant        (line_grant),
+    .col_left_q        (col_left_q),
+    .line_write        (line_write),
+    .col_write_q       (col_write_q),
+    .ap_grant          (ap_grant),
+    .prea_grant        (prea_grant),
+    .refab_grant       (refab_grant),
+    .refpb_grant       (refpb_grant),
+    .rfm_grant         (rfm_grant),
+    .eng_sch_ref_urgent(eng_sch_ref_urgent),
+    .act_cand1         (act_cand1),
+    .faw_ok            (u_timing.faw_ready[u_timing.faw_oldest_q][1]),
+    .rrd_ok            (u_timing.rrd_ready[1]),
+    .rrefd_ok          (u_timing.rrefd_ready[1]),
+    .any_ok            (u_timing.any_ok[1])
 );
