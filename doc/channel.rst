@@ -95,9 +95,9 @@ The channel must fit in 20,000 standard cells after synthesis with every feature
      - 7,100
      - 13,895
    * - bank engine, scheduler and timing
-     - 16 bank-queue entries of about 45 bits, eight bank state machines and open rows, per-bank and channel counters, slot packing, DFI command registers
-     - 2,600
-     - 7,495
+     - recounted at two cells per flop: 16 bank-queue entries of 34 bits (1,088), 32 bank timers of 8 or 10 bits and 9 channel timers, each with a slot bit (840), bank state, request flops, age order, datapath starts and DFI command registers (540), about three gates per timer bit (1,100), queue reads and the row compare (500), picks, slot packing and control (1,300)
+     - 5,400
+     - 5,445
    * - refresh, RFM, power, init
      - eight debt and activation counters, interval timers, sequencer
      - 1,200
@@ -164,7 +164,7 @@ Bank queues
 
 Each bank queue holds two lines in push order. A push from the transaction queues (``txq_bke_push_valid``) is always taken. The maintenance admission port (``mnt_bke_adm_valid``, ``bke_mnt_adm_ready``) takes a line only when its bank queue is empty as the cycle starts and no push arrives from the transaction queues in the same cycle, because a grant made by the queues in that cycle may still push the same bank one cycle later. ``bke_mnt_adm_ready`` is low during reset and in the first cycle after it.
 
-``bke_txq_bank_empty`` and ``bke_txq_bank_full`` are registered and include every push and every line start up to the previous cycle. ``bke_txq_bank_block[b]`` is the OR of ``mnt_bke_ref_urgent[b]``, ``mnt_bke_rfm_req[b]`` (RFM builds) and ``mnt_bke_refab_req``, without a register. ``bke_txq_tail_clear[b]`` is high in the cycle that carries a PRE, REFpb or RFMpb of bank b, a PREA while bank b is open, or a REFab, when the bank queue is empty after the pushes of the deciding cycle. For an auto-precharge it is high one cycle after the line's first column command.
+``bke_txq_bank_empty`` and ``bke_txq_bank_full`` are registered and include every push and every line start up to the previous cycle. ``bke_txq_bank_block[b]`` is the OR of ``mnt_bke_ref_urgent[b]``, ``mnt_bke_rfm_req[b]`` (RFM builds) and ``mnt_bke_refab_req`` as they stood in the previous cycle. It is taken from the request flops to keep the maintenance unit off the queues' grant path. A line granted in the cycle a stop rises is still pushed and waits in its bank queue, because the stop reaches the ACT pick in that cycle. ``bke_txq_tail_clear[b]`` is high in the cycle that carries a PRE, REFpb or RFMpb of bank b, a PREA while bank b is open, or a REFab, when the bank queue is empty after the pushes of the deciding cycle. For an auto-precharge it is high one cycle after the line's first column command.
 
 A queue entry keeps the kind, row and line column of its line and one field that depends on the kind.
 
@@ -193,38 +193,16 @@ A queue entry keeps the kind, row and line column of its line and one field that
 Bank states and page policy
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each bank is idle, activating, active, precharging or refreshing. A bank is open while activating or active. The bank engine decides ACT or PRE from its own state, never from the row-hit bits of the transaction queues. The head line of a bank hits when the bank is open on its row. The engine records this as a bit: set by the head's own ACT, and for a new head taken from the line behind it (which records at its push whether it shares the row of the line ahead) or from a push into an empty queue (compared with the row of the last line issued, which stays in its slot).
-
-.. list-table::
-   :header-rows: 1
-
-   * - state
-     - enters on
-     - leaves on
-   * - idle
-     - tRP or the refresh interval has passed
-     - ACT, refresh
-   * - activating
-     - ACT
-     - the shorter tRCD has passed (active), close
-   * - active
-     - tRCD has passed
-     - PRE, PREA, auto-precharge
-   * - precharging
-     - PRE, PREA, auto-precharge
-     - tRP has passed (idle), ACT
-   * - refreshing
-     - REFpb, RFMpb, REFab
-     - the refresh interval has passed (idle), ACT
+A bank is open from its ACT until a PRE, a PREA or the auto-precharge of one of its lines is decided, and closed otherwise. Whether a closed bank has finished its precharge or refresh is left to the timing engine, which holds the bank's ACT and refresh until then. The bank engine decides ACT or PRE from its own state, never from the row-hit bits of the transaction queues. The head line of a bank hits when the bank is open on its row. The engine records this as a bit: set by the head's own ACT, and for a new head taken from the line behind it (which records at its push whether it shares the row of the line ahead) or from a push into an empty queue (compared with the row of the last line issued, which stays in its slot).
 
 A closed bank with a queued line asks for an ACT of its head's row. An open bank asks for a PRE when its head misses, or when its queue is empty and one of these holds: the queue has been empty for ``grp_chn_cfg.page_idle_close`` cycles, a refresh or RFM of the bank is requested, or ``mnt_bke_close_all`` is high. The page is therefore open with an idle-close timer, and a value of 0 closes it as soon as its queue empties.
 
 Lines
 ~~~~~
 
-A line is four column commands with atom columns 4 c + 0 to 4 c + 3 in four consecutive slots, starting in p0 or p1. Lines never interleave. A new line starts in the first free column slot of a cycle: p0 when no atom of the previous line is left, p1 when one is left. The line of the oldest ready head is started, by the order in which the heads reached the front of their queues. A line is ready when its bank is open on its row and its first command meets its timing in that slot, so the rest of the line meets it as well. A head line starts its RD or WR phase as its kind gives, and an RMW line's write phase waits for ``dp_bke_rmw_done_valid`` with its bank. The line leaves its queue when it starts, except for the read phase of an RMW, which stays at the head.
+A line is four column commands with atom columns 4 c + 0 to 4 c + 3 in four consecutive slots, starting in p0 or p1. Lines never interleave. A new line starts in a free column slot of a cycle: p0 when no atom of the previous line is left, p1 when one is left. The line of the oldest ready head is started, by the order in which the heads reached the front of their queues, in p0 when it meets its timing there. A line is ready when its bank is open on its row and its first command meets its timing in that slot, so the rest of the line meets it as well. A head line starts its RD or WR phase as its kind gives, and an RMW line's write phase waits for ``dp_bke_rmw_done_valid`` with its bank. The line leaves its queue when it starts, except for the read phase of an RMW, which stays at the head.
 
-In the cycle that carries the first column command of a line, ``bke_dp_rd_start_valid`` with ``bke_dp_rd_start`` is high for every read phase (``TXN_READ``, the read phase of ``TXN_RMW``, ``TXN_SCRUB``), and ``bke_dp_wr_start_valid`` with ``bke_dp_wr_start_line`` and ``bke_dp_wr_start_zero`` is high for every write phase (``TXN_WRITE``, the write phase of ``TXN_RMW``, ``TXN_FILL``). ``bke_dp_rd_start`` carries the kind and line address, the tag and link of a read, and the write-buffer line of an RMW. The fields a kind does not use are 0, and so is the line of a fill. ``dp_bke_rd_block`` stops new read phases in the cycle it rises.
+In the cycle that carries the first column command of a line, ``bke_dp_rd_start_valid`` with ``bke_dp_rd_start`` is high for every read phase (``TXN_READ``, the read phase of ``TXN_RMW``, ``TXN_SCRUB``), and ``bke_dp_wr_start_valid`` with ``bke_dp_wr_start_line`` and ``bke_dp_wr_start_zero`` is high for every write phase (``TXN_WRITE``, the write phase of ``TXN_RMW``, ``TXN_FILL``). ``bke_dp_rd_start`` carries the kind and line address, the tag and link of a read, and the write-buffer line of an RMW. The fields a kind does not use are 0, and so is the line of a fill. ``bke_dp_rd_start.start_p1`` is 1 when the line's first RD is in slot p1 and 0 when it is in p0. ``dp_bke_rd_block`` stops new read phases in the cycle it rises.
 
 Auto-precharge
 ^^^^^^^^^^^^^^
@@ -242,11 +220,11 @@ Command scheduling
 Each cycle the scheduler fills the two row slots and the column bus.
 
 * Maintenance first: a command-port command, then PREA or REFab, then REFpb or RFMpb of a bank whose refresh is urgent, then of any bank. It takes the first slot in which it meets its timing.
-* Then one ACT, of the oldest ready head, in the first slot in which it meets its timing. At most one ACT goes per cycle. No ACT goes in a cycle with a maintenance command.
+* Then one ACT, of the oldest head that meets its timing in either slot, placed in p0 if it can go there and in p1 otherwise. At most one ACT goes per cycle. No ACT goes in a cycle with a maintenance command.
 * Then one PRE in a slot left free. A command-port command, PREA or REFab takes the row bus alone.
-* One line start when the column bus is free.
+* One line start when the column bus is free, of the oldest ready head, in p0 if it can go there.
 
-The ACT of a bank that is closed and empty can come straight from the pushed line in the push cycle, so an unloaded read pushed in cycle t has its ACT in slot p0 of cycle t + 1 on the bus, and its first RD tRCD (read) later. With the request handshake in cycle 0 and the push in cycle 3, the ACT is on the bus in cycle 4.
+The ACT of a bank that is closed and empty can come straight from the pushed line in the push cycle when no queued head is ready for an ACT, so an unloaded read pushed in cycle t has its ACT in slot p0 of cycle t + 1 on the bus, and its first RD tRCD (read) later. With the request handshake in cycle 0 and the push in cycle 3, the ACT is on the bus in cycle 4.
 
 ``mnt_bke_hold`` stops every command but those of the command port, and lines already started finish. Hold, ``dp_bke_rd_block``, the activate stops (``mnt_bke_ref_urgent``, ``mnt_bke_rfm_req`` in RFM builds, ``mnt_bke_refab_req``) and the command port act in the cycle they rise. The other requests from the maintenance unit are registered first and steer the scheduler from the next cycle.
 
@@ -273,12 +251,18 @@ Maintenance
    * - ``mnt_bke_cmd_valid``
      - MRW, PDE, PDX, SRE or SRX when every bank is closed, no line is in flight and the command meets its timing; ``bke_mnt_cmd_ready`` is high in the deciding cycle
 
-After PDE only PDX is taken, and after SRE only SRX. A refresh request falls no later than the cycle after its report, so tRFCpb, tRFMpb and tRFCab must be at least 6 tCK. ``bke_mnt_idle`` is registered. It is high when every bank queue is empty, no push or admission arrives, every bank is closed and no column command is left to place. ``bke_mnt_bank_qempty`` and ``bke_mnt_bank_open`` give each bank's queue and state.
+After PDE only PDX is taken, and after SRE only SRX. A refresh request falls no later than the cycle after its report, which sets the lower limit of tRFCpb, tRFMpb and tRFCab in the specification. ``bke_mnt_idle`` is registered. It is high when every bank queue is empty, no push or admission arrives, every bank is closed and no column command is left to place. ``bke_mnt_bank_qempty`` and ``bke_mnt_bank_open`` give each bank's queue and state.
 
 Timing engine
 ~~~~~~~~~~~~~
 
-The engine counts slots. Each timer holds the slots left, from p0 of the current cycle, until its command may go, and a registered pair of ready flags (slot p0, slot p1) for the next cycle, so the scheduler's pick reads flags only. A command in slot s with a constraint of n slots loads n + s - 2; a line loads from its last atom, three slots after its first. No timer ever needs a maximum: a command loads a timer only when the timer has run out, or, for the precharge timer, when the line's own recovery ends later.
+The engine counts slots. A command decided in cycle d that goes in slot s of cycle d + 1 with a constraint of n slots loads n into a timer's count and s into its slot bit, so a load needs no adder. The next command may go from slot 2(d + 1) + s + n on. Each cycle the count drops by 2 until it is below 2. In a cycle whose timer holds count c and slot bit s, the command may go in p0 when c + s is at most 2 and in p1 when it is at most 3. These ready flags are a few gates from the timer's flops.
+
+Every bank has four timers: its rest (ACT and refresh, after tRP, an implied precharge or the refresh interval), its precharge (tRAS or tRC - tRP after ACT, then the recovery of its lines), and tRCD for reads and for writes. The channel has timers for tRRD, the four tFAW windows, tRREFD, bus turnaround, the commands that stop every other command (tRFCab, tMRD, tXP, tXS) and the hold after a timing-set load. Line timers count from the line's first command, three slots before its last. The turnaround timer holds write to read after a write line and read to write after a read line, because a line waits only for the last line of the other direction.
+
+An open bank has no use for its rest timer, because its ACT and refresh wait for its close and every close loads the timer. While the bank is open the rest timer counts the page idle time instead. It is loaded with 2 ``page_idle_close`` + 2 while the bank queue holds a line and runs down once the queue is empty, so it runs out ``page_idle_close`` cycles after the queue empties.
+
+The recovery of a line (tRTP or write recovery after its last command) is applied to its bank's precharge timer in the cycle after the line starts, with one comparator shared by the banks. The line replaces the timer when its recovery ends no earlier than the timer, and only then may it carry auto-precharge. No PRE of that bank is decided in that cycle.
 
 .. list-table::
    :header-rows: 1
@@ -338,11 +322,11 @@ The engine counts slots. Each timer holds the slots left, from p0 of the current
      - SRE, SRX
      - SRX, every command
 
-Read and write data take one slot after RL or WL. tCCD must be 1, because a line's four commands go in consecutive slots. tRC is met by holding PRE until tRC - tRP after ACT when that is later than tRAS, and tRREFD is applied to the same bank as well. Both are stricter than the device needs.
+Read and write data take one slot after RL or WL. A line's four commands go in consecutive slots, so tCCD has no timer. tRC is met by holding PRE until tRC - tRP after ACT when that is later than tRAS, and tRREFD is applied to the same bank as well. Both are stricter than the device needs.
 
-A command decided in cycle d is timed with the set taken from ``grp_chn_timing`` at the last ``grp_chn_tset_load`` before d, or in the first cycle after reset. No command is decided in the cycle after a load or after reset.
+The lengths are taken from ``grp_chn_timing`` in the cycle that loads them, without a copy in the channel. The group changes ``grp_chn_timing`` only while every channel acknowledges a timing-set request and holds its commands.
 
 Timing-set load
 ^^^^^^^^^^^^^^^
 
-A load in cycle L restarts every interval still running at p0 of cycle L + 2 on the bus, and it then ends no earlier than its new length after that slot (DR11). The engine meets this with one hold timer: from cycle L + 2 on, no command is decided until the OR of every new length (which is at least the longest) has passed. The channel is quiesced at a load, so the wait costs no bandwidth.
+A load in cycle L restarts every interval still running at p0 of cycle L + 2 on the bus, and it then ends no earlier than its new length after that slot (DR11). The engine meets this with one hold timer, loaded in cycle L: no command goes on the bus before slot 2(L + 3) plus the OR of every new length (which is at least the longest). The channel is quiesced at a load, so the wait costs no bandwidth.

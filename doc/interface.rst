@@ -321,6 +321,8 @@ Timing
 
 Timing registers count DRAM clocks. Reset values come from the device's table in ns, with minimum intervals rounded up and maximum intervals (tREFIpb, tREFI) rounded down, because a refresh interval rounded up falls one refresh behind every 1,755 intervals.
 
+The controller meets every interval below at DRAM-clock resolution, with two limits on the values it takes. ``T_CCD`` must be 1, because the four column commands of a line go in consecutive DRAM clocks. ``T_RFC_PB``, ``T_RFM_PB`` and ``T_RFC_AB`` must be at least 6, because a refresh request is withdrawn only in the cycle after its command is reported.
+
 .. list-table::
    :header-rows: 1
 
