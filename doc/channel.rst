@@ -74,6 +74,34 @@ Maintenance
 
 ``mnt_txq_stop`` stops new grants. ``mnt_ing_busy`` holds every upstream ready low and is high from reset until initialization ends. ``dp_mnt_busy`` is high while reads are outstanding or completions wait.
 
+The four refresh and RFM requests leave ``lbn_refresh`` from flops, so that no setting, debt or activation count reaches the bank block and the queue scan in the cycle it changes. Each request follows its cause by one cycle. It also stays high for one cycle after the REFpb, REFab or RFMpb that pays it, which the bank engine cannot act on because the bank is then within tRFCpb, tRFCab or tRFM.
+
+The extra cycle is taken from the margin of the deadline rule, and the rule itself is unchanged. A bank at ``ref_postpone_max`` is urgent one cycle later than its debt shows it, and from then it still has the rest of a full round (8 x tREFIpb_eff, 436 cycles at ``TEMP_RATE_4X`` with the default timing set) less that cycle before its next tick would pass the limit. The training-window limit of the specification keeps every bank below the postpone limit when a window ends, so it does not change either.
+
+Settings timing
+~~~~~~~~~~~~~~~
+
+The group broadcasts ``grp_chn_cfg`` and ``grp_chn_timing`` from its own flops, and no channel registers them again. With the requests registered, every path from a maintenance field of either input ends in a maintenance flop within one cycle, and none of them is among the worst paths of ``make synth TOP=lbn_channel``. These fields therefore need neither a boundary register nor a timing exception.
+
+.. list-table::
+   :header-rows: 1
+
+   * - fields
+     - read by
+     - handling
+   * - ``ref_*``, ``rfm_*``
+     - refresh debt and activation counters, request flops
+     - single-cycle path into ``lbn_refresh`` flops
+   * - ``pd_en``, ``pd_idle``, ``sr_en``, ``sr_idle``
+     - power state machine
+     - single-cycle path into ``lbn_power`` flops
+   * - ``t_refi_pb``, ``t_refi``
+     - refresh interval
+     - registered at the input of ``lbn_refresh``
+   * - ``t_xs``, ``t_rl``, ``t_wl``, ``t_wr``
+     - self-refresh residency, mode-register values
+     - single-cycle path into ``lbn_power`` and ``lbn_init_seq`` flops
+
 Cell budget
 -----------
 

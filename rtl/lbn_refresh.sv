@@ -180,6 +180,7 @@ module lbn_refresh
 
   // activation counters
   logic [NUM_BANKS-1:0] act_high;
+  logic [NUM_BANKS-1:0] rfm_wanted;
 
   if (RFM_EN) begin : g_rfm
     logic [NUM_BANKS-1:0][RFM_CNT_W-1:0] act_count_q;
@@ -188,6 +189,7 @@ module lbn_refresh
       logic                 act_here;
       logic                 rfm_here;
       logic [RFM_CNT_W-1:0] lower;
+      logic [RFM_CNT_W:0]   difference;
       logic [RFM_CNT_W-1:0] remain;
       logic [RFM_CNT_W-1:0] count_next;
 
@@ -196,7 +198,8 @@ module lbn_refresh
       // a bank never gets a refresh and an RFMpb in one cycle
       assign lower = refreshed[bank] ? RFM_CNT_W'(grp_chn_cfg.rfm_ref_decrement)
           : rfm_here ? RFM_CNT_W'(grp_chn_cfg.rfm_threshold) : '0;
-      assign remain = (act_count_q[bank] > lower) ? act_count_q[bank] - lower : '0;
+      assign difference = {1'b0, act_count_q[bank]} - {1'b0, lower};
+      assign remain = difference[RFM_CNT_W] ? '0 : difference[RFM_CNT_W-1:0];
 
       // the activation is added after the decrement, as the device may count it
       always_comb begin
@@ -214,7 +217,7 @@ module lbn_refresh
         end
       end
 
-      assign ref_bke_rfm_req[bank] = grp_chn_cfg.rfm_en && grp_chn_cfg.rfm_threshold != '0
+      assign rfm_wanted[bank] = grp_chn_cfg.rfm_en && grp_chn_cfg.rfm_threshold != '0
           && act_count_q[bank] >= RFM_CNT_W'(grp_chn_cfg.rfm_threshold);
       assign act_high[bank] = grp_chn_cfg.rfm_en && grp_chn_cfg.rfm_ref_decrement != '0
           && act_count_q[bank] >= RFM_CNT_W'(grp_chn_cfg.rfm_ref_decrement);
@@ -223,7 +226,7 @@ module lbn_refresh
     logic unused_rfm;
 
     assign unused_rfm = ^{bke_ref_rfm_done, bke_ref_rfm_bank, bke_ref_act, bke_ref_act_bank};
-    assign ref_bke_rfm_req = '0;
+    assign rfm_wanted = '0;
     assign act_high = '0;
   end
 
@@ -273,9 +276,13 @@ module lbn_refresh
   assign per_bank = grp_chn_cfg.ref_en && grp_chn_cfg.ref_pb_en;
   assign all_bank = grp_chn_cfg.ref_en && !grp_chn_cfg.ref_pb_en;
 
+  logic [NUM_BANKS-1:0] ref_wanted;
+  logic [NUM_BANKS-1:0] urgent_wanted;
+  logic                 refab_wanted;
+
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      ref_bke_req[bank] = per_bank && (pull_in[bank]
+      ref_wanted[bank] = per_bank && (pull_in[bank]
           || (owes[bank] && (pwr_ref_pay || !mnt_ref_bank_load[bank]
           || (early[bank] && !mnt_ref_bank_hit[bank]))));
     end
@@ -284,14 +291,31 @@ module lbn_refresh
   // A bank whose activation count reaches the refresh decrement also refreshes
   // at once, pulled in if need be. That refresh is owed anyway, and a busy bank
   // left to postpone would collect activations until an RFMpb.
-  assign ref_bke_urgent = per_bank ? (urgent | (act_high & above_floor)) : '0;
+  assign urgent_wanted = per_bank ? (urgent | (act_high & above_floor)) : '0;
   assign refab_per_bank = per_bank && (urgent_count >= 4'd2 || (pwr_ref_pay && owes_count >= 4'd2));
   assign refab_all_bank = all_bank && ((|urgent) || (|(owes & early))
       || ((|owes) && (pwr_ref_pay || pwr_ref_chan_idle))
       || (pwr_ref_chan_idle && !(|mnt_ref_bank_load) && (&above_floor)));
-  assign ref_bke_refab_req = sr_refab_q || refab_per_bank || refab_all_bank;
+  assign refab_wanted = sr_refab_q || refab_per_bank || refab_all_bank;
+
+  // The requests are registered, so that neither a setting nor a debt or activation count
+  // reaches the bank engine and the queue scan in the cycle it changes. Each request
+  // therefore follows its cause by one cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_bke_req       <= '0;
+      ref_bke_urgent    <= '0;
+      ref_bke_rfm_req   <= '0;
+      ref_bke_refab_req <= 1'b0;
+    end else begin
+      ref_bke_req       <= ref_wanted;
+      ref_bke_urgent    <= urgent_wanted;
+      ref_bke_rfm_req   <= rfm_wanted;
+      ref_bke_refab_req <= refab_wanted;
+    end
+  end
 
   assign ref_pwr_owed = (grp_chn_cfg.ref_en && (|owes)) || sr_refab_q;
-  assign ref_pwr_need = ref_pwr_owed || (|ref_bke_rfm_req);
+  assign ref_pwr_need = ref_pwr_owed || (|rfm_wanted);
 
 endmodule

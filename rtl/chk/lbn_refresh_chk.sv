@@ -19,6 +19,9 @@ module lbn_refresh_chk
     input logic [NUM_BANKS-1:0]                 mnt_ref_bank_open,
     input logic [NUM_BANKS-1:0]                 act_high,
     input logic [NUM_BANKS-1:0]                 urgent,
+    input logic [NUM_BANKS-1:0]                 rfm_wanted,
+    input logic                                 refab_wanted,
+    input temp_rate_e                           rate_q,
 
     input logic [NUM_BANKS-1:0] ref_bke_req,
     input logic [NUM_BANKS-1:0] ref_bke_urgent,
@@ -50,28 +53,69 @@ module lbn_refresh_chk
   tick_only_running_a :
   assert property (tick |-> running);
 
-  // last cycle's debt, kept here because each bank's rule compares two cycles
+  // last cycle's state, kept here because the debt rule and the registered requests
+  // compare two cycles
   logic [NUM_BANKS-1:0][REF_DEBT_W-1:0] debt_last_q;
   logic [NUM_BANKS-1:0] due_last_q;
   logic [NUM_BANKS-1:0] refreshed_last_q;
   logic signed [5:0] pullin_last_q;
+  logic signed [5:0] postpone_last_q;
+  logic per_bank_last_q;
+  logic chan_idle_last_q;
+  logic pay_last_q;
+  logic [NUM_BANKS-1:0] load_last_q;
+  logic [NUM_BANKS-1:0] open_last_q;
+  logic [NUM_BANKS-1:0] act_high_last_q;
+  logic [NUM_BANKS-1:0] rfm_wanted_last_q;
+  logic two_urgent_last_q;
+  logic refab_wanted_last_q;
+  logic sr_refab_last_q;
   logic started_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      debt_last_q      <= '0;
-      due_last_q       <= '0;
-      refreshed_last_q <= '0;
-      pullin_last_q    <= '0;
-      started_q        <= 1'b0;
+      debt_last_q         <= '0;
+      due_last_q          <= '0;
+      refreshed_last_q    <= '0;
+      pullin_last_q       <= '0;
+      postpone_last_q     <= '0;
+      per_bank_last_q     <= 1'b0;
+      chan_idle_last_q    <= 1'b0;
+      pay_last_q          <= 1'b0;
+      load_last_q         <= '0;
+      open_last_q         <= '0;
+      act_high_last_q     <= '0;
+      rfm_wanted_last_q   <= '0;
+      two_urgent_last_q   <= 1'b0;
+      refab_wanted_last_q <= 1'b0;
+      sr_refab_last_q     <= 1'b0;
+      started_q           <= 1'b0;
     end else begin
-      debt_last_q      <= debt_q;
-      due_last_q       <= due;
-      refreshed_last_q <= refreshed;
-      pullin_last_q    <= pullin;
-      started_q        <= 1'b1;
+      debt_last_q         <= debt_q;
+      due_last_q          <= due;
+      refreshed_last_q    <= refreshed;
+      pullin_last_q       <= pullin;
+      postpone_last_q     <= postpone;
+      per_bank_last_q     <= per_bank;
+      chan_idle_last_q    <= pwr_ref_chan_idle;
+      pay_last_q          <= pwr_ref_pay;
+      load_last_q         <= mnt_ref_bank_load;
+      open_last_q         <= mnt_ref_bank_open;
+      act_high_last_q     <= act_high;
+      rfm_wanted_last_q   <= rfm_wanted;
+      two_urgent_last_q   <= $countones(urgent) >= 2 && per_bank;
+      refab_wanted_last_q <= refab_wanted;
+      sr_refab_last_q     <= sr_refab_q;
+      started_q           <= 1'b1;
     end
   end
+
+  // every request is the registered copy of its cause
+  rfm_registered_a :
+  assert property (ref_bke_rfm_req == rfm_wanted_last_q);
+
+  refab_registered_a :
+  assert property (ref_bke_refab_req == refab_wanted_last_q);
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
     logic signed [5:0] debt;
@@ -102,28 +146,56 @@ module lbn_refresh_chk
     assert property (started_q |-> debt == debt_expected);
 
     urgent_at_limit_a :
-    assert property (ref_bke_urgent[bank] == (per_bank && (debt >= postpone || (act_high[bank] && debt > pullin))));
+    assert property (ref_bke_urgent[bank] == (per_bank_last_q && (debt_last >= postpone_last_q
+        || (act_high_last_q[bank] && debt_last > pullin_last_q))));
 
     request_has_reason_a :
-    assert property (ref_bke_req[bank] |-> per_bank && (debt > 0
-        || (pwr_ref_chan_idle && !mnt_ref_bank_load[bank] && !mnt_ref_bank_open[bank] && debt > pullin)));
+    assert property (ref_bke_req[bank] |-> per_bank_last_q && (debt_last > 0
+        || (chan_idle_last_q && !load_last_q[bank] && !open_last_q[bank]
+        && debt_last > pullin_last_q)));
 
     idle_bank_refreshes_a :
-    assert property (per_bank && debt > 0 && !mnt_ref_bank_load[bank] |-> ref_bke_req[bank]);
+    assert property (started_q && per_bank_last_q && debt_last > 0 && !load_last_q[bank]
+        |-> ref_bke_req[bank]);
 
     pay_requests_a :
-    assert property (per_bank && debt > 0 && pwr_ref_pay |-> ref_bke_req[bank]);
+    assert property (started_q && per_bank_last_q && debt_last > 0 && pay_last_q
+        |-> ref_bke_req[bank]);
+
+    cov_debt_at_postpone :
+    cover property (per_bank && debt == postpone);
+
+    cov_debt_at_pullin :
+    cover property (per_bank && debt == pullin);
+
+    cov_rfm_request :
+    cover property (!$past(ref_bke_rfm_req[bank]) && ref_bke_rfm_req[bank]);
   end
 
   two_urgent_all_bank_a :
-  assert property ($countones(urgent) >= 2 && per_bank |-> ref_bke_refab_req);
+  assert property (two_urgent_last_q |-> ref_bke_refab_req);
+
+  cov_all_bank_fallback :
+  cover property (two_urgent_last_q && ref_bke_refab_req);
+
+  cov_rate_half :
+  cover property (rate_q == TEMP_RATE_HALF && tick);
+
+  cov_rate_1x :
+  cover property (rate_q == TEMP_RATE_1X && tick);
+
+  cov_rate_2x :
+  cover property (rate_q == TEMP_RATE_2X && tick);
+
+  cov_rate_4x :
+  cover property (rate_q == TEMP_RATE_4X && tick);
 
   // one REFab follows every self-refresh exit
   sr_exit_owes_refab_a :
   assert property (pwr_ref_sr_exit |=> sr_refab_q);
 
   sr_refab_requested_a :
-  assert property (sr_refab_q |-> ref_bke_refab_req);
+  assert property (sr_refab_last_q |-> ref_bke_refab_req);
 
   sr_refab_cleared_a :
   assert property (bke_ref_refab_done && !pwr_ref_sr_exit |=> !sr_refab_q);
@@ -147,6 +219,9 @@ bind lbn_refresh lbn_refresh_chk u_refresh_chk (
     .mnt_ref_bank_open (mnt_ref_bank_open),
     .act_high          (act_high),
     .urgent            (urgent),
+    .rfm_wanted        (rfm_wanted),
+    .refab_wanted      (refab_wanted),
+    .rate_q            (rate_q),
     .ref_bke_req       (ref_bke_req),
     .ref_bke_urgent    (ref_bke_urgent),
     .ref_bke_rfm_req   (ref_bke_rfm_req),

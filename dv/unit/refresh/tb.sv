@@ -589,6 +589,14 @@ module tb;
   int prev_debt[NUM_BANKS];
   longint prev_true_debt[NUM_BANKS];
   int prev_rfm_count[NUM_BANKS];
+  // the requests are registered, so they follow the state and inputs of the cycle before
+  int req_debt[NUM_BANKS];
+  longint req_true_debt[NUM_BANKS];
+  int req_rfm_count[NUM_BANKS];
+  bit req_model_on;
+  ctrl_cfg_t req_cfg;
+  bit req_bank_free[NUM_BANKS];
+  bit req_pull_ok[NUM_BANKS];
   bit prev_quiet;
   bit prev_pay_clear;
   bit prev_ack_train;
@@ -751,22 +759,22 @@ module tb;
     end
   endfunction
 
-  // refresh outputs of this cycle against the state the model reached last cycle
+  // registered refresh outputs against the model state and inputs of the cycle before
   function automatic void check_refresh_outputs();
     int urgent_model = 0;
-    bit pb = cfg.ref_pb_en;
+    bit pb = req_cfg.ref_pb_en;
     bit chan_idle = !txq_stop && txq_empty && !ing_busy && !up_req_valid && !dp_busy;
-    if (!model_on) return;
-    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+    bit checked = req_model_on;
+    for (int bank = 0; bank < NUM_BANKS && checked; bank++) begin
       // Without exact tick alignment the dut's debt is compared with the
       // model's debt before the pull-in limit, which it never falls below.
-      longint debt_seen = exact_ok ? longint'(prev_debt[bank]) : prev_true_debt[bank];
-      bit at_limit = cfg.ref_en && pb && debt_seen >= longint'(cfg.ref_postpone_max);
-      bit rfm_near = RfmBuilt && cfg.rfm_en && cfg.rfm_ref_decrement != 0
-          && prev_rfm_count[bank] >= int'(cfg.rfm_ref_decrement);
-      bit expect_urgent = at_limit || (cfg.ref_en && pb && rfm_near && debt_seen > -longint'(cfg.ref_pullin_max));
-      bit bank_free = bank_qempty[bank] && !pend_hit[bank] && !pend_miss[bank];
-      bit pull_ok = chan_idle && bank_free && !bank_open[bank];
+      longint debt_seen = exact_ok ? longint'(req_debt[bank]) : req_true_debt[bank];
+      bit at_limit = req_cfg.ref_en && pb && debt_seen >= longint'(req_cfg.ref_postpone_max);
+      bit rfm_near = RfmBuilt && req_cfg.rfm_en && req_cfg.rfm_ref_decrement != 0
+          && req_rfm_count[bank] >= int'(req_cfg.rfm_ref_decrement);
+      bit expect_urgent = at_limit || (req_cfg.ref_en && pb && rfm_near && debt_seen > -longint'(req_cfg.ref_pullin_max));
+      bit bank_free = req_bank_free[bank];
+      bit pull_ok = req_pull_ok[bank];
       if (at_limit) urgent_model++;
       if (expect_urgent && !ref_urgent[bank]) begin
         fail($sformatf("bank %0d not urgent at debt %0d", bank, debt_seen));
@@ -777,32 +785,43 @@ module tb;
       end
       if (exact_ok) begin
         if (ref_urgent[bank] && !expect_urgent)
-          fail($sformatf("bank %0d urgent at debt %0d", bank, prev_debt[bank]));
-        if (cfg.ref_en && pb && prev_debt[bank] > 0 && bank_free && !ref_req[bank]) begin
-          fail($sformatf("idle bank %0d owes %0d refreshes without a request", bank, prev_debt[bank]
+          fail($sformatf("bank %0d urgent at debt %0d", bank, req_debt[bank]));
+        if (req_cfg.ref_en && pb && req_debt[bank] > 0 && bank_free && !ref_req[bank]) begin
+          fail($sformatf("idle bank %0d owes %0d refreshes without a request", bank, req_debt[bank]
                ));
         end
-        if (cfg.ref_en && pb && pull_ok && prev_debt[bank] > -int'(cfg.ref_pullin_max) && !ref_req[bank]) begin
-          fail($sformatf("idle channel does not pull in bank %0d at debt %0d", bank, prev_debt[bank]
+        if (req_cfg.ref_en && pb && pull_ok && req_debt[bank] > -int'(req_cfg.ref_pullin_max) && !ref_req[bank]) begin
+          fail($sformatf("idle channel does not pull in bank %0d at debt %0d", bank, req_debt[bank]
                ));
         end
-        if (ref_req[bank] && prev_debt[bank] <= 0 && !pull_ok) begin
-          fail($sformatf("bank %0d asked to refresh at debt %0d", bank, prev_debt[bank]));
+        if (ref_req[bank] && req_debt[bank] <= 0 && !pull_ok) begin
+          fail($sformatf("bank %0d asked to refresh at debt %0d", bank, req_debt[bank]));
         end
-        if (ref_req[bank] && prev_debt[bank] <= -int'(cfg.ref_pullin_max))
+        if (ref_req[bank] && req_debt[bank] <= -int'(req_cfg.ref_pullin_max))
           fail("pull-in past the limit");
       end
       if (RfmBuilt) begin
-        bit expect_rfm = cfg.rfm_en && cfg.rfm_threshold != 0 && prev_rfm_count[bank] >= int'(cfg.rfm_threshold);
+        bit expect_rfm = req_cfg.rfm_en && req_cfg.rfm_threshold != 0 && req_rfm_count[bank] >= int'(req_cfg.rfm_threshold);
         if (rfm_req[bank] != expect_rfm) begin
           fail($sformatf(
-               "bank %0d rfm request %0b at count %0d", bank, rfm_req[bank], prev_rfm_count[bank]));
+               "bank %0d rfm request %0b at count %0d", bank, rfm_req[bank], req_rfm_count[bank]));
         end
       end
     end
     if (!RfmBuilt && rfm_req != '0) fail("refresh management without RFM built in");
     if (urgent_model >= 2 && !refab_req) fail("two urgent banks without an all-bank refresh");
     if (urgent_model >= 2 && refab_req) stat_refab_two++;
+
+    // what the requests of the next cycle are registered from
+    req_model_on = model_on;
+    req_cfg = cfg;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      req_debt[bank] = prev_debt[bank];
+      req_true_debt[bank] = prev_true_debt[bank];
+      req_rfm_count[bank] = prev_rfm_count[bank];
+      req_bank_free[bank] = bank_qempty[bank] && !pend_hit[bank] && !pend_miss[bank];
+      req_pull_ok[bank] = chan_idle && req_bank_free[bank] && !bank_open[bank];
+    end
   endfunction
 
   // advance the models by this cycle's reports
@@ -942,6 +961,11 @@ module tb;
       prev_debt[bank] = 0;
       prev_true_debt[bank] = 0;
       prev_rfm_count[bank] = 0;
+      req_debt[bank] = 0;
+      req_true_debt[bank] = 0;
+      req_rfm_count[bank] = 0;
+      req_bank_free[bank] = 1'b0;
+      req_pull_ok[bank] = 1'b0;
       deadline_reported[bank] = 1'b0;
     end
     next_row = 1;
@@ -1023,6 +1047,7 @@ module tb;
     dfi_init_complete = 1'b0;
     init_complete_delay = 5 + pick(40);
     model_on = 1'b0;
+    req_model_on = 1'b0;
     model_start = 1'b0;
     exact_ok = 1'b1;
     sr_frozen = 1'b0;
