@@ -2011,8 +2011,20 @@ self-refresh. The value 3 counts as self-refresh. The deeper of the two requests
 channel as ``grp_chn_pwr_req``, two ``clk`` cycles after a change of the port or one cycle after the
 register write. ``pwr_state`` is the state that every channel reports on ``chn_grp_pwr_state``,
 updated one cycle after all eight agree and held while they disagree. ``pwr_ack`` is high one
-cycle after every channel reports the state in ``grp_chn_pwr_req``. ``IRQ_STATUS.PSTATE_DONE`` is
-set when ``pwr_ack`` rises.
+cycle after every channel meets ``grp_chn_pwr_req``. ``IRQ_STATUS.PSTATE_DONE`` is set when
+``pwr_ack`` rises.
+
+=======================  ==================================================================
+``grp_chn_pwr_req``      a channel meets it while it reports
+=======================  ==================================================================
+``PWR_ACTIVE``           ``PWR_ACTIVE``, ``PWR_POWER_DOWN`` while ``pd_en`` = 1, or
+                         ``PWR_SELF_REF`` while ``sr_en`` = 1
+``PWR_POWER_DOWN``       ``PWR_POWER_DOWN``
+``PWR_SELF_REF``         ``PWR_SELF_REF``
+=======================  ==================================================================
+
+A channel that entered power-down or self-refresh on its own idle timer leaves it at the next
+request, so with active requested it counts as active and ``pwr_ack`` stays high while it sleeps.
 
 =================  =====  ==========  =====  ===================
 register           bits   field       reset  meaning

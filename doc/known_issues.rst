@@ -39,7 +39,6 @@ Weaknesses
 - With the default ``rd_timeout`` of 64 cycles a read beat lost inside a back-to-back stream of reads is only noticed at the next gap, and the lines in between are returned with wrong data and no error flag. This is a PHY fault case and needs the exact read window above.
 - A maintenance admission (patrol-scrub read or initialization fill) can enter a bank queue in the cycle in which the queues grant a row miss to that bank, so the miss is pushed behind it. The queues' tail rows do not see maintenance admissions either. Both cost performance only.
 - After a timing-set load every command waits for the longest of the new intervals once, which is safe but slower than restarting each interval on its own.
-- With ``pwr_req`` at active, a channel in automatic power-down reports ``PWR_POWER_DOWN``, so ``pwr_ack`` drops while the channel sleeps.
 - A bank's refresh is pulled in (marked urgent) once its activation count reaches ``rfm_ref_decrement``, so that the random-read load issues no RFMpb. The bound checker allows this, and the specification states it.
 - The closed-bank latency test leaves out samples in which a refresh or RFM falls between the request and the data. A read to a bank in the middle of a pulled-in refresh waits up to 148 cycles.
 - The elaboration check reports races (SV-258) on register groups clocked through ``lbn_clock_gate``, because the gate is a black box there. Both simulators run these groups as intended.

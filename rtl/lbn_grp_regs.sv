@@ -387,9 +387,14 @@ module lbn_grp_regs
     pwr_reg     = pwr_clamp(pstate_req_q);
     pwr_agree   = 1'b1;
     pwr_reached = 1'b1;
+    // With active requested, a channel in an automatic power-down or self-refresh counts as
+    // there, because it leaves that state by itself at the next request.
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-      pwr_agree   = pwr_agree && chn_grp_pwr_state[channel] == chn_grp_pwr_state[0];
-      pwr_reached = pwr_reached && chn_grp_pwr_state[channel] == pwr_target_q;
+      pwr_agree = pwr_agree && chn_grp_pwr_state[channel] == chn_grp_pwr_state[0];
+      pwr_reached = pwr_reached && (chn_grp_pwr_state[channel] == pwr_target_q
+          || (pwr_target_q == PWR_ACTIVE
+          && ((chn_grp_pwr_state[channel] == PWR_POWER_DOWN && cfg_q.pd_en)
+          || (chn_grp_pwr_state[channel] == PWR_SELF_REF && cfg_q.sr_en))));
     end
   end
 

@@ -925,6 +925,74 @@ module tb;
     release_stand_ins();
   endtask
 
+  // automatic low-power states count as active for the acknowledge
+  task automatic test_power_ack();
+    int pd_ctrl = addr_of("LBN_PD_CTRL");
+    int pd_en_mask = addr_of("LBN_PD_CTRL_PD_EN_MASK");
+    int sr_en_mask = addr_of("LBN_PD_CTRL_SR_EN_MASK");
+    int done_mask = addr_of("LBN_IRQ_PSTATE_DONE_MASK");
+    int sleeper = $urandom_range(0, NUM_CHANNELS - 1);
+    force_stand_ins();
+    pwr_stand_in = {NUM_CHANNELS{PWR_ACTIVE}};
+    drive_pwr(PWR_ACTIVE);
+    write_ok(addr_of("LBN_PSTATE_REQ"), 0);
+    write_ok(pd_ctrl, pd_en_mask);
+    wait_clk(4);
+    check(pwr_ack && pwr_state == PWR_ACTIVE, "ack with every channel active");
+    write_ok(addr_of("LBN_IRQ_STATUS"), done_mask);
+
+    // power-down on idle with pd_en set
+    @(negedge clk);
+    pwr_stand_in[sleeper] = PWR_POWER_DOWN;
+    wait_clk(3);
+    check(pwr_ack, "ack dropped by an automatic power-down");
+    check(pwr_state == PWR_ACTIVE, "state moved while the channels disagree");
+    read_expect(addr_of("LBN_IRQ_STATUS"), 0, done_mask, "no power-state event while ack holds");
+
+    // without pd_en the same channel misses the request
+    write_ok(pd_ctrl, 0);
+    wait_clk(3);
+    check(!pwr_ack, "ack with a channel in power-down and pd_en clear");
+    write_ok(pd_ctrl, pd_en_mask);
+    wait_clk(3);
+    check(pwr_ack, "ack not restored with pd_en set");
+    read_expect(addr_of("LBN_IRQ_STATUS"), done_mask, done_mask, "power-state event on the rise");
+    write_ok(addr_of("LBN_IRQ_STATUS"), done_mask);
+
+    // self-refresh on idle counts only with sr_en
+    @(negedge clk);
+    pwr_stand_in[(sleeper + 1) % NUM_CHANNELS] = PWR_SELF_REF;
+    wait_clk(3);
+    check(!pwr_ack, "ack with a channel in self-refresh and sr_en clear");
+    write_ok(pd_ctrl, pd_en_mask | sr_en_mask);
+    wait_clk(3);
+    check(pwr_ack, "ack missing with sr_en set");
+
+    // every channel asleep on its own
+    @(negedge clk);
+    pwr_stand_in = {NUM_CHANNELS{PWR_POWER_DOWN}};
+    wait_clk(3);
+    check(pwr_ack && pwr_state == PWR_POWER_DOWN, "state or ack with every channel in power-down");
+
+    // an explicit power-down request still needs the state itself
+    write_ok(addr_of("LBN_PSTATE_REQ"), 1);
+    wait_clk(3);
+    check(pwr_ack, "power-down request with every channel there");
+    @(negedge clk);
+    pwr_stand_in[sleeper] = PWR_SELF_REF;
+    wait_clk(3);
+    check(!pwr_ack, "power-down request acknowledged with a channel in self-refresh");
+
+    write_ok(addr_of("LBN_PSTATE_REQ"), 0);
+    write_ok(pd_ctrl, addr_of("LBN_PD_CTRL_RESET"));
+    @(negedge clk);
+    pwr_stand_in = {NUM_CHANNELS{PWR_ACTIVE}};
+    wait_clk(3);
+    check(pwr_ack && pwr_state == PWR_ACTIVE, "back to active");
+    write_ok(addr_of("LBN_IRQ_STATUS"), done_mask);
+    release_stand_ins();
+  endtask
+
   // channel events, forced for one cycle at a time
   task automatic pulse_event(int channel, chan_evt_t value);
     @(negedge clk);
@@ -1397,6 +1465,7 @@ module tb;
     test_read_write();
     test_apply();
     test_power();
+    test_power_ack();
     test_interrupts();
     test_error_log();
     test_counters();
