@@ -136,6 +136,12 @@ module lbn_apb_bridge_chk
   served_c :
   cover property (@(posedge clk) disable iff (!rst_n) core_serve);
 
+  cov_core_reset_alone :
+  cover property (@(posedge pclk) presetn && !rst_n);
+
+  cov_apb_reset_alone :
+  cover property (@(posedge clk) rst_n && !presetn);
+
 endmodule
 
 bind lbn_apb_bridge lbn_apb_bridge_chk u_apb_bridge_chk (

@@ -96,6 +96,29 @@ module lbn_power_chk
   assert property (pwr_bke_cmd_valid && bke_pwr_cmd_ready && pwr_bke_cmd.op inside {ROW_PDX, ROW_SRX}
       |=> chn_grp_pwr_state == PWR_ACTIVE && !pwr_ref_freeze);
 
+  // low-power states and windows reached
+  logic command_out;
+
+  assign command_out = pwr_bke_cmd_valid && bke_pwr_cmd_ready;
+
+  cov_power_down_entry :
+  cover property (command_out && pwr_bke_cmd.op == ROW_PDE);
+
+  cov_power_down_exit :
+  cover property (command_out && pwr_bke_cmd.op == ROW_PDX);
+
+  cov_self_refresh_entry :
+  cover property (command_out && pwr_bke_cmd.op == ROW_SRE);
+
+  cov_self_refresh_exit_owed :
+  cover property (command_out && pwr_bke_cmd.op == ROW_SRX ##1 ref_pwr_owed);
+
+  cov_training_window :
+  cover property (dfi_phymstr_ack && !dfi_phymstr_req);
+
+  cov_timing_set_load :
+  cover property (chn_grp_tset_ack && !grp_chn_tset_req);
+
 endmodule
 
 bind lbn_power lbn_power_chk u_power_chk (
