@@ -2058,8 +2058,9 @@ Channel registers
 ~~~~~~~~~~~~~~~~~
 
 Each window is served by the channel's own register block (``lbn_chan_regs``) on the
-``grp_chn_reg_*`` ports. A write takes effect in the cycle of the access and read data is returned
-in the next cycle. Offsets 0x1C and 0x50 to 0xFC are unmapped.
+``grp_chn_reg_*`` ports. A write takes effect in the cycle of the access. Read data is returned
+in the next cycle and shows the register as it is in that cycle. Offsets 0x1C and 0x50 to
+0xFC are unmapped, and 0x44 reads as zero.
 
 ======  ===================  ======  ==========  ===============================================
 offset  register             access  reset       content
@@ -2079,8 +2080,8 @@ offset  register             access  reset       content
 0x34    ``CHN_CNT_WR_BEAT``  RO      0           512-bit write beats on the DFI
 0x38    ``CHN_CNT_REF``      RO      0           REFpb and REFab commands
 0x3C    ``CHN_CNT_RFM``      RO      0           RFMpb commands
-0x40    ``CHN_CNT_CYCLE``    RO      0           controller cycles, 48 bits in two words
-0x48    ``CHN_CNT_OCC``      RO      0           sum of read- and write-queue occupancy, 48 bits
+0x40    ``CHN_CNT_CYCLE``    RO      0           controller cycles, 32 bits
+0x48    ``CHN_CNT_OCC``      RO      0           sum of read- and write-queue occupancy, 38 bits
 ======  ===================  ======  ==========  ===============================================
 
 Status and error log
@@ -2122,13 +2123,17 @@ register          bits  field       access  meaning
 ``CHN_CNT_CTRL``  1     ``CLEAR``   WO      one zeroes every counter
 ================  ====  ==========  ======  ========================
 
-The 32-bit counters wrap. The 48-bit counters read as two words, bits 31:0 at the lower offset
-and bits 47:32 in bits 15:0 of the upper one. A counter counts an event one cycle after the
+Every counter covers the 2^32 cycles (9.5 s at 450 MHz) of ``CHN_CNT_CYCLE``. The event counters
+and ``CHN_CNT_CYCLE`` are 32 bits wide, because no event is counted more than once a cycle.
+``CHN_CNT_OCC`` adds up to 64 a cycle and is 38 bits wide. It reads as two words, bits 31:0 at 0x48
+and bits 37:32 in bits 5:0 of 0x4C. Every counter wraps, and software that samples the counters
+at least once per wrap loses no count. A counter counts an event one cycle after the
 channel reports it, and ``CLEAR`` acts one cycle after its write. Writing ``ENABLE`` as zero stops
 every counter in the same cycle, so the
 values read afterwards form one snapshot. Software stops the counters, reads them, and writes
-``CLEAR`` and ``ENABLE`` together to start a new interval. A read of a running 48-bit counter may
-combine the two words of different cycles.
+``CLEAR`` and ``ENABLE`` together to start a new interval. A read of a running counter may miss a
+carry into bits 31:24 of ``CHN_CNT_CYCLE`` or bits 37:24 of ``CHN_CNT_OCC`` for one cycle, and a
+read of the running ``CHN_CNT_OCC`` may combine the two words of different cycles.
 
 The measures of the channel follow from one snapshot:
 

@@ -53,8 +53,7 @@
 #define LBN_CHN_CNT_WR_BEAT     0x34u
 #define LBN_CHN_CNT_REF         0x38u
 #define LBN_CHN_CNT_RFM         0x3Cu
-#define LBN_CHN_CNT_CYCLE_LO    0x40u
-#define LBN_CHN_CNT_CYCLE_HI    0x44u
+#define LBN_CHN_CNT_CYCLE       0x40u
 #define LBN_CHN_CNT_OCC_LO      0x48u
 #define LBN_CHN_CNT_OCC_HI      0x4Cu
 
@@ -295,7 +294,8 @@
 #define LBN_CHN_CNT_CTRL_CLEAR_SHIFT     1
 #define LBN_CHN_CNT_CTRL_CLEAR_MASK      0x00000002u
 
-/* CHN_CNT_CYCLE_HI and CHN_CNT_OCC_HI hold bits 47:32 of their counters */
-#define LBN_CHN_CNT_HI_MASK              0x0000FFFFu
+/* counter widths: CHN_CNT_CYCLE and the event counters 32 bits, CHN_CNT_OCC 38 bits,
+   whose bits 37:32 are CHN_CNT_OCC_HI bits 5:0 */
+#define LBN_CHN_CNT_OCC_HI_MASK          0x0000003Fu
 
 #endif

@@ -23,9 +23,11 @@ module lbn_chan_regs
 
   localparam int unsigned IrqW = 5;
   localparam int unsigned EventCountW = 32;
-  localparam int unsigned HalfCountW = 24;
-  localparam int unsigned WideCountW = 2 * HalfCountW;
+  localparam int unsigned LowCountW = 24;
+  localparam int unsigned CycleHighW = EventCountW - LowCountW;
   localparam int unsigned OccW = 7;
+  localparam int unsigned OccCountW = EventCountW + OccW - 1;
+  localparam int unsigned OccHighW = OccCountW - LowCountW;
   localparam int unsigned LogCountW = 16;
   localparam int unsigned WordW = CREG_ADDR_W - 2;
 
@@ -46,7 +48,6 @@ module lbn_chan_regs
   localparam logic [WordW-1:0] CntRefWord = 6'h0e;
   localparam logic [WordW-1:0] CntRfmWord = 6'h0f;
   localparam logic [WordW-1:0] CntCycleLoWord = 6'h10;
-  localparam logic [WordW-1:0] CntCycleHiWord = 6'h11;
   localparam logic [WordW-1:0] CntOccLoWord = 6'h12;
   localparam logic [WordW-1:0] CntOccHiWord = 6'h13;
 
@@ -201,8 +202,8 @@ module lbn_chan_regs
   logic [EventCountW-1:0] cnt_wr_beat;
   logic [EventCountW-1:0] cnt_ref;
   logic [EventCountW-1:0] cnt_rfm;
-  logic [ WideCountW-1:0] cnt_cycle;
-  logic [ WideCountW-1:0] cnt_occ;
+  logic [EventCountW-1:0] cnt_cycle;
+  logic [  OccCountW-1:0] cnt_occ;
 
   if (COUNTERS_EN) begin : gen_counters
     typedef struct packed {
@@ -227,16 +228,19 @@ module lbn_chan_regs
     logic       [EventCountW-1:0] wr_beat_q;
     logic       [EventCountW-1:0] ref_q;
     logic       [EventCountW-1:0] rfm_q;
-    logic       [ HalfCountW-1:0] cycle_low_q;
-    logic       [ HalfCountW-1:0] cycle_high_q;
+    logic       [  LowCountW-1:0] cycle_low_q;
+    logic       [ CycleHighW-1:0] cycle_high_q;
     logic                         cycle_carry_q;
-    logic       [   HalfCountW:0] cycle_low_sum;
-    logic       [ HalfCountW-1:0] occ_low_q;
-    logic       [ HalfCountW-1:0] occ_high_q;
+    logic       [    LowCountW:0] cycle_low_sum;
+    logic       [  LowCountW-1:0] occ_low_q;
+    logic       [   OccHighW-1:0] occ_high_q;
     logic                         occ_carry_q;
-    logic       [   HalfCountW:0] occ_low_sum;
+    logic       [    LowCountW:0] occ_low_sum;
+
+    logic       [EventCountW-1:0] keep;
 
     assign step = enable_q && !clear_q;
+    assign keep = {EventCountW{!clear_q}};
 
     // event stage
     always_ff @(posedge clk or negedge rst_n) begin
@@ -265,6 +269,7 @@ module lbn_chan_regs
       end
     end
 
+    // Each counter adds its event bit and is masked by the clear, so no bit needs an enable.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         act_q     <= '0;
@@ -274,29 +279,21 @@ module lbn_chan_regs
         wr_beat_q <= '0;
         ref_q     <= '0;
         rfm_q     <= '0;
-      end else if (clear_q) begin
-        act_q     <= '0;
-        rd_line_q <= '0;
-        wr_line_q <= '0;
-        rd_beat_q <= '0;
-        wr_beat_q <= '0;
-        ref_q     <= '0;
-        rfm_q     <= '0;
-      end else if (step) begin
-        if (evt_q.act) act_q <= act_q + 1'b1;
-        if (evt_q.rd_line) rd_line_q <= rd_line_q + 1'b1;
-        if (evt_q.wr_line) wr_line_q <= wr_line_q + 1'b1;
-        if (evt_q.rd_beat) rd_beat_q <= rd_beat_q + 1'b1;
-        if (evt_q.wr_beat) wr_beat_q <= wr_beat_q + 1'b1;
-        if (evt_q.refresh) ref_q <= ref_q + 1'b1;
-        if (evt_q.rfm) rfm_q <= rfm_q + 1'b1;
+      end else begin
+        act_q     <= (act_q + EventCountW'(step && evt_q.act)) & keep;
+        rd_line_q <= (rd_line_q + EventCountW'(step && evt_q.rd_line)) & keep;
+        wr_line_q <= (wr_line_q + EventCountW'(step && evt_q.wr_line)) & keep;
+        rd_beat_q <= (rd_beat_q + EventCountW'(step && evt_q.rd_beat)) & keep;
+        wr_beat_q <= (wr_beat_q + EventCountW'(step && evt_q.wr_beat)) & keep;
+        ref_q     <= (ref_q + EventCountW'(step && evt_q.refresh)) & keep;
+        rfm_q     <= (rfm_q + EventCountW'(step && evt_q.rfm)) & keep;
       end
     end
 
-    // The 48-bit counters add into their upper half one cycle after the lower half carries,
-    // which keeps each add within 24 bits. A stopped counter still takes its last carry.
+    // The cycle and occupancy counters add into their upper bits one cycle after the lower
+    // 24 bits carry, to keep each add short. A stopped counter still takes its last carry.
     assign cycle_low_sum = cycle_low_q + 1'b1;
-    assign occ_low_sum   = occ_low_q + HalfCountW'(evt_q.occ);
+    assign occ_low_sum   = occ_low_q + LowCountW'(evt_q.occ);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -314,12 +311,12 @@ module lbn_chan_regs
         occ_high_q    <= '0;
         occ_carry_q   <= 1'b0;
       end else begin
-        if (step) cycle_low_q <= cycle_low_sum[HalfCountW-1:0];
-        if (step || cycle_carry_q) cycle_carry_q <= step && cycle_low_sum[HalfCountW];
+        if (step) cycle_low_q <= cycle_low_sum[LowCountW-1:0];
+        if (step || cycle_carry_q) cycle_carry_q <= step && cycle_low_sum[LowCountW];
         if (cycle_carry_q) cycle_high_q <= cycle_high_q + 1'b1;
 
-        if (step && |evt_q.occ) occ_low_q <= occ_low_sum[HalfCountW-1:0];
-        if (step || occ_carry_q) occ_carry_q <= step && occ_low_sum[HalfCountW];
+        if (step && |evt_q.occ) occ_low_q <= occ_low_sum[LowCountW-1:0];
+        if (step || occ_carry_q) occ_carry_q <= step && occ_low_sum[LowCountW];
         if (occ_carry_q) occ_high_q <= occ_high_q + 1'b1;
       end
     end
@@ -347,9 +344,9 @@ module lbn_chan_regs
     assign cnt_occ     = '0;
   end
 
-  // read data, one cycle after the access
+  // read data
+  logic [     WordW-1:0] read_word_q;
   logic [APB_DATA_W-1:0] rdata;
-  logic [APB_DATA_W-1:0] rdata_q;
 
   function automatic logic [APB_DATA_W-1:0] ecc_log_word(ecc_log_t entry);
     logic [APB_DATA_W-1:0] value;
@@ -359,9 +356,19 @@ module lbn_chan_regs
     return value;
   endfunction
 
+  // Only the word is registered, so the data of an access is that of the next cycle,
+  // which is when the group takes it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_word_q <= '0;
+    end else if (read_en) begin
+      read_word_q <= word;
+    end
+  end
+
   always_comb begin
     rdata = '0;
-    case (word)
+    case (read_word_q)
       IrqStatusWord: rdata[IrqW-1:0] = irq_status_q;
       IrqEnableWord: rdata[IrqW-1:0] = irq_enable_q;
       EccFirstWord: rdata = ecc_log_word(ecc_first);
@@ -379,22 +386,13 @@ module lbn_chan_regs
       CntWrBeatWord: rdata = cnt_wr_beat;
       CntRefWord: rdata = cnt_ref;
       CntRfmWord: rdata = cnt_rfm;
-      CntCycleLoWord: rdata = cnt_cycle[APB_DATA_W-1:0];
-      CntCycleHiWord: rdata = APB_DATA_W'(cnt_cycle[WideCountW-1:APB_DATA_W]);
+      CntCycleLoWord: rdata = cnt_cycle;
       CntOccLoWord: rdata = cnt_occ[APB_DATA_W-1:0];
-      CntOccHiWord: rdata = APB_DATA_W'(cnt_occ[WideCountW-1:APB_DATA_W]);
+      CntOccHiWord: rdata = APB_DATA_W'(cnt_occ[OccCountW-1:APB_DATA_W]);
       default: rdata = '0;
     endcase
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rdata_q <= '0;
-    end else if (read_en) begin
-      rdata_q <= rdata;
-    end
-  end
-
-  assign chn_grp_reg_rdata = rdata_q;
+  assign chn_grp_reg_rdata = rdata;
 
 endmodule

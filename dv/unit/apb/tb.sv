@@ -1243,7 +1243,7 @@ module tb;
     read_expect(base + addr_of("LBN_CHN_CNT_RFM"), 32'(rfm), '1, "rfm");
     read_wide(base + addr_of("LBN_CHN_CNT_OCC_LO"), wide);
     check(wide == 48'(occ), $sformatf("occupancy %0d, expected %0d", wide, occ));
-    read_wide(base + addr_of("LBN_CHN_CNT_CYCLE_LO"), wide);
+    read_wide(base + addr_of("LBN_CHN_CNT_CYCLE"), wide);
     if (COUNTERS_EN) begin
       check(wide == 48'(cycle_count), $sformatf("cycles %0d, expected %0d", wide, cycle_count));
       check(cycle_count >= 64'(cycles), "cycle window shorter than the event window");
@@ -1253,10 +1253,10 @@ module tb;
 
     // frozen counters stay, clear zeroes them
     wait_clk(50);
-    read_expect(base + addr_of("LBN_CHN_CNT_CYCLE_LO"), 32'(wide), '1, "frozen cycles");
+    read_expect(base + addr_of("LBN_CHN_CNT_CYCLE"), 32'(wide), '1, "frozen cycles");
     write_ok(base + addr_of("LBN_CHN_CNT_CTRL"), addr_of("LBN_CHN_CNT_CTRL_CLEAR_MASK"));
     read_expect(base + addr_of("LBN_CHN_CNT_ACT"), 0, '1, "cleared");
-    read_expect(base + addr_of("LBN_CHN_CNT_CYCLE_LO"), 0, '1, "cleared cycles");
+    read_expect(base + addr_of("LBN_CHN_CNT_CYCLE"), 0, '1, "cleared cycles");
 
     // carries into the upper halves with a constant occupancy, once in the middle of the
     // interval and once in the cycle that stops the counters
@@ -1286,7 +1286,7 @@ module tb;
       cycle_watch = 1'b0;
       @(negedge clk);
       evt_stand_in[channel] = '0;
-      read_wide(base + addr_of("LBN_CHN_CNT_CYCLE_LO"), wide);
+      read_wide(base + addr_of("LBN_CHN_CNT_CYCLE"), wide);
       check(wide == 48'h1000000 + 48'(cycle_count), $sformatf(
             "pass %0d: cycles across a carry %h, expected %h",
             pass,
