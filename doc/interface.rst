@@ -2059,8 +2059,8 @@ Channel registers
 
 Each window is served by the channel's own register block (``lbn_chan_regs``) on the
 ``grp_chn_reg_*`` ports. A write takes effect in the cycle of the access. Read data is returned
-in the next cycle and shows the register as it is in that cycle. Offsets 0x1C and 0x50 to
-0xFC are unmapped, and 0x44 reads as zero.
+in the next cycle and shows the register as it is in that cycle. Offsets 0x50 to 0xFC are
+unmapped, and 0x44 reads as zero.
 
 ======  ===================  ======  ==========  ===============================================
 offset  register             access  reset       content
@@ -2072,6 +2072,7 @@ offset  register             access  reset       content
 0x10    ``CHN_ECC_COUNT``    RO      0x00000000  single- and double-bit error counts
 0x14    ``CHN_PROTO_LOG``    RO      0x00000000  latest protocol error
 0x18    ``CHN_LOG_CTRL``     WO      0x00000000  bit 0 clears the error log
+0x1C    ``CHN_SCRUB_ADDR``   RW      0x00000000  next patrol-scrub line address
 0x20    ``CHN_CNT_CTRL``     RW, WO  0x00000001  counter enable and clear
 0x24    ``CHN_CNT_ACT``      RO      0           ACT commands
 0x28    ``CHN_CNT_RD_LINE``  RO      0           lines read from DRAM
@@ -2109,6 +2110,15 @@ at the end of the cycle in which the channel reports it. Writing one to ``CHN_LO
 ``CHN_ECC_LAST``, ``CHN_ECC_COUNT`` and ``CHN_PROTO_LOG``. The status bits are cleared only by
 their W1C writes. Without ECC the ECC log reads as zero and bits 0, 1 and 4 of the status and
 enable registers are reserved.
+
+Patrol-scrub address
+^^^^^^^^^^^^^^^^^^^^
+
+``CHN_SCRUB_ADDR`` bits 20:0 hold a channel line address (row in 20:5, bank in 4:2, line column
+in 1:0), and the other bits read as zero. A write sets the address of the scrubber's next patrol
+read. A patrol read that the scrubber has already requested keeps its own address, the next read
+uses the written address and the patrol continues upward from it. A read returns the address of
+the next patrol read. The register is reserved without ECC.
 
 Counters
 ^^^^^^^^

@@ -45,6 +45,7 @@
 #define LBN_CHN_ECC_COUNT       0x10u
 #define LBN_CHN_PROTO_LOG       0x14u
 #define LBN_CHN_LOG_CTRL        0x18u
+#define LBN_CHN_SCRUB_ADDR      0x1Cu
 #define LBN_CHN_CNT_CTRL        0x20u
 #define LBN_CHN_CNT_ACT         0x24u
 #define LBN_CHN_CNT_RD_LINE     0x28u
@@ -89,6 +90,7 @@
 #define LBN_CHN_ECC_COUNT_RESET     0x00000000u
 #define LBN_CHN_PROTO_LOG_RESET     0x00000000u
 #define LBN_CHN_LOG_CTRL_RESET      0x00000000u
+#define LBN_CHN_SCRUB_ADDR_RESET    0x00000000u
 #define LBN_CHN_CNT_CTRL_RESET      0x00000001u
 
 /* ID */
@@ -293,6 +295,10 @@
 #define LBN_CHN_CNT_CTRL_ENABLE_MASK     0x00000001u
 #define LBN_CHN_CNT_CTRL_CLEAR_SHIFT     1
 #define LBN_CHN_CNT_CTRL_CLEAR_MASK      0x00000002u
+
+/* CHN_SCRUB_ADDR, next patrol line address: row 20:5, bank 4:2, column 1:0 */
+#define LBN_CHN_SCRUB_ADDR_ADDR_SHIFT    0
+#define LBN_CHN_SCRUB_ADDR_ADDR_MASK     0x001FFFFFu
 
 /* counter widths: CHN_CNT_CYCLE and the event counters 32 bits, CHN_CNT_OCC 38 bits,
    whose bits 37:32 are CHN_CNT_OCC_HI bits 5:0 */

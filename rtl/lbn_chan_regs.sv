@@ -18,7 +18,10 @@ module lbn_chan_regs
     input  logic      [ APB_DATA_W-1:0] grp_chn_reg_wdata,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic      [ APB_DATA_W-1:0] chn_grp_reg_rdata,
-    output logic                        chn_grp_irq
+    output logic                        chn_grp_irq,
+    output logic                        crg_dp_scrub_load,
+    output line_addr_t                  crg_dp_scrub_addr,
+    input  line_addr_t                  dp_crg_scrub_next
 );
 
   localparam int unsigned IrqW = 5;
@@ -39,6 +42,7 @@ module lbn_chan_regs
   localparam logic [WordW-1:0] EccCountWord = 6'h04;
   localparam logic [WordW-1:0] ProtoLogWord = 6'h05;
   localparam logic [WordW-1:0] LogCtrlWord = 6'h06;
+  localparam logic [WordW-1:0] ScrubAddrWord = 6'h07;
   localparam logic [WordW-1:0] CntCtrlWord = 6'h08;
   localparam logic [WordW-1:0] CntActWord = 6'h09;
   localparam logic [WordW-1:0] CntRdLineWord = 6'h0a;
@@ -344,6 +348,22 @@ module lbn_chan_regs
     assign cnt_occ     = '0;
   end
 
+  // patrol-scrub address
+  line_addr_t scrub_next;
+
+  if (ECC_EN) begin : gen_scrub_addr
+    assign crg_dp_scrub_load = write_en && word == ScrubAddrWord;
+    assign crg_dp_scrub_addr = grp_chn_reg_wdata[LINE_ADDR_W-1:0];
+    assign scrub_next        = dp_crg_scrub_next;
+  end else begin : gen_no_scrub_addr
+    logic unused_scrub;
+
+    assign crg_dp_scrub_load = 1'b0;
+    assign crg_dp_scrub_addr = '0;
+    assign scrub_next        = '0;
+    assign unused_scrub      = ^dp_crg_scrub_next;
+  end
+
   // read data
   logic [     WordW-1:0] read_word_q;
   logic [APB_DATA_W-1:0] rdata;
@@ -378,6 +398,7 @@ module lbn_chan_regs
         rdata[TAG_W-1:0]   = proto_tag_q;
         rdata[LogValidBit] = proto_valid_q;
       end
+      ScrubAddrWord: rdata[LINE_ADDR_W-1:0] = scrub_next;
       CntCtrlWord: rdata[0] = cnt_enable;
       CntActWord: rdata = cnt_act;
       CntRdLineWord: rdata = cnt_rd_line;

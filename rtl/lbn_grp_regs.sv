@@ -72,7 +72,7 @@ module lbn_grp_regs
 
   // channel window offsets
   localparam int unsigned ChanWordW = CREG_ADDR_W - 2;
-  localparam logic [ChanWordW-1:0] ChanLastLogWord = 6'h06;
+  localparam logic [ChanWordW-1:0] ChanLastStatusWord = 6'h07;
   localparam logic [ChanWordW-1:0] ChanFirstCntWord = 6'h08;
   localparam logic [ChanWordW-1:0] ChanLastCntWord = 6'h13;
 
@@ -494,7 +494,7 @@ module lbn_grp_regs
   // channel windows
   logic chan_mapped;
 
-  assign chan_mapped = chan_word <= ChanLastLogWord ||
+  assign chan_mapped = chan_word <= ChanLastStatusWord ||
       (chan_word >= ChanFirstCntWord && chan_word <= ChanLastCntWord);
 
   always_comb begin

@@ -70,6 +70,7 @@ module tb;
 
   localparam int FlagChannel = 1;
   localparam int FlagVolatile = 2;
+  localparam int FlagLive = 32;
   localparam int FlagTset = 16;
 
   // clocks and resets
@@ -703,7 +704,7 @@ module tb;
         'h00a0,
         'h00e0,
         'h0ffc,
-        'h101c,
+        'h10fc,
         'h1050,
         'h1058,
         'h17fc,
@@ -727,7 +728,9 @@ module tb;
       logic [31:0] wdata;
       bit error;
       int addr = regs[index].addr;
+      // a live register reads its source, which test_scrub_addr drives
       if (regs[index].rw == 0 || regs[index].w1c != 0) continue;
+      if ((regs[index].flags & FlagLive) != 0) continue;
       wdata = $urandom();
       if (addr == addr_of("LBN_TSET_CTRL")) wdata &= ~addr_of("LBN_TSET_CTRL_APPLY_MASK");
       apb_write(addr, wdata, error);
@@ -741,6 +744,7 @@ module tb;
     foreach (regs[index]) begin
       int addr = regs[index].addr;
       if (regs[index].rw == 0 || regs[index].w1c != 0) continue;
+      if ((regs[index].flags & FlagLive) != 0) continue;
       read_expect(addr, written_or_reset(addr), '1, "read back");
     end
     check_cfg_outputs("settings outputs");
@@ -991,6 +995,61 @@ module tb;
     check(pwr_ack && pwr_state == PWR_ACTIVE, "back to active");
     write_ok(addr_of("LBN_IRQ_STATUS"), done_mask);
     release_stand_ins();
+  endtask
+
+  // patrol-scrub address, loaded into the datapath and read back from it
+  int scrub_loads[NUM_CHANNELS];
+  line_addr_t scrub_load_addr[NUM_CHANNELS];
+  int scrub_force_channel = -1;
+  line_addr_t scrub_next_stand_in;
+
+  for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : gen_scrub
+    always @(posedge clk) begin
+      if (dut.gen_channel[channel].u_channel.u_chan_regs.crg_dp_scrub_load) begin
+        scrub_loads[channel]++;
+        scrub_load_addr[channel] = dut.gen_channel[channel].u_channel.u_chan_regs.crg_dp_scrub_addr;
+      end
+    end
+
+    always @(scrub_force_channel or scrub_next_stand_in) begin
+      if (scrub_force_channel == channel)
+        force dut.gen_channel[channel].u_channel.u_chan_regs.dp_crg_scrub_next = scrub_next_stand_in;
+      else release dut.gen_channel[channel].u_channel.u_chan_regs.dp_crg_scrub_next;
+    end
+  end
+
+  task automatic test_scrub_addr();
+    int channel = $urandom_range(0, NUM_CHANNELS - 1);
+    int addr = lbn_addr_chn(channel, addr_of("LBN_CHN_SCRUB_ADDR"));
+    int mask = addr_of("LBN_CHN_SCRUB_ADDR_ADDR_MASK");
+    write_ok(addr_of("LBN_SCRUB_CTRL"), 0);
+    for (int pass = 0; pass < 4; pass++) begin
+      logic [31:0] wdata = $urandom();
+      logic [31:0] expected = ECC_EN ? (wdata & mask) : 0;
+      for (int other = 0; other < NUM_CHANNELS; other++) scrub_loads[other] = 0;
+      write_ok(addr, wdata);
+      wait_clk(2);
+      for (int other = 0; other < NUM_CHANNELS; other++) begin
+        int loads = (other == channel && ECC_EN) ? 1 : 0;
+        check(scrub_loads[other] == loads, $sformatf(
+              "channel %0d: %0d scrub-address loads for one write", other, scrub_loads[other]));
+      end
+      if (ECC_EN) begin
+        check(32'(scrub_load_addr[channel]) == expected, $sformatf(
+              "scrub address %h loaded for %h", scrub_load_addr[channel], wdata));
+      end
+
+      // with the scrubber off the next patrol line is the written one
+      read_expect(addr, expected, '1, "scrub address read back");
+
+      // the read shows the datapath's address, not the written value
+      scrub_next_stand_in = line_addr_t'($urandom());
+      scrub_force_channel = channel;
+      read_expect(addr, ECC_EN ? 32'(scrub_next_stand_in) : 0, '1, "next patrol address");
+      scrub_force_channel = -1;
+      channel = (channel + 1 + $urandom_range(0, NUM_CHANNELS - 2)) % NUM_CHANNELS;
+      addr = lbn_addr_chn(channel, addr_of("LBN_CHN_SCRUB_ADDR"));
+    end
   endtask
 
   // channel events, forced for one cycle at a time
@@ -1466,6 +1525,7 @@ module tb;
     test_apply();
     test_power();
     test_power_ack();
+    test_scrub_addr();
     test_interrupts();
     test_error_log();
     test_counters();
