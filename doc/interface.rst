@@ -1329,6 +1329,8 @@ Requests in per-bank mode
 
 A bank is loaded while its bank queue holds a line or either transaction queue holds a transaction for it (``txq_bke_pend_hit`` or ``txq_bke_pend_miss``). The channel is idle in normal operation when the transaction queues and the ingress are empty, no request is offered and no read is outstanding.
 
+The four refresh and RFM requests are registered. Each is high in the cycle after its condition below holds, judged on the debt, activation count, settings and inputs of that cycle. A request therefore stays high for one cycle after the refresh or RFMpb that pays it.
+
 .. list-table::
    :header-rows: 1
 
@@ -1359,7 +1361,7 @@ With RFM built in, each bank keeps a 9-bit activation count, updated in every cy
 
     count = max(0, count - ``rfm_ref_decrement`` x [bank refreshed] - ``rfm_threshold`` x [RFMpb to the bank]) + [ACT to the bank]
 
-The count saturates at 511. A count at ``rfm_threshold`` raises ``mnt_bke_rfm_req``, which the bank engine treats like an urgent refresh: no further ACT to the bank, its row hits finish, and it is closed and given an RFMpb. A count at ``rfm_ref_decrement`` makes the bank urgent for a refresh, pulled in if need be. That refresh is owed anyway, and it keeps a bank that activates often from postponing its refreshes while its count climbs to the RFM threshold. At the defaults (threshold 96, decrement 80) a bank that gets fewer than 80 activations per tREFI is therefore never given an RFMpb.
+The count saturates at 511. A count at ``rfm_threshold`` raises ``mnt_bke_rfm_req`` in the next cycle, which the bank engine treats like an urgent refresh: no further ACT to the bank, its row hits finish, and it is closed and given an RFMpb. A count at ``rfm_ref_decrement`` makes the bank urgent for a refresh, pulled in if need be. That refresh is owed anyway, and it keeps a bank that activates often from postponing its refreshes while its count climbs to the RFM threshold. At the defaults (threshold 96, decrement 80) a bank that gets fewer than 80 activations per tREFI is therefore never given an RFMpb.
 
 The device allows 192 activations by its own count (+1 per ACT, -80 per refresh, -96 per RFMpb, never below 0). With ``rfm_threshold`` at most 96 and ``rfm_ref_decrement`` at most 80, the controller's count is never below the device's, and no ACT is issued at a count of ``rfm_threshold``, so the device stays at or below 96. Larger settings, ``rfm_en`` = 0, ``rfm_threshold`` = 0 and builds without RFM do not keep the device within its limit.
 
@@ -2011,8 +2013,20 @@ self-refresh. The value 3 counts as self-refresh. The deeper of the two requests
 channel as ``grp_chn_pwr_req``, two ``clk`` cycles after a change of the port or one cycle after the
 register write. ``pwr_state`` is the state that every channel reports on ``chn_grp_pwr_state``,
 updated one cycle after all eight agree and held while they disagree. ``pwr_ack`` is high one
-cycle after every channel reports the state in ``grp_chn_pwr_req``. ``IRQ_STATUS.PSTATE_DONE`` is
-set when ``pwr_ack`` rises.
+cycle after every channel meets ``grp_chn_pwr_req``. ``IRQ_STATUS.PSTATE_DONE`` is set when
+``pwr_ack`` rises.
+
+=======================  ==================================================================
+``grp_chn_pwr_req``      a channel meets it while it reports
+=======================  ==================================================================
+``PWR_ACTIVE``           ``PWR_ACTIVE``, ``PWR_POWER_DOWN`` while ``pd_en`` = 1, or
+                         ``PWR_SELF_REF`` while ``sr_en`` = 1
+``PWR_POWER_DOWN``       ``PWR_POWER_DOWN``
+``PWR_SELF_REF``         ``PWR_SELF_REF``
+=======================  ==================================================================
+
+A channel that entered power-down or self-refresh on its own idle timer leaves it at the next
+request, so with active requested it counts as active and ``pwr_ack`` stays high while it sleeps.
 
 =================  =====  ==========  =====  ===================
 register           bits   field       reset  meaning
@@ -2046,8 +2060,9 @@ Channel registers
 ~~~~~~~~~~~~~~~~~
 
 Each window is served by the channel's own register block (``lbn_chan_regs``) on the
-``grp_chn_reg_*`` ports. A write takes effect in the cycle of the access and read data is returned
-in the next cycle. Offsets 0x1C and 0x50 to 0xFC are unmapped.
+``grp_chn_reg_*`` ports. A write takes effect in the cycle of the access. Read data is returned
+in the next cycle and shows the register as it is in that cycle. Offsets 0x50 to 0xFC are
+unmapped, and 0x44 reads as zero.
 
 ======  ===================  ======  ==========  ===============================================
 offset  register             access  reset       content
@@ -2059,6 +2074,7 @@ offset  register             access  reset       content
 0x10    ``CHN_ECC_COUNT``    RO      0x00000000  single- and double-bit error counts
 0x14    ``CHN_PROTO_LOG``    RO      0x00000000  latest protocol error
 0x18    ``CHN_LOG_CTRL``     WO      0x00000000  bit 0 clears the error log
+0x1C    ``CHN_SCRUB_ADDR``   RW      0x00000000  next patrol-scrub line address
 0x20    ``CHN_CNT_CTRL``     RW, WO  0x00000001  counter enable and clear
 0x24    ``CHN_CNT_ACT``      RO      0           ACT commands
 0x28    ``CHN_CNT_RD_LINE``  RO      0           lines read from DRAM
@@ -2067,8 +2083,8 @@ offset  register             access  reset       content
 0x34    ``CHN_CNT_WR_BEAT``  RO      0           512-bit write beats on the DFI
 0x38    ``CHN_CNT_REF``      RO      0           REFpb and REFab commands
 0x3C    ``CHN_CNT_RFM``      RO      0           RFMpb commands
-0x40    ``CHN_CNT_CYCLE``    RO      0           controller cycles, 48 bits in two words
-0x48    ``CHN_CNT_OCC``      RO      0           sum of read- and write-queue occupancy, 48 bits
+0x40    ``CHN_CNT_CYCLE``    RO      0           controller cycles, 32 bits
+0x48    ``CHN_CNT_OCC``      RO      0           sum of read- and write-queue occupancy, 38 bits
 ======  ===================  ======  ==========  ===============================================
 
 Status and error log
@@ -2097,6 +2113,15 @@ at the end of the cycle in which the channel reports it. Writing one to ``CHN_LO
 their W1C writes. Without ECC the ECC log reads as zero and bits 0, 1 and 4 of the status and
 enable registers are reserved.
 
+Patrol-scrub address
+^^^^^^^^^^^^^^^^^^^^
+
+``CHN_SCRUB_ADDR`` bits 20:0 hold a channel line address (row in 20:5, bank in 4:2, line column
+in 1:0), and the other bits read as zero. A write sets the address of the scrubber's next patrol
+read. A patrol read that the scrubber has already requested keeps its own address, the next read
+uses the written address and the patrol continues upward from it. A read returns the address of
+the next patrol read. The register is reserved without ECC.
+
 Counters
 ^^^^^^^^
 
@@ -2110,13 +2135,17 @@ register          bits  field       access  meaning
 ``CHN_CNT_CTRL``  1     ``CLEAR``   WO      one zeroes every counter
 ================  ====  ==========  ======  ========================
 
-The 32-bit counters wrap. The 48-bit counters read as two words, bits 31:0 at the lower offset
-and bits 47:32 in bits 15:0 of the upper one. A counter counts an event one cycle after the
+Every counter covers the 2^32 cycles (9.5 s at 450 MHz) of ``CHN_CNT_CYCLE``. The event counters
+and ``CHN_CNT_CYCLE`` are 32 bits wide, because no event is counted more than once a cycle.
+``CHN_CNT_OCC`` adds up to 64 a cycle and is 38 bits wide. It reads as two words, bits 31:0 at 0x48
+and bits 37:32 in bits 5:0 of 0x4C. Every counter wraps, and software that samples the counters
+at least once per wrap loses no count. A counter counts an event one cycle after the
 channel reports it, and ``CLEAR`` acts one cycle after its write. Writing ``ENABLE`` as zero stops
 every counter in the same cycle, so the
 values read afterwards form one snapshot. Software stops the counters, reads them, and writes
-``CLEAR`` and ``ENABLE`` together to start a new interval. A read of a running 48-bit counter may
-combine the two words of different cycles.
+``CLEAR`` and ``ENABLE`` together to start a new interval. A read of a running counter may miss a
+carry into bits 31:24 of ``CHN_CNT_CYCLE`` or bits 37:24 of ``CHN_CNT_OCC`` for one cycle, and a
+read of the running ``CHN_CNT_OCC`` may combine the two words of different cycles.
 
 The measures of the channel follow from one snapshot:
 

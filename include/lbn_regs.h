@@ -45,6 +45,7 @@
 #define LBN_CHN_ECC_COUNT       0x10u
 #define LBN_CHN_PROTO_LOG       0x14u
 #define LBN_CHN_LOG_CTRL        0x18u
+#define LBN_CHN_SCRUB_ADDR      0x1Cu
 #define LBN_CHN_CNT_CTRL        0x20u
 #define LBN_CHN_CNT_ACT         0x24u
 #define LBN_CHN_CNT_RD_LINE     0x28u
@@ -53,8 +54,7 @@
 #define LBN_CHN_CNT_WR_BEAT     0x34u
 #define LBN_CHN_CNT_REF         0x38u
 #define LBN_CHN_CNT_RFM         0x3Cu
-#define LBN_CHN_CNT_CYCLE_LO    0x40u
-#define LBN_CHN_CNT_CYCLE_HI    0x44u
+#define LBN_CHN_CNT_CYCLE       0x40u
 #define LBN_CHN_CNT_OCC_LO      0x48u
 #define LBN_CHN_CNT_OCC_HI      0x4Cu
 
@@ -90,6 +90,7 @@
 #define LBN_CHN_ECC_COUNT_RESET     0x00000000u
 #define LBN_CHN_PROTO_LOG_RESET     0x00000000u
 #define LBN_CHN_LOG_CTRL_RESET      0x00000000u
+#define LBN_CHN_SCRUB_ADDR_RESET    0x00000000u
 #define LBN_CHN_CNT_CTRL_RESET      0x00000001u
 
 /* ID */
@@ -295,7 +296,12 @@
 #define LBN_CHN_CNT_CTRL_CLEAR_SHIFT     1
 #define LBN_CHN_CNT_CTRL_CLEAR_MASK      0x00000002u
 
-/* CHN_CNT_CYCLE_HI and CHN_CNT_OCC_HI hold bits 47:32 of their counters */
-#define LBN_CHN_CNT_HI_MASK              0x0000FFFFu
+/* CHN_SCRUB_ADDR, next patrol line address: row 20:5, bank 4:2, column 1:0 */
+#define LBN_CHN_SCRUB_ADDR_ADDR_SHIFT    0
+#define LBN_CHN_SCRUB_ADDR_ADDR_MASK     0x001FFFFFu
+
+/* counter widths: CHN_CNT_CYCLE and the event counters 32 bits, CHN_CNT_OCC 38 bits,
+   whose bits 37:32 are CHN_CNT_OCC_HI bits 5:0 */
+#define LBN_CHN_CNT_OCC_HI_MASK          0x0000003Fu
 
 #endif

@@ -72,7 +72,7 @@ module lbn_grp_regs
 
   // channel window offsets
   localparam int unsigned ChanWordW = CREG_ADDR_W - 2;
-  localparam logic [ChanWordW-1:0] ChanLastLogWord = 6'h06;
+  localparam logic [ChanWordW-1:0] ChanLastStatusWord = 6'h07;
   localparam logic [ChanWordW-1:0] ChanFirstCntWord = 6'h08;
   localparam logic [ChanWordW-1:0] ChanLastCntWord = 6'h13;
 
@@ -387,9 +387,14 @@ module lbn_grp_regs
     pwr_reg     = pwr_clamp(pstate_req_q);
     pwr_agree   = 1'b1;
     pwr_reached = 1'b1;
+    // With active requested, a channel in an automatic power-down or self-refresh counts as
+    // there, because it leaves that state by itself at the next request.
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-      pwr_agree   = pwr_agree && chn_grp_pwr_state[channel] == chn_grp_pwr_state[0];
-      pwr_reached = pwr_reached && chn_grp_pwr_state[channel] == pwr_target_q;
+      pwr_agree = pwr_agree && chn_grp_pwr_state[channel] == chn_grp_pwr_state[0];
+      pwr_reached = pwr_reached && (chn_grp_pwr_state[channel] == pwr_target_q
+          || (pwr_target_q == PWR_ACTIVE
+          && ((chn_grp_pwr_state[channel] == PWR_POWER_DOWN && cfg_q.pd_en)
+          || (chn_grp_pwr_state[channel] == PWR_SELF_REF && cfg_q.sr_en))));
     end
   end
 
@@ -489,7 +494,7 @@ module lbn_grp_regs
   // channel windows
   logic chan_mapped;
 
-  assign chan_mapped = chan_word <= ChanLastLogWord ||
+  assign chan_mapped = chan_word <= ChanLastStatusWord ||
       (chan_word >= ChanFirstCntWord && chan_word <= ChanLastCntWord);
 
   always_comb begin

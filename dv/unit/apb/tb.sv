@@ -70,6 +70,7 @@ module tb;
 
   localparam int FlagChannel = 1;
   localparam int FlagVolatile = 2;
+  localparam int FlagLive = 32;
   localparam int FlagTset = 16;
 
   // clocks and resets
@@ -703,7 +704,7 @@ module tb;
         'h00a0,
         'h00e0,
         'h0ffc,
-        'h101c,
+        'h10fc,
         'h1050,
         'h1058,
         'h17fc,
@@ -727,7 +728,9 @@ module tb;
       logic [31:0] wdata;
       bit error;
       int addr = regs[index].addr;
+      // a live register reads its source, which test_scrub_addr drives
       if (regs[index].rw == 0 || regs[index].w1c != 0) continue;
+      if ((regs[index].flags & FlagLive) != 0) continue;
       wdata = $urandom();
       if (addr == addr_of("LBN_TSET_CTRL")) wdata &= ~addr_of("LBN_TSET_CTRL_APPLY_MASK");
       apb_write(addr, wdata, error);
@@ -741,6 +744,7 @@ module tb;
     foreach (regs[index]) begin
       int addr = regs[index].addr;
       if (regs[index].rw == 0 || regs[index].w1c != 0) continue;
+      if ((regs[index].flags & FlagLive) != 0) continue;
       read_expect(addr, written_or_reset(addr), '1, "read back");
     end
     check_cfg_outputs("settings outputs");
@@ -923,6 +927,129 @@ module tb;
     check(pwr_state == PWR_ACTIVE && pwr_ack, "active not reported");
     write_ok(addr_of("LBN_IRQ_STATUS"), addr_of("LBN_IRQ_PSTATE_DONE_MASK"));
     release_stand_ins();
+  endtask
+
+  // automatic low-power states count as active for the acknowledge
+  task automatic test_power_ack();
+    int pd_ctrl = addr_of("LBN_PD_CTRL");
+    int pd_en_mask = addr_of("LBN_PD_CTRL_PD_EN_MASK");
+    int sr_en_mask = addr_of("LBN_PD_CTRL_SR_EN_MASK");
+    int done_mask = addr_of("LBN_IRQ_PSTATE_DONE_MASK");
+    int sleeper = $urandom_range(0, NUM_CHANNELS - 1);
+    force_stand_ins();
+    pwr_stand_in = {NUM_CHANNELS{PWR_ACTIVE}};
+    drive_pwr(PWR_ACTIVE);
+    write_ok(addr_of("LBN_PSTATE_REQ"), 0);
+    write_ok(pd_ctrl, pd_en_mask);
+    wait_clk(4);
+    check(pwr_ack && pwr_state == PWR_ACTIVE, "ack with every channel active");
+    write_ok(addr_of("LBN_IRQ_STATUS"), done_mask);
+
+    // power-down on idle with pd_en set
+    @(negedge clk);
+    pwr_stand_in[sleeper] = PWR_POWER_DOWN;
+    wait_clk(3);
+    check(pwr_ack, "ack dropped by an automatic power-down");
+    check(pwr_state == PWR_ACTIVE, "state moved while the channels disagree");
+    read_expect(addr_of("LBN_IRQ_STATUS"), 0, done_mask, "no power-state event while ack holds");
+
+    // without pd_en the same channel misses the request
+    write_ok(pd_ctrl, 0);
+    wait_clk(3);
+    check(!pwr_ack, "ack with a channel in power-down and pd_en clear");
+    write_ok(pd_ctrl, pd_en_mask);
+    wait_clk(3);
+    check(pwr_ack, "ack not restored with pd_en set");
+    read_expect(addr_of("LBN_IRQ_STATUS"), done_mask, done_mask, "power-state event on the rise");
+    write_ok(addr_of("LBN_IRQ_STATUS"), done_mask);
+
+    // self-refresh on idle counts only with sr_en
+    @(negedge clk);
+    pwr_stand_in[(sleeper + 1) % NUM_CHANNELS] = PWR_SELF_REF;
+    wait_clk(3);
+    check(!pwr_ack, "ack with a channel in self-refresh and sr_en clear");
+    write_ok(pd_ctrl, pd_en_mask | sr_en_mask);
+    wait_clk(3);
+    check(pwr_ack, "ack missing with sr_en set");
+
+    // every channel asleep on its own
+    @(negedge clk);
+    pwr_stand_in = {NUM_CHANNELS{PWR_POWER_DOWN}};
+    wait_clk(3);
+    check(pwr_ack && pwr_state == PWR_POWER_DOWN, "state or ack with every channel in power-down");
+
+    // an explicit power-down request still needs the state itself
+    write_ok(addr_of("LBN_PSTATE_REQ"), 1);
+    wait_clk(3);
+    check(pwr_ack, "power-down request with every channel there");
+    @(negedge clk);
+    pwr_stand_in[sleeper] = PWR_SELF_REF;
+    wait_clk(3);
+    check(!pwr_ack, "power-down request acknowledged with a channel in self-refresh");
+
+    write_ok(addr_of("LBN_PSTATE_REQ"), 0);
+    write_ok(pd_ctrl, addr_of("LBN_PD_CTRL_RESET"));
+    @(negedge clk);
+    pwr_stand_in = {NUM_CHANNELS{PWR_ACTIVE}};
+    wait_clk(3);
+    check(pwr_ack && pwr_state == PWR_ACTIVE, "back to active");
+    write_ok(addr_of("LBN_IRQ_STATUS"), done_mask);
+    release_stand_ins();
+  endtask
+
+  // patrol-scrub address, loaded into the datapath and read back from it
+  int scrub_loads[NUM_CHANNELS];
+  line_addr_t scrub_load_addr[NUM_CHANNELS];
+  int scrub_force_channel = -1;
+  line_addr_t scrub_next_stand_in;
+
+  for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : gen_scrub
+    always @(posedge clk) begin
+      if (dut.gen_channel[channel].u_channel.u_chan_regs.crg_dp_scrub_load) begin
+        scrub_loads[channel]++;
+        scrub_load_addr[channel] = dut.gen_channel[channel].u_channel.u_chan_regs.crg_dp_scrub_addr;
+      end
+    end
+
+    always @(scrub_force_channel or scrub_next_stand_in) begin
+      if (scrub_force_channel == channel)
+        force dut.gen_channel[channel].u_channel.u_chan_regs.dp_crg_scrub_next = scrub_next_stand_in;
+      else release dut.gen_channel[channel].u_channel.u_chan_regs.dp_crg_scrub_next;
+    end
+  end
+
+  task automatic test_scrub_addr();
+    int channel = $urandom_range(0, NUM_CHANNELS - 1);
+    int addr = lbn_addr_chn(channel, addr_of("LBN_CHN_SCRUB_ADDR"));
+    int mask = addr_of("LBN_CHN_SCRUB_ADDR_ADDR_MASK");
+    write_ok(addr_of("LBN_SCRUB_CTRL"), 0);
+    for (int pass = 0; pass < 4; pass++) begin
+      logic [31:0] wdata = $urandom();
+      logic [31:0] expected = ECC_EN ? (wdata & mask) : 0;
+      for (int other = 0; other < NUM_CHANNELS; other++) scrub_loads[other] = 0;
+      write_ok(addr, wdata);
+      wait_clk(2);
+      for (int other = 0; other < NUM_CHANNELS; other++) begin
+        int loads = (other == channel && ECC_EN) ? 1 : 0;
+        check(scrub_loads[other] == loads, $sformatf(
+              "channel %0d: %0d scrub-address loads for one write", other, scrub_loads[other]));
+      end
+      if (ECC_EN) begin
+        check(32'(scrub_load_addr[channel]) == expected, $sformatf(
+              "scrub address %h loaded for %h", scrub_load_addr[channel], wdata));
+      end
+
+      // with the scrubber off the next patrol line is the written one
+      read_expect(addr, expected, '1, "scrub address read back");
+
+      // the read shows the datapath's address, not the written value
+      scrub_next_stand_in = line_addr_t'($urandom());
+      scrub_force_channel = channel;
+      read_expect(addr, ECC_EN ? 32'(scrub_next_stand_in) : 0, '1, "next patrol address");
+      scrub_force_channel = -1;
+      channel = (channel + 1 + $urandom_range(0, NUM_CHANNELS - 2)) % NUM_CHANNELS;
+      addr = lbn_addr_chn(channel, addr_of("LBN_CHN_SCRUB_ADDR"));
+    end
   endtask
 
   // channel events, forced for one cycle at a time
@@ -1175,7 +1302,7 @@ module tb;
     read_expect(base + addr_of("LBN_CHN_CNT_RFM"), 32'(rfm), '1, "rfm");
     read_wide(base + addr_of("LBN_CHN_CNT_OCC_LO"), wide);
     check(wide == 48'(occ), $sformatf("occupancy %0d, expected %0d", wide, occ));
-    read_wide(base + addr_of("LBN_CHN_CNT_CYCLE_LO"), wide);
+    read_wide(base + addr_of("LBN_CHN_CNT_CYCLE"), wide);
     if (COUNTERS_EN) begin
       check(wide == 48'(cycle_count), $sformatf("cycles %0d, expected %0d", wide, cycle_count));
       check(cycle_count >= 64'(cycles), "cycle window shorter than the event window");
@@ -1185,10 +1312,10 @@ module tb;
 
     // frozen counters stay, clear zeroes them
     wait_clk(50);
-    read_expect(base + addr_of("LBN_CHN_CNT_CYCLE_LO"), 32'(wide), '1, "frozen cycles");
+    read_expect(base + addr_of("LBN_CHN_CNT_CYCLE"), 32'(wide), '1, "frozen cycles");
     write_ok(base + addr_of("LBN_CHN_CNT_CTRL"), addr_of("LBN_CHN_CNT_CTRL_CLEAR_MASK"));
     read_expect(base + addr_of("LBN_CHN_CNT_ACT"), 0, '1, "cleared");
-    read_expect(base + addr_of("LBN_CHN_CNT_CYCLE_LO"), 0, '1, "cleared cycles");
+    read_expect(base + addr_of("LBN_CHN_CNT_CYCLE"), 0, '1, "cleared cycles");
 
     // carries into the upper halves with a constant occupancy, once in the middle of the
     // interval and once in the cycle that stops the counters
@@ -1218,7 +1345,7 @@ module tb;
       cycle_watch = 1'b0;
       @(negedge clk);
       evt_stand_in[channel] = '0;
-      read_wide(base + addr_of("LBN_CHN_CNT_CYCLE_LO"), wide);
+      read_wide(base + addr_of("LBN_CHN_CNT_CYCLE"), wide);
       check(wide == 48'h1000000 + 48'(cycle_count), $sformatf(
             "pass %0d: cycles across a carry %h, expected %h",
             pass,
@@ -1397,6 +1524,8 @@ module tb;
     test_read_write();
     test_apply();
     test_power();
+    test_power_ack();
+    test_scrub_addr();
     test_interrupts();
     test_error_log();
     test_counters();
