@@ -129,6 +129,7 @@ bool DutIo::pslverr() const { return top_->pslverr; }
 uint32_t DutIo::prdata() const { return top_->prdata; }
 bool DutIo::irq() const { return top_->irq; }
 void DutIo::set_pwr_req(PwrState state) { top_->pwr_req = state; }
+PwrState DutIo::pwr_req() const { return static_cast<PwrState>(top_->pwr_req); }
 PwrState DutIo::pwr_state() const { return static_cast<PwrState>(top_->pwr_state); }
 bool DutIo::pwr_ack() const { return top_->pwr_ack; }
 

@@ -69,6 +69,7 @@ class DutIo {
   uint32_t prdata() const;
   bool irq() const;
   void set_pwr_req(PwrState state);
+  PwrState pwr_req() const;
   PwrState pwr_state() const;
   bool pwr_ack() const;
 

@@ -40,6 +40,8 @@ class Observer {
   virtual void on_dfi_wrdata(int ch, uint64_t cycle, uint32_t line, unsigned beat, const Beat& data,
                              uint64_t check, uint64_t mask) {}
   virtual void on_dfi_rddata(int ch, uint64_t cycle, const Beat& data, uint64_t check) {}
+  // a read beat that the PHY model lost instead of delivering
+  virtual void on_dfi_rddata_lost(int ch, uint64_t cycle) {}
   virtual void on_phymstr(int ch, uint64_t cycle, bool req, bool ack) {}
 
   // apb

@@ -222,6 +222,7 @@ void DeviceModel::row_command(int slot, const RowCmd& cmd) {
     case RowOp::REFPB:
     case RowOp::RFMPB: {
       bool is_ref = cmd.op == RowOp::REFPB;
+      if (!is_ref) need(build_.rfm, "rfm_build", "RFMpb from a build without refresh management");
       need(!k.open, "bank_state", is_ref ? "REFpb to an open bank" : "RFMpb to an open bank");
       need_after(k.pre, timing_.t_rp, "tRP", "PRE");
       need_after(k.ref, timing_.t_rfc_pb, "tRFCpb", "REFpb");

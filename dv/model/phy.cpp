@@ -26,7 +26,7 @@ void PhyModel::violation(uint64_t cycle, int slot, const std::string& what, cons
 }
 
 bool PhyModel::faults_pending() const {
-  return fault_drop_ || fault_delay_ > 0 || fault_stray_ || fault_flip_word_ >= 0;
+  return fault_drop_ || fault_delay_ > 0 || fault_stray_ || fault_flip_word_ >= 0 || stream_drop_index_ >= 0;
 }
 
 void PhyModel::request_training(int window_cycles) {
@@ -59,6 +59,7 @@ void PhyModel::schedule_read(uint64_t cycle, int slot, uint32_t line) {
       beat.data.word[w] = data.word[k * kBeatWords + w];
       beat.check |= uint64_t(data.check[k * kBeatWords + w]) << (8 * w);
     }
+    beat.index = k;
     put_read_beat(first + k, beat);
   }
   rddata_en_expected_.insert(cycle + cfg_.dfi_t_rddata_en);
@@ -216,10 +217,20 @@ void PhyModel::drive(uint64_t cycle) {
     beat = it->second;
     read_beats_.erase(it);
     valid = true;
-    if (fault_drop_) {
+    bool stream_drop = false;
+    if (stream_drop_index_ == static_cast<int>(beat.index) && valid_run_ >= stream_drop_run_) {
+      stream_drop = true;
+      for (int i = 1; i <= stream_drop_run_; ++i) stream_drop &= read_beats_.count(cycle + i) != 0;
+    }
+    if (fault_drop_ || stream_drop) {
       fault_drop_ = false;
+      if (stream_drop) {
+        stream_drop_index_ = -1;
+        stream_drop_cycle_ = cycle;
+      }
       valid = false;
       reporter_.info("phy ch" + std::to_string(ch_) + ": read beat dropped at cycle " + std::to_string(cycle));
+      for (auto* o : observers_) o->on_dfi_rddata_lost(ch_, cycle);
     } else if (fault_delay_ > 0) {
       reporter_.info("phy ch" + std::to_string(ch_) + ": read beat delayed at cycle " + std::to_string(cycle));
       put_read_beat(cycle + fault_delay_, beat);
@@ -250,6 +261,7 @@ void PhyModel::drive(uint64_t cycle) {
     for (auto& w : beat.data.word) w = next_random();
     beat.check = next_random();
   }
+  valid_run_ = valid ? valid_run_ + 1 : 0;
   io_.set_rddata(ch_, valid, beat.data, beat.check);
   if (valid) {
     ++read_beats_delivered_;

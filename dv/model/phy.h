@@ -49,6 +49,13 @@ class PhyModel {
   void drop_read_beat() { fault_drop_ = true; }
   void delay_read_beat(int cycles) { fault_delay_ = cycles; }
   void stray_read_beat() { fault_stray_ = true; }
+  // Drops beat index (0 or 1) of the first line whose beat falls inside an
+  // unbroken run of read beats, with run beats before it and run after it.
+  void drop_read_beat_in_stream(unsigned index, int run) {
+    stream_drop_index_ = static_cast<int>(index);
+    stream_drop_run_ = run;
+  }
+  uint64_t stream_drop_cycle() const { return stream_drop_cycle_; }
   // bit < 64 flips a data bit of the word, 64..71 a check bit
   void flip_read_bits(int word, const std::vector<int>& bits) {
     fault_flip_word_ = word;
@@ -69,6 +76,7 @@ class PhyModel {
     Beat data;
     uint64_t check = 0;
     bool stray = false;
+    unsigned index = 0;
   };
 
   struct WriteBeat {
@@ -118,6 +126,10 @@ class PhyModel {
   bool fault_drop_ = false;
   int fault_delay_ = 0;
   bool fault_stray_ = false;
+  int stream_drop_index_ = -1;
+  int stream_drop_run_ = 0;
+  uint64_t stream_drop_cycle_ = 0;
+  int valid_run_ = 0;
   int fault_flip_word_ = -1;
   std::vector<int> fault_flip_bits_;
 };

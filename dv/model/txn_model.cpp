@@ -142,6 +142,7 @@ void TxnModel::abandon(int ch) {
   c.dfi_reads.clear();
   c.injections.clear();
   c.poison.clear();
+  c.last_response_cycle = 0;
   c.read_credits = kReadCredits;
   c.write_credits = kWriteCredits;
 }
@@ -152,6 +153,7 @@ void TxnModel::on_core_reset(uint64_t cycle, bool asserted) {
   for (int ch = 0; ch < kChannels; ++ch) {
     abandon(ch);
     channel_[ch].busy = true;
+    clear_ecc_count(ch);
   }
 }
 
@@ -253,7 +255,7 @@ void TxnModel::on_up_rbeat(int ch, uint64_t cycle, const UpReadBeat& beat) {
                         " before the data of an earlier write to the line arrived");
   }
   bool all_known = image.known[k] == ~0ull;
-  bool flag_allowed = !all_known || poisoned(ch, read.addr, k);
+  bool flag_allowed = !all_known || poisoned(ch, read.addr, k) || c.any_flag;
   if (line_error_flag_) {
     flag_allowed |= poisoned(ch, read.addr, k ^ 1) || image.known[k ^ 1] != ~0ull;
   }
@@ -324,7 +326,14 @@ void TxnModel::on_up_wrsp(int ch, uint64_t cycle, unsigned tag) {
   }
   if ((*found)->beats < 2 || (*found)->last_beat_cycle >= cycle) {
     fail(ch, cycle, "write response for tag " + std::to_string(tag) + " before both data beats were taken");
+  } else if (response_timing_) {
+    uint64_t due = std::max((*found)->last_beat_cycle, c.last_response_cycle) + 1;
+    if (cycle != due) {
+      fail(ch, cycle, "write response for tag " + std::to_string(tag) + " due in cycle " + std::to_string(due) +
+                          " (second beat in cycle " + std::to_string((*found)->last_beat_cycle) + ")");
+    }
   }
+  c.last_response_cycle = cycle;
   c.awaiting_response.erase(found);
   ++c.stats.write_responses;
 }
@@ -367,15 +376,25 @@ void TxnModel::on_dfi_col(int ch, uint64_t cycle, int slot, const DfiColEvent& e
 }
 
 void TxnModel::on_dfi_rddata(int ch, uint64_t cycle, const Beat& data, uint64_t check) {
-  (void)data;
-  (void)check;
   Channel& c = channel_[ch];
   DfiRead read;
   unsigned beat = 0;
   if (!c.dfi_reads.empty()) {
-    read = c.dfi_reads.front();
-    beat = c.dfi_reads.front().beats++;
-    if (c.dfi_reads.front().beats >= 2) c.dfi_reads.pop_front();
+    DfiRead& line = c.dfi_reads.front();
+    for (int w = 0; w < kBeatWords; ++w) {
+      int decode = ecc_classify(data.word[w], static_cast<uint8_t>(check >> (8 * w)));
+      line.sbe |= decode == 1;
+      line.dbe |= decode == 2;
+    }
+    read = line;
+    beat = line.beats++;
+    if (line.beats >= 2) {
+      if (line.sbe && c.ecc_sbe < 0xffff) ++c.ecc_sbe;
+      if (line.dbe && c.ecc_dbe < 0xffff) ++c.ecc_dbe;
+      c.stats.sbe_lines += line.sbe;
+      c.stats.dbe_lines += line.dbe;
+      c.dfi_reads.pop_front();
+    }
   }
   if (c.injections.empty()) return;
   Injection injection = c.injections.front();
@@ -395,6 +414,18 @@ void TxnModel::on_dfi_rddata(int ch, uint64_t cycle, const Beat& data, uint64_t 
                    "-bit error injected on line " + hex_line(read.addr) + " beat " + std::to_string(beat) +
                    " word " + std::to_string(injection.word));
   }
+}
+
+// A lost beat still takes its place in the line, so that later beats pair up.
+void TxnModel::on_dfi_rddata_lost(int ch, uint64_t cycle) {
+  (void)cycle;
+  Channel& c = channel_[ch];
+  if (c.dfi_reads.empty()) return;
+  if (++c.dfi_reads.front().beats >= 2) c.dfi_reads.pop_front();
+}
+
+uint32_t TxnModel::ecc_count(int ch) const {
+  return channel_[ch].ecc_sbe | (channel_[ch].ecc_dbe << 16);
 }
 
 bool TxnModel::quiet(int ch) const {

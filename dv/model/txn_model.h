@@ -52,6 +52,8 @@ struct TxnStats {
   uint64_t dfi_acts = 0;
   uint64_t sbe_injected = 0;
   uint64_t dbe_injected = 0;
+  uint64_t sbe_lines = 0;
+  uint64_t dbe_lines = 0;
 };
 
 // Transaction-level model of one group as seen at its ports. It keeps every
@@ -85,6 +87,7 @@ class TxnModel : public Observer {
   void on_dfi_row(int ch, uint64_t cycle, int slot, const RowCmd& cmd) override;
   void on_dfi_col(int ch, uint64_t cycle, int slot, const DfiColEvent& event) override;
   void on_dfi_rddata(int ch, uint64_t cycle, const Beat& data, uint64_t check) override;
+  void on_dfi_rddata_lost(int ch, uint64_t cycle) override;
 
   // the expected image of a line after every write accepted so far
   LineImage expected_now(int ch, uint32_t line) const;
@@ -114,6 +117,19 @@ class TxnModel : public Observer {
   // Accepts the error flag on both beats of a line when either beat may carry
   // it, the reading of the datapath description (see the question on scope).
   void set_line_error_flag(bool line) { line_error_flag_ = line; }
+
+  // Expected CHN_ECC_COUNT: lines read from the DRAM with at least one
+  // corrected word and with at least one uncorrectable word, each saturating.
+  uint32_t ecc_count(int ch) const;
+  void clear_ecc_count(int ch) { channel_[ch].ecc_sbe = channel_[ch].ecc_dbe = 0; }
+
+  // With up_wrsp_ready held high, every write response is due in the cycle
+  // after its second data beat or after the previous response, the later one.
+  void set_response_timing(bool exact) { response_timing_ = exact; }
+
+  // After a PHY fault the data of a flagged beat is unspecified, so the flag
+  // is accepted on any beat of the channel.
+  void allow_any_error_flag(int ch, bool allow) { channel_[ch].any_flag = allow; }
 
  private:
   struct Write {
@@ -145,6 +161,8 @@ class TxnModel : public Observer {
     uint32_t addr = 0;
     bool valid = false;
     unsigned beats = 0;
+    bool sbe = false;
+    bool dbe = false;
   };
 
   struct Injection {
@@ -168,6 +186,10 @@ class TxnModel : public Observer {
     std::unordered_map<uint32_t, bool> disturbed;
     std::vector<TxnReadRecord> done;
     std::vector<Arrival> arrivals;
+    uint64_t last_response_cycle = 0;
+    bool any_flag = false;
+    uint32_t ecc_sbe = 0;
+    uint32_t ecc_dbe = 0;
     TxnStats stats;
   };
 
@@ -181,6 +203,7 @@ class TxnModel : public Observer {
   std::array<Channel, kChannels> channel_;
   bool keep_arrivals_ = true;
   bool line_error_flag_ = true;
+  bool response_timing_ = false;
 };
 
 }  // namespace lbn
