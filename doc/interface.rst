@@ -664,6 +664,13 @@ its data beats and both mask words are written. A coalesced write is answered
 like any other. Responses leave in write request order, exactly one per write.
 A scrub correction has no response.
 
+At the port this means that ``up_wrsp_valid`` for a write rises no earlier than
+the cycle after the handshake of the write's second data beat on ``up_wdata``.
+While ``up_wrsp_ready`` is high, the response is valid in exactly that cycle,
+or in the cycle after the previous response's handshake if that is later.
+No data beat is taken before the hazard decision, so the rule holds for a write
+that is held at its decision, coalesced or given a new entry.
+
 Credits and tags
 ~~~~~~~~~~~~~~~~
 
@@ -1403,6 +1410,8 @@ Power states
 
 ``chn_grp_pwr_state`` reports the state. Power-down is reported from the cycle PDE is on the DFI to the cycle before PDX is on the DFI, self-refresh likewise from SRE to SRX, and active otherwise, so an automatic power-down is reported too. Upstream requests are taken in both low-power states. They wait in the queues and wake the channel.
 
+This holds while ``grp_chn_pwr_req`` still asks for the low-power state. Under a held ``PWR_SELF_REF`` request, a channel in self-refresh that takes a request leaves self-refresh (SRX, tXS and the REFab below), serves it together with every request that arrives meanwhile, and enters self-refresh again through the quiesce as soon as it is idle, without waiting for ``sr_idle``. A held ``PWR_POWER_DOWN`` request works the same way with PDX and PDE. Channels that take no request stay in the state, and ``pwr_ack`` is low until every channel is back in it.
+
 The channel counts idle cycles in normal operation and in power-down, and restarts the count at any upstream activity. Refresh does not restart it. It is idle, for entry, when the channel is idle as defined above, every bank queue is empty, every bank is closed and no patrol-scrub read waits.
 
 .. list-table::
@@ -2054,7 +2063,7 @@ offset  register             access  reset       content
 0x04    ``CHN_IRQ_ENABLE``   RW      0x00000000  enables of the causes
 0x08    ``CHN_ECC_FIRST``    RO      0x00000000  first ECC error since the log was cleared
 0x0C    ``CHN_ECC_LAST``     RO      0x00000000  latest ECC error
-0x10    ``CHN_ECC_COUNT``    RO      0x00000000  single- and double-bit error counts
+0x10    ``CHN_ECC_COUNT``    RO      0x00000000  lines with corrected and uncorrectable words
 0x14    ``CHN_PROTO_LOG``    RO      0x00000000  latest protocol error
 0x18    ``CHN_LOG_CTRL``     WO      0x00000000  bit 0 clears the error log
 0x20    ``CHN_CNT_CTRL``     RW, WO  0x00000001  counter enable and clear
@@ -2083,8 +2092,8 @@ register                bits   field          set by
 ``CHN_ECC_FIRST/LAST``  20:0   ``ADDR``       line address of the error
 ``CHN_ECC_FIRST/LAST``  30     ``DBE``        1 for an uncorrectable error
 ``CHN_ECC_FIRST/LAST``  31     ``VALID``      an error is logged
-``CHN_ECC_COUNT``       15:0   ``SBE``        single-bit errors, saturating
-``CHN_ECC_COUNT``       31:16  ``DBE``        uncorrectable errors, saturating
+``CHN_ECC_COUNT``       15:0   ``SBE``        lines with a corrected word
+``CHN_ECC_COUNT``       31:16  ``DBE``        lines with an uncorrectable word
 ``CHN_PROTO_LOG``       5:0    ``TAG``        tag of the latest protocol error
 ``CHN_PROTO_LOG``       31     ``VALID``      a protocol error is logged
 ======================  =====  =============  ====================================
@@ -2094,6 +2103,12 @@ at the end of the cycle in which the channel reports it. Writing one to ``CHN_LO
 ``CHN_ECC_LAST``, ``CHN_ECC_COUNT`` and ``CHN_PROTO_LOG``. The status bits are cleared only by
 their W1C writes. Without ECC the ECC log reads as zero and bits 0, 1 and 4 of the status and
 enable registers are reserved.
+
+``CHN_ECC_COUNT`` counts lines read from the DRAM, whether for a read, a read-modify-write or a
+patrol scrub. ``SBE`` moves by one for a line in which at least one word was corrected, and
+``DBE`` by one for a line with at least one uncorrectable word, poisoned words included, however
+many words of either beat are affected. A line with both kinds of word moves both fields. Each
+field stops at 0xFFFF. Every read of a line counts again.
 
 Counters
 ^^^^^^^^
