@@ -32,6 +32,14 @@ Failing tests
      - reason
    * - ``rr_rl16_faults_verilator``
      - At an even RL the datapath does not know which slot a line started in, so a read beat delayed by one cycle in a line started in slot 0 looks on time and is not taken as a read fault. Carrying the slot in ``rd_issue_t`` would make the window exact. The default RL (15) is odd.
+   * - ``top_order_scrub_linked_read``
+     - The case steers the patrol scrubber back to a lower line through ``SCRUB_ADDR``, which the channel registers do not have yet. Its first access is answered with PSLVERR.
+   * - ``top_scrub_addr``
+     - ``SCRUB_ADDR`` (channel offset 0x1C) is not in the channel registers yet.
+   * - ``top_pwr_ack_automatic``
+     - ``pwr_ack`` falls when the channels enter power-down on idle under an active request with ``pd_en`` = 1, where the acknowledge rule keeps it high.
+   * - ``top_lost_beat_first``
+     - Beat 0 of line 0x000039 on channel 1 is lost in cycle 6815 inside a stream of row-hit reads. The return window takes the line's beat 1 as its beat 0, so the line (tag 25) comes back in cycle 6820 with the data of the wrong beat and no error flag.
 
 Weaknesses
 ----------
@@ -42,6 +50,7 @@ Weaknesses
 - With ``pwr_req`` at active, a channel in automatic power-down reports ``PWR_POWER_DOWN``, so ``pwr_ack`` drops while the channel sleeps.
 - A bank's refresh is pulled in (marked urgent) once its activation count reaches ``rfm_ref_decrement``, so that the random-read load issues no RFMpb. The bound checker allows this, and the specification states it.
 - The closed-bank latency test leaves out samples in which a refresh or RFM falls between the request and the data. A read to a bank in the middle of a pulled-in refresh waits up to 148 cycles.
+- A read atom lost inside the PHY while ``dfi_rddata_valid`` keeps its pattern, with the later atoms moving up by half a beat, cannot be seen by the channel, because every word keeps its own check byte and no beat is missing until the stream ends. The lost-beat tests drop whole beats, which leave a gap in ``dfi_rddata_valid``.
 - The elaboration check reports races (SV-258) on register groups clocked through ``lbn_clock_gate``, because the gate is a black box there. Both simulators run these groups as intended.
 
 Not yet provided

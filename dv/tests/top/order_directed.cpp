@@ -35,6 +35,9 @@ struct Case {
   std::vector<Step> steps;
 };
 
+// channel register of the patrol scrubber's next line address
+constexpr uint32_t kScrubAddr = 0x1Cu;
+
 uint64_t parse_hex64(const std::string& text) { return std::strtoull(text.c_str(), nullptr, 16); }
 
 // the step file of the ordering section of doc/interface.rst, format in its header
@@ -143,17 +146,16 @@ class Runner {
     failures_ = 0;
     env_.bring_up();
     preload(c);
-    // the scrubber only moves up through the addresses
+    // The scrubber only moves up through the addresses by itself. A case
+    // that needs a lower address sets each one through SCRUB_ADDR.
     std::vector<uint32_t> scrubbed;
+    steer_ = false;
     for (const Step& s : c.steps) {
       if (s.op != 'S') continue;
-      if (!scrubbed.empty() && s.line <= scrubbed.back()) {
-        fail(&s, "scrub corrections out of address order need a way to steer the scrubber back");
-        throw TestFailure(h_.failure());
-      }
+      if (!scrubbed.empty() && s.line <= scrubbed.back()) steer_ = true;
       scrubbed.push_back(s.line);
     }
-    if (!scrubbed.empty()) position_scrubber(scrubbed.front());
+    if (!scrubbed.empty() && !steer_) position_scrubber(scrubbed.front());
 
     uint64_t start = h_.cycle();
     uint64_t accepted = start;
@@ -243,6 +245,27 @@ class Runner {
     }
   }
 
+  // The register holds the next patrol line, so the scrubber is stopped
+  // before the write and reads the line back as written.
+  void steer_scrubber(const Step& s) {
+    if (scrub_op_) {
+      while (!scrub_op_->done) tick();
+    }
+    auto write = h_.apb().write(LBN_CHN(0) + kScrubAddr, s.line);
+    while (!write->done) tick();
+    auto read = h_.apb().read(LBN_CHN(0) + kScrubAddr);
+    while (!read->done) tick();
+    if (write->slverr || read->slverr) {
+      fail(&s, "SCRUB_ADDR access answered with PSLVERR");
+      throw TestFailure(h_.failure());
+    }
+    if (read->rdata != s.line) {
+      char text[96];
+      std::snprintf(text, sizeof text, "SCRUB_ADDR reads 0x%06x after a write of 0x%06x", read->rdata, s.line);
+      fail(&s, text);
+    }
+  }
+
   uint64_t perform(const Step& s) {
     Upstream& up = h_.up(0);
     switch (s.op) {
@@ -296,6 +319,7 @@ class Runner {
         // The correction reaches the ingress after the scrub read's data is
         // decoded, so the step counts as accepted 16 cycles after the read.
         plant(s.line, 0, 1ull << 9);
+        if (steer_) steer_scrubber(s);
         size_t seen = watch_.reads.size();
         set_scrub(true, 1);
         uint64_t limit = h_.cycle() + 20000;
@@ -412,6 +436,7 @@ class Runner {
   std::set<uint32_t> preloaded_;
   std::vector<std::pair<uint64_t, const Step*>> reads_;
   std::shared_ptr<ApbOp> scrub_op_;
+  bool steer_ = false;
   int hold_cycles_ = 0;
   bool hold_armed_ = false;
   uint64_t hold_beats_ = 0;

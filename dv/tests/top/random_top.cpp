@@ -3,6 +3,7 @@
 #include <memory>
 #include <vector>
 
+#include "counters.h"
 #include "harness.h"
 #include "lbn_regs.h"
 #include "test_registry.h"
@@ -88,14 +89,42 @@ uint32_t sched_value(int idle_close) {
 
 }  // namespace
 
+// The build options in ID, and the performance counters over the whole run.
+// +rfm_threshold and +rfm_decrement lower the RFM settings, and +expect_rfm
+// requires RFMpb commands to be seen, so that the same traffic shows RFM at
+// work in a build with it and absent from one without it.
 LBN_TEST(rand_mixed) {
   TopEnv env(h);
   uint64_t ops = static_cast<uint64_t>(h.options().get("ops", 1500));
   env.bring_up();
+  const Build& build = h.build();
+  uint32_t id_expected = (LBN_NUM_CHANNELS << LBN_ID_CHANNELS_SHIFT) | (build.ecc ? LBN_ID_ECC_EN_MASK : 0) |
+                         (build.guard ? LBN_ID_GUARD_EN_MASK : 0) | (build.rfm ? LBN_ID_RFM_EN_MASK : 0) |
+                         (build.counters ? LBN_ID_COUNTERS_EN_MASK : 0);
+  uint32_t id = env.read_reg(LBN_ID);
+  if ((id & ~LBN_ID_VERSION_MASK) != id_expected) {
+    char text[80];
+    std::snprintf(text, sizeof text, "ID reads 0x%08x for build %s", id, build.name().c_str());
+    h.error(text);
+  }
+  if (h.options().has("rfm_threshold") || h.options().has("rfm_decrement")) {
+    h.cfg().rfm_threshold = static_cast<int>(h.options().get("rfm_threshold", h.cfg().rfm_threshold));
+    h.cfg().rfm_ref_decrement = static_cast<int>(h.options().get("rfm_decrement", h.cfg().rfm_ref_decrement));
+    env.write_ctrl();
+  }
+
+  CounterCheck counters(env);
+  counters.start();
   Traffic traffic;
   start_traffic(env, traffic, ops);
   run_to_end(env, traffic, ops);
+  counters.stop_and_check("rand_mixed");
   print_totals(env, "rand_mixed");
+
+  uint64_t rfm = 0;
+  for (int ch = 0; ch < kChannels; ++ch) rfm += h.device(ch).stats().rfm;
+  std::printf("rand_mixed: %llu RFMpb commands\n", static_cast<unsigned long long>(rfm));
+  if (h.options().get("expect_rfm", 0) && !rfm) h.error("no RFMpb was issued at the lowered RFM settings");
 }
 
 // Random traffic with single- and double-bit errors flipped into read beats.
@@ -110,7 +139,11 @@ LBN_TEST(rand_errors) {
   env.bring_up();
   for (int ch = 0; ch < kChannels; ++ch) h.up(ch).allow_read_error = true;
   std::array<uint32_t, kChannels> count_before{};
-  for (int ch = 0; ch < kChannels; ++ch) count_before[ch] = env.read_reg(LBN_CHN(ch) + LBN_CHN_ECC_COUNT);
+  std::array<uint32_t, kChannels> model_before{};
+  for (int ch = 0; ch < kChannels; ++ch) {
+    count_before[ch] = env.read_reg(LBN_CHN(ch) + LBN_CHN_ECC_COUNT);
+    model_before[ch] = env.model().ecc_count(ch);
+  }
 
   Traffic traffic;
   start_traffic(env, traffic, ops);
@@ -141,20 +174,23 @@ LBN_TEST(rand_errors) {
   env.finish();
   print_totals(env, "rand_errors");
 
-  // every injected error is counted once, as a single-bit error only if it was one
+  // the counts move once per line read with a corrected or an uncorrectable word
   for (int ch = 0; ch < kChannels; ++ch) {
     uint32_t after = env.read_reg(LBN_CHN(ch) + LBN_CHN_ECC_COUNT);
+    uint32_t model_after = env.model().ecc_count(ch);
     unsigned sbe = ((after & LBN_CHN_ECC_COUNT_SBE_MASK) - (count_before[ch] & LBN_CHN_ECC_COUNT_SBE_MASK)) & 0xffff;
     unsigned dbe = ((after >> LBN_CHN_ECC_COUNT_DBE_SHIFT) - (count_before[ch] >> LBN_CHN_ECC_COUNT_DBE_SHIFT)) &
                    0xffff;
+    unsigned model_sbe = ((model_after & 0xffff) - (model_before[ch] & 0xffff)) & 0xffff;
+    unsigned model_dbe = ((model_after >> 16) - (model_before[ch] >> 16)) & 0xffff;
     const TxnStats& stats = env.model().stats(ch);
-    std::printf("rand_errors ch%d: injected %llu single-bit and %llu double-bit errors, logged %u and %u, "
-                "%llu beats flagged\n",
+    std::printf("rand_errors ch%d: injected %llu single-bit and %llu double-bit errors, logged %u and %u lines, "
+                "expected %u and %u, %llu beats flagged\n",
                 ch, static_cast<unsigned long long>(stats.sbe_injected),
-                static_cast<unsigned long long>(stats.dbe_injected), sbe, dbe,
+                static_cast<unsigned long long>(stats.dbe_injected), sbe, dbe, model_sbe, model_dbe,
                 static_cast<unsigned long long>(stats.error_beats));
-    if (sbe > stats.sbe_injected || sbe + dbe < stats.sbe_injected + stats.dbe_injected) {
-      h.error("ch" + std::to_string(ch) + ": ECC error counts do not match the injected errors");
+    if (sbe != model_sbe || dbe != model_dbe) {
+      h.error("ch" + std::to_string(ch) + ": ECC error counts do not match the lines read in error");
     }
   }
 }
