@@ -127,9 +127,9 @@ The channel must fit in 20,000 standard cells after synthesis with every feature
      - 2,600
      - 7,495
    * - refresh, RFM, power, init
-     - eight debt and activation counters, interval timers, sequencer
-     - 1,200
-     - 2,133
+     - 250 flops (eight 5-bit debts, eight 8-bit activation counts, 13-bit interval counter, 25 request flops, idle and residency timers, fill address), eight saturating subtractors and 16 threshold compares (about 550), debt steps and compares (about 300), interval scaling (about 150), power and init state machines (about 450)
+     - 1,950
+     - 2,037
    * - ECC codecs and scrubber
      - eight encoders and eight decoders of (72,64), scrub address counter
      - 5,000
@@ -143,13 +143,15 @@ The channel must fit in 20,000 standard cells after synthesis with every feature
      - 900
      - in the datapath figure
    * - channel registers and counters
-     - error log, interrupt status, counters
-     - 1,100
-     - not run alone
+     - 414 flops (seven 32-bit event counters, 32-bit cycle and 38-bit occupancy counters, ECC and protocol logs, interrupt status, read word), counter increments and clears (about 600), read multiplexer of 18 words (about 300), logs and interrupts (about 100)
+     - 1,830
+     - 1,973
    * - channel total
      -
      - 21,700
      - 39,262
+
+The maintenance and register rows are recounted at two cells per flop. Both units stay over their lines of 1,400 and 1,200 cells: the registers hold 294 counter flops (588 cells) at the widths that the specification needs, and the activation and debt counters of the eight banks alone take about 1,000 cells.
 
 The first count is over the target. Savings are applied in this order until the count fits with margin: sharing one row comparator per entry between the line compare and the tail-row broadcast on alternate cycles, binary bank codes in every entry, one set of check-bit trees shared by the encoder and the syndrome generator (about 1,100), and 32-bit counters in place of 48-bit ones.
 

@@ -1355,11 +1355,11 @@ With ``ref_pb_en`` = 0, tREFI governs, every bank's debt rises at each tick and 
 Refresh management
 ~~~~~~~~~~~~~~~~~~
 
-With RFM built in, each bank keeps a 9-bit activation count, updated in every cycle from the reports of the bank engine.
+With RFM built in, each bank keeps an 8-bit activation count, updated in every cycle from the reports of the bank engine.
 
     count = max(0, count - ``rfm_ref_decrement`` x [bank refreshed] - ``rfm_threshold`` x [RFMpb to the bank]) + [ACT to the bank]
 
-The count saturates at 511. A count at ``rfm_threshold`` raises ``mnt_bke_rfm_req`` in the next cycle, which the bank engine treats like an urgent refresh: no further ACT to the bank, its row hits finish, and it is closed and given an RFMpb. A count at ``rfm_ref_decrement`` makes the bank urgent for a refresh, pulled in if need be. That refresh is owed anyway, and it keeps a bank that activates often from postponing its refreshes while its count climbs to the RFM threshold. At the defaults (threshold 96, decrement 80) a bank that gets fewer than 80 activations per tREFI is therefore never given an RFMpb.
+The count saturates at 255, the largest ``rfm_threshold``. A count at ``rfm_threshold`` raises ``mnt_bke_rfm_req`` in the next cycle, which the bank engine treats like an urgent refresh: no further ACT to the bank, its row hits finish, and it is closed and given an RFMpb. A count at ``rfm_ref_decrement`` makes the bank urgent for a refresh, pulled in if need be. That refresh is owed anyway, and it keeps a bank that activates often from postponing its refreshes while its count climbs to the RFM threshold. At the defaults (threshold 96, decrement 80) a bank that gets fewer than 80 activations per tREFI is therefore never given an RFMpb.
 
 The device allows 192 activations by its own count (+1 per ACT, -80 per refresh, -96 per RFMpb, never below 0). With ``rfm_threshold`` at most 96 and ``rfm_ref_decrement`` at most 80, the controller's count is never below the device's, and no ACT is issued at a count of ``rfm_threshold``, so the device stays at or below 96. Larger settings, ``rfm_en`` = 0, ``rfm_threshold`` = 0 and builds without RFM do not keep the device within its limit.
 

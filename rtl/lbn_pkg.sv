@@ -37,7 +37,7 @@ package lbn_pkg;
   // refresh and maintenance
   localparam int unsigned REF_DEBT_W = 5;
   localparam int unsigned REF_DEBT_MAX = 8;
-  localparam int unsigned RFM_CNT_W = 9;
+  localparam int unsigned RFM_CNT_W = 8;
 
   // registers
   localparam int unsigned APB_ADDR_W = 16;

@@ -38,7 +38,7 @@ module lbn_refresh
     input bank_t bke_ref_act_bank
 );
 
-  localparam int unsigned IntervalW = 14;
+  localparam int unsigned IntervalW = 13;
   localparam int unsigned WideW = IntervalW + 3;
 
   typedef logic signed [REF_DEBT_W-1:0] debt_t;
@@ -81,7 +81,7 @@ module lbn_refresh
 
   always_comb begin
     case (rate_q)
-      TEMP_RATE_HALF: interval = {1'b0, base_q, 1'b0};
+      TEMP_RATE_HALF: interval = {base_q, 1'b0};
       TEMP_RATE_2X:   interval = interval_t'(base_q[11:1]);
       TEMP_RATE_4X:   interval = interval_t'(base_q[11:2]);
       default:        interval = interval_t'(base_q);
@@ -163,17 +163,27 @@ module lbn_refresh
   end
 
   // A tick and a refresh in one cycle cancel. A refresh at the pull-in limit
-  // earns no credit.
+  // earns no credit. The step is added without an enable to avoid a hold
+  // multiplexer on every bit.
+  debt_t [NUM_BANKS-1:0] debt_step;
+
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      debt_step[bank] = '0;
+      if (due[bank] && !refreshed[bank] && debt_q[bank] != DebtTop) begin
+        debt_step[bank] = debt_t'(1);
+      end else if (refreshed[bank] && !due[bank] && debt_q[bank] > pullin_min) begin
+        debt_step[bank] = '1;
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       debt_q <= '0;
     end else begin
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
-        if (due[bank] && !refreshed[bank] && debt_q[bank] != DebtTop) begin
-          debt_q[bank] <= debt_q[bank] + debt_t'(1);
-        end else if (refreshed[bank] && !due[bank] && debt_q[bank] > pullin_min) begin
-          debt_q[bank] <= debt_q[bank] - debt_t'(1);
-        end
+        debt_q[bank] <= debt_q[bank] + debt_step[bank];
       end
     end
   end
@@ -212,7 +222,7 @@ module lbn_refresh
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           act_count_q[bank] <= '0;
-        end else if (act_here || refreshed[bank] || rfm_here) begin
+        end else begin
           act_count_q[bank] <= count_next;
         end
       end
@@ -236,12 +246,22 @@ module lbn_refresh
   logic [NUM_BANKS-1:0] urgent;
   logic [NUM_BANKS-1:0] above_floor;
   logic [NUM_BANKS-1:0] pull_in;
-  logic [3:0] urgent_count;
-  logic [3:0] owes_count;
+  logic two_urgent;
+  logic two_owe;
+
+  function automatic logic at_least_two(logic [NUM_BANKS-1:0] flags);
+    logic seen;
+    logic two;
+    seen = 1'b0;
+    two  = 1'b0;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      two  = two | (seen & flags[bank]);
+      seen = seen | flags[bank];
+    end
+    return two;
+  endfunction
 
   always_comb begin
-    urgent_count = '0;
-    owes_count   = '0;
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       owes[bank] = debt_q[bank] > debt_t'(0);
       early[bank] = debt_q[bank] >= early_debt;
@@ -249,9 +269,9 @@ module lbn_refresh
       above_floor[bank] = debt_q[bank] > pullin_min;
       pull_in[bank]     = pwr_ref_chan_idle && !mnt_ref_bank_load[bank] && !mnt_ref_bank_open[bank]
           && above_floor[bank];
-      urgent_count = urgent_count + 4'(urgent[bank]);
-      owes_count = owes_count + 4'(owes[bank]);
     end
+    two_urgent = at_least_two(urgent);
+    two_owe    = at_least_two(owes);
   end
 
   // the all-bank refresh owed after self-refresh exit
@@ -292,7 +312,7 @@ module lbn_refresh
   // at once, pulled in if need be. That refresh is owed anyway, and a busy bank
   // left to postpone would collect activations until an RFMpb.
   assign urgent_wanted = per_bank ? (urgent | (act_high & above_floor)) : '0;
-  assign refab_per_bank = per_bank && (urgent_count >= 4'd2 || (pwr_ref_pay && owes_count >= 4'd2));
+  assign refab_per_bank = per_bank && (two_urgent || (pwr_ref_pay && two_owe));
   assign refab_all_bank = all_bank && ((|urgent) || (|(owes & early))
       || ((|owes) && (pwr_ref_pay || pwr_ref_chan_idle))
       || (pwr_ref_chan_idle && !(|mnt_ref_bank_load) && (&above_floor)));

@@ -169,7 +169,7 @@ package refresh_model_pkg;
       for (int bank = 0; bank < Banks; bank++) begin
         int lower = (refreshed[bank] ? decrement : 0) + (rfm[bank] ? threshold : 0);
         count[bank] = (count[bank] > lower) ? count[bank] - lower : 0;
-        if (act[bank] && count[bank] < 511) count[bank]++;
+        if (act[bank] && count[bank] < 255) count[bank]++;
         if (refreshed[bank]) device[bank] = (device[bank] > 80) ? device[bank] - 80 : 0;
         if (rfm[bank]) begin
           device[bank] = (device[bank] > 96) ? device[bank] - 96 : 0;
