@@ -63,7 +63,7 @@ Bank engine to datapath
 
 ``bke_dp_wr_start_valid`` is asserted in the cycle that carries the first WR of a line, with the write-buffer line. The datapath reads both beats from the write-data RAM at a fixed offset and drives them on the DFI write lanes ``dfi_t_wrdata`` and ``dfi_t_wrdata`` + 1 cycles after that cycle. With ``bke_dp_wr_start_zero`` the line is written with zeros and valid check bits (initialization fill) and no RAM is read. After the second beat of a non-zero line is read, ``dp_ing_drained_*`` reports the line.
 
-``bke_dp_rd_start_valid`` is asserted in the cycle that carries the first RD of a line, with ``rd_issue_t``, and pushes the issued-read FIFO. ``dfi_rddata_en`` is asserted for two cycles starting ``dfi_t_rddata_en`` cycles after that cycle. For an RMW line the datapath merges the decoded old data into the write buffer under the inverse of the line's mask and then reports ``dp_bke_rmw_done_*`` with the bank, after which the bank engine runs the line's write phase. ``dp_bke_rd_block`` stops new RD commands during a read fault recovery.
+``bke_dp_rd_start_valid`` is asserted in the cycle that carries the first RD of a line, with ``rd_issue_t``, and pushes the issued-read FIFO. ``rd_issue_t.start_p1`` is 1 when that RD went in slot p1, so that the datapath knows the cycle in which the PHY returns the line. ``dfi_rddata_en`` is asserted for two cycles starting ``dfi_t_rddata_en`` cycles after that cycle. For an RMW line the datapath merges the decoded old data into the write buffer under the inverse of the line's mask and then reports ``dp_bke_rmw_done_*`` with the bank, after which the bank engine runs the line's write phase. ``dp_bke_rd_block`` stops new RD commands during a read fault recovery.
 
 Maintenance
 -----------
@@ -102,18 +102,10 @@ The channel must fit in 20,000 standard cells after synthesis with every feature
      - eight debt and activation counters, interval timers, sequencer
      - 1,200
      - 2,133
-   * - ECC codecs and scrubber
-     - eight encoders and eight decoders of (72,64), scrub address counter
-     - 5,000
-     - 12,050 for the whole datapath
-   * - 512-bit datapath
-     - DFI write and read registers, merge mux, output hold register (design review R2), write-port mux
-     - 2,900
-     - in the datapath figure
-   * - read return control
-     - issued-read FIFO, completion FIFO, fault recovery
-     - 900
-     - in the datapath figure
+   * - datapath (codec, buffers' control, read return, scrubber, DFI data)
+     - DFI read register and DFI write lanes of 576 bits each at two cells per flop (2,304), zero gating of the lanes for fill lines (576), eight encoders (about 740) and eight decoders with correction (about 2,760), write-buffer write-port mux (576), read-buffer write mux for the copies (576), issued-read and completion FIFO control, window checks, drain and read-enable schedules and scrubber (about 1,300)
+     - 8,800
+     - 8,765
    * - channel registers and counters
      - error log, interrupt status, counters
      - 1,100

@@ -1489,7 +1489,7 @@ The datapath (``lbn_datapath``) moves every data beat of the channel. It holds t
    * - ``lbn_dfi_data``
      - drain schedule and started-line FIFO, eight ``lbn_ecc_enc``, DFI write registers, read-enable schedule
    * - ``lbn_read_return``
-     - ``lbn_read_capture`` (issued-read FIFO, arrival checks, read fault recovery, DFI read register, eight ``lbn_ecc_dec``, RMW merge), read buffer RAM, ``lbn_read_output`` (completion FIFO, output stage, hold register, merge)
+     - ``lbn_read_capture`` (issued-read FIFO, arrival checks, read fault recovery, DFI read register, eight ``lbn_ecc_dec``, RMW merge), read buffer RAM, ``lbn_read_output`` (completion FIFO, copies from the write buffer, output stage)
    * - ``lbn_scrub``
      - patrol timer and address, correction request
    * - ``lbn_ram_fifo``
@@ -1510,19 +1510,19 @@ RAMs
      - 64 x 520 (512 data, 8 poison); 64 x 512 without ECC
      - 9 (8 without ECC) fakeregfile_64x64
      - RMW merge, then upstream beats
-     - drain, then output
+     - drain, then copies to the read buffer
    * - write mask
      - 64 x 64 byte enables
      - 1 fakeregfile_64x64
      - upstream beats
-     - RMW merge (ECC) or drain (no ECC), then output
+     - RMW merge (ECC) or drain (no ECC), then copies to the read buffer
    * - read buffer
      - 128 x 512, word = 2 tag + beat
      - 8 fakeregfile_128x64
-     - decoded read beats
+     - decoded read beats, then copies from the write buffer under a byte mask
      - output
    * - issued reads
-     - 32 x 61
+     - 32 x 46
      - 1 fakeregfile_64x64
      - line start
      - arrival
@@ -1532,14 +1532,14 @@ RAMs
      - DRAM reads, then forwarded reads
      - output
 
-Write-buffer words are addressed as 2 line + beat. The drain and the RMW merge follow the DFI and never wait, so they win the port they use. Upstream beats and the output take the remaining cycles: ``dp_ing_wr_ready`` is low in a merge cycle, and the output does not issue a read that needs a port the drain or the merge holds in that cycle. Every RAM read is registered in the RAM, and its data is held until the next read of that RAM.
+Write-buffer words are addressed as 2 line + beat. The drain and the RMW merge follow the DFI and never wait, so they win the port they use. Upstream beats and the copies to the read buffer take the remaining cycles: ``dp_ing_wr_ready`` is low in a merge cycle, and a copy is not issued while the drain or the merge holds a port it needs. Every RAM read is registered in the RAM, and its data is held until the next read of that RAM.
 
 An upstream beat with ``ing_dp_wr_merge`` low writes its data bytes under its mask, replaces the mask word and clears the beat's eight poison bits. With ``ing_dp_wr_merge`` high it writes its data bytes and ORs its mask into the mask word, and the poison bits are kept.
 
 Write drain
 ~~~~~~~~~~~
 
-``bke_dp_wr_start_valid`` in cycle c pushes the line into the started-line FIFO (eight entries) and sets a bit in a 32-bit schedule shift register, so that beat 0 is read from the write-data RAM in cycle c + ``dfi_t_wrdata`` - 2 and beat 1 in the next cycle. The RAM output feeds the encoders, and the DFI write registers take the beat and its check bytes, so beat k is on the DFI in cycle c + ``dfi_t_wrdata`` + k with ``dfi_wrdata_en``. ``dp_ing_drained_*`` reports the line in the cycle after its beat 1 is read, which is cycle c + ``dfi_t_wrdata``.
+``bke_dp_wr_start_valid`` in cycle c pushes the line into the started-line FIFO (eight entries) and sets a bit in a 16-bit schedule shift register, so that beat 0 is read from the write-data RAM in cycle c + ``dfi_t_wrdata`` - 2 and beat 1 in the next cycle. The RAM output feeds the encoders, and the DFI write registers take the beat and its check bytes, so beat k is on the DFI in cycle c + ``dfi_t_wrdata`` + k with ``dfi_wrdata_en``. ``dp_ing_drained_*`` reports the line in the cycle after its beat 1 is read, which is cycle c + ``dfi_t_wrdata``.
 
 A fill line (``bke_dp_wr_start_zero``) reads no RAM. Its beats are zero data with zero check bytes, which is the valid code word of zero, and no drained report is sent.
 
@@ -1662,9 +1662,9 @@ A poisoned word is written with its check byte inverted (the computed check byte
 Read return
 ~~~~~~~~~~~
 
-``bke_dp_rd_start_valid`` in cycle c pushes ``rd_issue_t`` into the issued-read FIFO together with the first and the last cycle in which its beat 0 is accepted. It also sets ``dfi_rddata_en`` for cycles c + ``dfi_t_rddata_en`` and c + ``dfi_t_rddata_en`` + 1 through a second schedule shift register. ``dfi_t_rddata_en`` must be at least 1.
+``bke_dp_rd_start_valid`` in cycle c pushes the line into the issued-read FIFO together with the expected cycle of its beat 0. It also sets ``dfi_rddata_en`` for cycles c + ``dfi_t_rddata_en`` and c + ``dfi_t_rddata_en`` + 1 through a second schedule shift register. ``dfi_t_rddata_en`` must be at least 1.
 
-The expected cycle of beat 0 is c + 1 + ceil((RL + 2) / 2), which is the PHY read latency for slot 0. A line is accepted when its beat 0 arrives in that cycle or up to W cycles later, where W is ``rd_timeout`` plus 1 at an even RL (the slot is not known to the datapath, and at an even RL slot 1 returns one cycle later) and plus 0 at an odd RL. Beat 1 must follow in the next cycle. The oldest issued line is the only one that can match a beat, because the PHY returns lines in issue order.
+The expected cycle of beat 0 is c + 1 + ceil((RL + s + 2) / 2), the PHY read latency of the slot s in which the line's first RD went (``rd_issue_t.start_p1``). The first line after reset or after a read fault recovery is accepted when its beat 0 arrives in that cycle or up to ``rd_timeout`` cycles later. The number of cycles by which it came late is kept as the return offset, and every later line must deliver its beat 0 exactly that many cycles after its expected cycle. Beat 1 must follow in the next cycle. The oldest issued line is the only one that can match a beat, because the PHY returns lines in issue order.
 
 An accepted beat is registered once at the DFI (data, check bytes and the line's FIFO entry). In the next cycle it is decoded and written, depending on its kind.
 
@@ -1688,7 +1688,7 @@ For an RMW the mask word is read in the arrival cycle, so it is at the RAM outpu
 
 The completion FIFO takes one entry per cycle. A DRAM completion wins, and ``dp_ing_fwd_ready`` is low in its cycle. It holds 64 entries, one per tag, so it cannot overflow. A push into an empty FIFO reaches its output register in the next cycle.
 
-The output stage works on the FIFO's output entry and reads beat 0, then beat 1. A plain read takes its beat from the read buffer, a forwarded read (``from_wbuf``) from the write-data RAM, and a linked read takes the write line's bytes where the line's mask is set and the read buffer's elsewhere. The RAM outputs pass the merge mux straight to ``up_rdata``. A read is issued only when the output stage is free in the next cycle (``up_rdata_valid`` low or ``up_rdata_ready`` high) and the write-buffer ports the line needs are not held by the drain or the RMW merge. A beat that is not accepted in its first cycle is copied into a 512-bit hold register, and ``up_rdata`` is driven from it until the beat is accepted, because the drain and the merge can change the RAM outputs during the stall.
+The output stage works on the FIFO's output entry and reads beat 0, then beat 1, from the read buffer. A plain read is read out at once. A forwarded read (``from_wbuf``) is first copied beat by beat from the write-data RAM into the read buffer at its tag, and a linked read has the write line's bytes copied over its decoded data under the line's mask. A copy is issued when the write-buffer ports it needs are free and no decoded beat is due at the read buffer in its write cycle. The read-buffer output drives ``up_rdata`` directly. No other read of that RAM is issued while a beat waits, so the beat stays stable under a stall without a hold register.
 
 .. list-table:: Output timing
    :header-rows: 1
@@ -1706,7 +1706,7 @@ The output stage works on the FIFO's output entry and reads beat 0, then beat 1.
    * - ``dp_ing_tag_free_*`` and, for forwarded and linked reads, ``dp_ing_unpin_*``
      - the cycle after beat 1 is accepted
 
-Beat 1 of a line always follows beat 0 of the same line with no other beat between them. For a plain read it is valid in the cycle after beat 0 is accepted. A forwarded or linked beat 1 waits while the drain or the RMW merge holds the port it needs, so ``up_rdata_valid`` can be low for such cycles between the two beats.
+Beat 1 of a line always follows beat 0 of the same line with no other beat between them, and it is valid in the cycle after beat 0 is accepted. The beat 0 of a forwarded or linked line is read from the read buffer two cycles after its second copy at the earliest, and later while the drain, the RMW merge or decoded beats hold the ports its copies need.
 
 Error logging
 ~~~~~~~~~~~~~
@@ -1734,8 +1734,8 @@ Read fault
 
 The channel has a read fault when, while no recovery runs:
 
-- a beat arrives with no read outstanding, or before the expected cycle of the oldest read;
-- the oldest read's beat 0 has not arrived W cycles after its expected cycle;
+- a beat arrives with no read outstanding, or before the oldest read's beat 0 is due;
+- the oldest read's beat 0 has not arrived when due, which is its expected cycle plus the return offset, or for the first line after reset or a recovery, ``rd_timeout`` cycles after its expected cycle;
 - beat 1 does not arrive in the cycle after beat 0.
 
 The beat that shows the fault is dropped. Recovery then runs in three steps.
@@ -1748,7 +1748,7 @@ The data of a beat completed this way is unspecified, and only its error flag an
 
 A late beat of a faulted read arrives during the wait and is dropped. One that arrives after recovery is a stray beat and starts another recovery.
 
-Detection relies on the return window. At the reset value of ``rd_timeout`` (64), a beat lost in the middle of a stream of back-to-back lines shifts every following beat by one cycle, which the window absorbs, and the lines behind it are returned with the wrong data until a gap in the stream shows the missing beat. With ``rd_timeout`` set to 0 and an odd RL, a lost or late beat is found at the first line it affects. At an even RL a shift of one cycle stays hidden when the line started in slot 0.
+Because every line after the first must keep the return offset, a beat lost or shifted inside a stream of back-to-back lines is a fault at the line it belongs to, and that line and every line issued behind it complete with the error flag. The first line after reset or a recovery is measured against the whole window, so at an ``rd_timeout`` above 0 a beat 0 lost in that line while another line follows directly is taken for a late line. A PHY whose read latency changes (for example after training) takes one read fault, and the offset is measured again on the next line.
 
 Patrol scrubber
 ~~~~~~~~~~~~~~~
@@ -1782,7 +1782,7 @@ Settings
      - read enable offset
    * - ``rd_timeout``
      - 0 to 255
-     - return window
+     - return window of the first line after reset or a read fault
    * - ``dfi_t_rdlat_max``
      - 0 to 31
      - wait of a read fault recovery

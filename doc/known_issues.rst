@@ -16,27 +16,18 @@ Missed targets
    * - at most 20,000 cells per channel with every feature built in, macros excluded
      - 39,262 cells
      - ``make synth TOP=lbn_channel``
-     - The units are over their budget lines (queues 13,895, datapath 12,050, bank engine 7,495, ingress 2,429 when synthesized alone). The savings listed in ``channel.rst`` are only partly applied.
+     - The units are over their budget lines (queues 13,895, datapath 8,765, bank engine 7,495, ingress 2,429 when synthesized alone). The savings listed in ``channel.rst`` are only partly applied.
    * - 450 MHz on ASAP7 at the slow corner
      - worst setup slack -227.8 ps
      - ``make synth TOP=lbn_channel``
      - The worst paths run from the ``grp_chn_cfg`` input through the refresh urgency, the bank block and the queue eligibility and scan to the slot-memory read address. The refresh requests are not registered yet. The ``GUARD_EN`` = 0 build of the queues alone misses by 23.7 ps on the bank-block path. Synthesized whole (``make synth TOP=lbn_group``, 325,202 cells) the group misses by 366.1 ps on the queues' registered grant through the bank mask, eligibility and write scan into the slot-memory read address.
 
-Failing tests
--------------
-
-.. list-table::
-   :header-rows: 1
-
-   * - test
-     - reason
-   * - ``rr_rl16_faults_verilator``
-     - At an even RL the datapath does not know which slot a line started in, so a read beat delayed by one cycle in a line started in slot 0 looks on time and is not taken as a read fault. Carrying the slot in ``rd_issue_t`` would make the window exact. The default RL (15) is odd.
-
 Weaknesses
 ----------
 
-- With the default ``rd_timeout`` of 64 cycles a read beat lost inside a back-to-back stream of reads is only noticed at the next gap, and the lines in between are returned with wrong data and no error flag. This is a PHY fault case and needs the exact read window above.
+- At an ``rd_timeout`` above 0, the first read line after reset or after a read fault recovery is measured against the whole return window. If beat 0 of that line is lost while another line follows directly, the stream is taken as one cycle late and its lines return with wrong data and no error flag until the stream ends. Every later line must keep the measured offset exactly, so a beat lost there is found at once. With ``rd_timeout`` at 0 no line is exposed.
+- The datapath synthesizes to 8,765 cells against its line of 5,300 (``make synth TOP=lbn_datapath``). The two 576-bit DFI registers and the eight encoders and decoders alone count about 5,800 cells. Sharing the check-bit trees between the encoder and the syndrome generator needs the drain's RAM read and a read beat's arrival never to fall in the same cycle, which the column scheduler does not guarantee (a WR started 7 to 9 cycles after a RD at the default timing does it).
+- A PHY whose read latency changes, for example after a training window, takes one read fault, and the reads outstanding at that moment return with the error flag.
 - A maintenance admission (patrol-scrub read or initialization fill) can enter a bank queue in the cycle in which the queues grant a row miss to that bank, so the miss is pushed behind it. The queues' tail rows do not see maintenance admissions either. Both cost performance only.
 - After a timing-set load every command waits for the longest of the new intervals once, which is safe but slower than restarting each interval on its own.
 - With ``pwr_req`` at active, a channel in automatic power-down reports ``PWR_POWER_DOWN``, so ``pwr_ack`` drops while the channel sleeps.

@@ -34,10 +34,12 @@ module lbn_dfi_data
     output logic   drain_pending
 );
 
-  localparam int unsigned ScheduleLength = 32;
+  localparam int unsigned WriteScheduleLength = 16;
+  localparam int unsigned ReadScheduleLength = 32;
   localparam int unsigned DrainDepth = 8;
 
-  typedef logic [ScheduleLength-1:0] schedule_t;
+  typedef logic [WriteScheduleLength-1:0] write_schedule_t;
+  typedef logic [ReadScheduleLength-1:0] read_schedule_t;
 
   typedef struct packed {
     logic   zero;
@@ -45,12 +47,12 @@ module lbn_dfi_data
   } drain_t;
 
   // drain schedule: bit 0 set means beat 0 of the oldest started line is read this cycle
-  schedule_t write_schedule_q;
-  schedule_t write_insert;
-  logic [4:0] write_offset;
+  write_schedule_t write_schedule_q;
+  write_schedule_t write_insert;
+  logic [3:0] write_offset;
 
-  assign write_offset = dfi_t_wrdata - 5'd3;
-  assign write_insert = bke_dp_wr_start_valid ? schedule_t'(1) << write_offset : '0;
+  assign write_offset = 4'(dfi_t_wrdata - 5'd3);
+  assign write_insert = bke_dp_wr_start_valid ? write_schedule_t'(1) << write_offset : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -138,8 +140,9 @@ module lbn_dfi_data
     end
   end
 
+  // The lanes load every cycle and are only meaningful with dfi_wrdata_en.
   always_ff @(posedge clk) begin
-    if (encode_valid_q) wrdata_q <= encode_zero_q ? '0 : wbuf_read_data;
+    wrdata_q <= encode_zero_q ? '0 : wbuf_read_data;
   end
 
   if (ECC_EN) begin : g_ecc
@@ -155,7 +158,7 @@ module lbn_dfi_data
     end
 
     always_ff @(posedge clk) begin
-      if (encode_valid_q) wrdata_ecc_q <= encode_zero_q ? '0 : check;
+      wrdata_ecc_q <= encode_zero_q ? '0 : check;
     end
 
     assign dfi_wrdata_ecc  = wrdata_ecc_q;
@@ -168,7 +171,7 @@ module lbn_dfi_data
 
     // the dfi mask is active high: a set bit leaves the byte unwritten
     always_ff @(posedge clk) begin
-      if (encode_valid_q) wrdata_mask_q <= encode_zero_q ? '0 : ~mask_read_data;
+      wrdata_mask_q <= encode_zero_q ? '0 : ~mask_read_data;
     end
 
     assign dfi_wrdata_ecc  = '0;
@@ -199,14 +202,14 @@ module lbn_dfi_data
   assign dp_ing_drained_line  = drained_line_q;
 
   // read enable schedule: two cycles starting dfi_t_rddata_en after the first RD
-  schedule_t read_schedule_q;
-  schedule_t read_insert;
+  read_schedule_t read_schedule_q;
+  read_schedule_t read_insert;
 
   logic [4:0] read_offset;
 
   assign read_offset = dfi_t_rddata_en;
   assign read_insert = bke_dp_rd_start_valid
-      ? (schedule_t'(1) << read_offset) | (schedule_t'(1) << (read_offset - 5'd1)) : '0;
+      ? (read_schedule_t'(1) << read_offset) | (read_schedule_t'(1) << (read_offset - 5'd1)) : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -309,6 +309,7 @@ package lbn_pkg;
     wbidx_t     wr_line;
     logic       link_valid;
     wbidx_t     link_idx;
+    logic       start_p1;
   } rd_issue_t;
 
   // completion FIFO entry

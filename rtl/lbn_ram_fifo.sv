@@ -116,12 +116,18 @@ module lbn_ram_fifo #(
     else if (bypass) out_q <= in_data;
   end
 
-  // Ready has its own flop, reset low, so nothing is accepted while in reset.
+  // Ready has its own flop, reset low, so nothing is accepted while in reset. It ignores a read
+  // in the same cycle, which keeps the consumer's handshake off this flop's input at the cost of
+  // one cycle of ready low when the body is one short of full.
+  logic [BodyCountWidth-1:0] body_count_pushed;
+
+  assign body_count_pushed = body_count_q + BodyCountWidth'(push);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_ready_q <= 1'b0;
     end else begin
-      in_ready_q <= body_count_next != BodyFull;
+      in_ready_q <= body_count_pushed != BodyFull;
     end
   end
 

@@ -24,6 +24,7 @@ module lbn_read_capture
     output beat_t                             buffer_write_data,
     output logic                              done_valid,
     output rd_done_t                          done,
+    output logic                              buffer_write_soon,
 
     // rmw merge into the write buffer
     output logic                          merge_mask_read_valid,
@@ -59,11 +60,22 @@ module lbn_read_capture
 
   typedef logic [TimeWidth-1:0] time_t;
 
+  // The write line of an rmw and the linked line of a read share one field.
   typedef struct packed {
-    rd_issue_t issue;
-    time_t     earliest;
-    time_t     latest;
+    txn_kind_e  kind;
+    line_addr_t addr;
+    tag_t       tag;
+    wbidx_t     line;
+    logic       link_valid;
+    time_t      earliest;
   } issued_t;
+
+  typedef struct packed {
+    txn_kind_e kind;
+    tag_t      tag;
+    wbidx_t    line;
+    logic      link_valid;
+  } received_t;
 
   typedef enum logic [1:0] {
     FAULT_RUN   = 2'd0,
@@ -71,10 +83,11 @@ module lbn_read_capture
     FAULT_FLUSH = 2'd2
   } fault_state_e;
 
-  // cycle count and read-return window
-  time_t now_q;
-  time_t latency_min_q;
-  time_t latency_max_q;
+  // cycle count, read latency by start slot and return window
+  time_t       now_q;
+  time_t       latency_p0_q;
+  time_t       latency_p1_q;
+  logic  [7:0] timeout_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -84,15 +97,15 @@ module lbn_read_capture
     end
   end
 
-  // Beat 0 is due 1 + ceil((RL + 2 + slot) / 2) cycles after the first RD. The slot is not known
-  // here, so an even RL widens the window by one cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      latency_min_q <= '0;
-      latency_max_q <= '0;
+      latency_p0_q <= '0;
+      latency_p1_q <= '0;
+      timeout_q    <= '0;
     end else begin
-      latency_min_q <= time_t'((TimeWidth'(t_rl) + 10'd3) >> 1) + 1'b1;
-      latency_max_q <= time_t'((TimeWidth'(t_rl) + 10'd4) >> 1) + time_t'(rd_timeout) + 1'b1;
+      timeout_q    <= rd_timeout;
+      latency_p0_q <= time_t'((TimeWidth'(t_rl) + 10'd3) >> 1) + 1'b1;
+      latency_p1_q <= time_t'((TimeWidth'(t_rl) + 10'd4) >> 1) + 1'b1;
     end
   end
 
@@ -103,6 +116,17 @@ module lbn_read_capture
   logic    head_pop;
   logic    issued_empty;
   logic [$clog2(IssuedDepth+1):0] issued_count;
+  issued_t issued_entry;
+
+  always_comb begin
+    issued_entry.kind = bke_dp_rd_start.kind;
+    issued_entry.addr = bke_dp_rd_start.addr;
+    issued_entry.tag = bke_dp_rd_start.tag;
+    issued_entry.line = bke_dp_rd_start.kind == TXN_RMW ? bke_dp_rd_start.wr_line
+                                                          : bke_dp_rd_start.link_idx;
+    issued_entry.link_valid = bke_dp_rd_start.link_valid;
+    issued_entry.earliest = now_q + (bke_dp_rd_start.start_p1 ? latency_p1_q : latency_p0_q);
+  end
 
   lbn_ram_fifo #(
       .WIDTH($bits(issued_t)),
@@ -112,7 +136,7 @@ module lbn_read_capture
       .rst_n    (rst_n),
       .in_valid (bke_dp_rd_start_valid),
       .in_ready (issued_in_ready),
-      .in_data  ({bke_dp_rd_start, now_q + latency_min_q, now_q + latency_max_q}),
+      .in_data  (issued_entry),
       .out_valid(head_valid),
       .out_ready(head_pop),
       .out_data (head),
@@ -120,31 +144,48 @@ module lbn_read_capture
       .count    (issued_count)
   );
 
+  // The first line after reset or a fault may come back up to rd_timeout cycles after its
+  // expected cycle. Its offset is kept, and every later line must match it exactly, so a beat lost
+  // inside a stream of lines shows at once instead of shifting the lines behind it.
+  logic        offset_valid_q;
+  logic  [7:0] offset_q;
+  logic  [7:0] window_start;
+  logic  [7:0] window_width;
+  time_t       since_earliest;
+  time_t       position;
+
+  assign window_start = offset_valid_q ? offset_q : '0;
+  assign window_width = offset_valid_q ? '0 : timeout_q;
+  assign since_earliest = now_q - head.earliest;
+  assign position = since_earliest - time_t'(window_start);
+
   // arrival checks
   fault_state_e state_q;
   logic         head_beat_q;
-  time_t        since_earliest;
-  time_t        until_latest;
   logic         early;
   logic         late;
   logic         running;
   logic         stray;
+  logic         stray_idle;
+  logic         stray_early;
   logic         missing;
+  logic         overdue;
   logic         fault;
   logic         accept;
   logic         inject;
   logic         arrive;
 
-  // Both differences stay within half the counter range while a line is outstanding.
-  assign since_earliest = now_q - head.earliest;
-  assign until_latest = head.latest - now_q;
-  assign early = since_earliest[TimeWidth-1];
-  assign late = until_latest[TimeWidth-1];
+  // The position stays within half the counter range while a line is outstanding.
+  assign early = position[TimeWidth-1];
+  assign late = !position[TimeWidth-1] && position > time_t'(window_width);
   assign running = state_q == FAULT_RUN;
 
-  assign stray = dfi_rddata_valid && (!head_valid || (!head_beat_q && early));
+  assign stray_idle = dfi_rddata_valid && !head_valid;
+  assign stray_early = dfi_rddata_valid && head_valid && !head_beat_q && early;
+  assign stray = stray_idle || stray_early;
   assign missing = head_beat_q && !dfi_rddata_valid;
-  assign fault = running && (stray || missing || (head_valid && !head_beat_q && late));
+  assign overdue = head_valid && !head_beat_q && late;
+  assign fault = running && (stray || missing || overdue);
   assign accept = running && dfi_rddata_valid && !fault;
   assign inject = state_q == FAULT_FLUSH && head_valid;
   assign arrive = accept || inject;
@@ -155,6 +196,18 @@ module lbn_read_capture
       head_beat_q <= 1'b0;
     end else if (arrive) begin
       head_beat_q <= !head_beat_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offset_valid_q <= 1'b0;
+      offset_q <= '0;
+    end else if (fault) begin
+      offset_valid_q <= 1'b0;
+    end else if (accept && !head_beat_q && !offset_valid_q) begin
+      offset_valid_q <= 1'b1;
+      offset_q <= since_earliest[7:0];
     end
   end
 
@@ -197,24 +250,25 @@ module lbn_read_capture
     end
   end
 
-  assign dp_bke_rd_block = !running;
-  assign dp_crg_rd_fault = rd_fault_q;
+  assign dp_bke_rd_block   = !running;
+  assign dp_crg_rd_fault   = rd_fault_q;
+  assign buffer_write_soon = dfi_rddata_valid || state_q == FAULT_FLUSH;
 
   // rmw mask read ahead of the data register
   logic head_rmw;
 
-  assign head_rmw = ECC_EN && head_valid && head.issue.kind == TXN_RMW;
+  assign head_rmw = ECC_EN && head_valid && head.kind == TXN_RMW;
 
   // The mask read does not wait for the arrival checks, which keeps them off the output's port
   // arbitration. A read for a dropped beat is harmless.
   assign merge_mask_read_valid = (dfi_rddata_valid || inject) && head_rmw;
-  assign merge_mask_read_address = {head.issue.wr_line, head_beat_q};
+  assign merge_mask_read_address = {head.line, head_beat_q};
 
   // dfi read data register
   logic      rx_valid_q;
   logic      rx_beat_q;
   logic      rx_fault_q;
-  rd_issue_t rx_issue_q;
+  received_t rx_issue_q;
   beat_t     rx_data_q;
   ecc_beat_t rx_ecc_q;
   logic      rd_beat_q;
@@ -235,17 +289,21 @@ module lbn_read_capture
       rx_fault_q <= 1'b0;
       rx_issue_q <= '0;
     end else if (arrive) begin
-      rx_beat_q  <= head_beat_q;
+      rx_beat_q <= head_beat_q;
       rx_fault_q <= inject;
-      rx_issue_q <= head.issue;
+      rx_issue_q <= '{
+          kind: head.kind,
+          tag: head.tag,
+          line: head.line,
+          link_valid: head.link_valid
+      };
     end
   end
 
+  // The data register loads every cycle, and only an arrival marks it valid.
   always_ff @(posedge clk) begin
-    if (accept) begin
-      rx_data_q <= dfi_rddata;
-      rx_ecc_q  <= dfi_rddata_ecc;
-    end
+    rx_data_q <= dfi_rddata;
+    rx_ecc_q  <= dfi_rddata_ecc;
   end
 
   assign dp_crg_rd_beat = rd_beat_q;
@@ -327,14 +385,14 @@ module lbn_read_capture
     done.tag        = rx_issue_q.tag;
     done.from_wbuf  = 1'b0;
     done.link_valid = rx_issue_q.link_valid;
-    done.line       = rx_issue_q.link_idx;
+    done.line       = rx_issue_q.line;
     done.error      = total_double;
   end
 
   // A merged word that the write does not fully cover and that had an uncorrectable error is
   // written back poisoned.
   assign merge_write_valid = rx_valid_q && is_rmw;
-  assign merge_write_address = {rx_issue_q.wr_line, rx_beat_q};
+  assign merge_write_address = {rx_issue_q.line, rx_beat_q};
   assign merge_write_data = corrected_data;
   assign merge_write_enable = ~mask_read_data;
 
@@ -345,8 +403,9 @@ module lbn_read_capture
   end
 
   // line results
+  // The address is taken from the fifo head with beat 1, a cycle ahead of the other results, and
+  // holds through them because the next line's beat 1 comes two cycles later at the earliest.
   logic       rmw_done_q;
-  bank_t      rmw_bank_q;
   logic       scrub_result_q;
   logic       scrub_single_q;
   logic       log_single_q;
@@ -369,18 +428,22 @@ module lbn_read_capture
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rmw_bank_q     <= '0;
       scrub_single_q <= 1'b0;
-      result_addr_q  <= '0;
     end else if (line_end) begin
-      rmw_bank_q     <= rx_issue_q.addr.bank;
       scrub_single_q <= total_single;
-      result_addr_q  <= rx_issue_q.addr;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      result_addr_q <= '0;
+    end else if (head_pop) begin
+      result_addr_q <= head.addr;
     end
   end
 
   assign dp_bke_rmw_done_valid = rmw_done_q;
-  assign dp_bke_rmw_done_bank = rmw_bank_q;
+  assign dp_bke_rmw_done_bank = result_addr_q.bank;
   assign scrub_result_valid = scrub_result_q;
   assign scrub_result_single = scrub_single_q;
   assign scrub_result_addr = result_addr_q;

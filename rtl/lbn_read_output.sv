@@ -19,6 +19,13 @@ module lbn_read_output
     output logic  [BufferAddressWidth-1:0] buffer_read_address,
     input  beat_t                          buffer_read_data,
 
+    // copies into the read buffer, after the dram reads
+    input  logic                            buffer_write_soon,
+    output logic                            copy_write_valid,
+    output logic   [BufferAddressWidth-1:0] copy_write_address,
+    output beat_t                           copy_write_data,
+    output bmask_t                          copy_write_enable,
+
     // write buffer, after the drain and the rmw merge
     output logic                          wbuf_read_valid,
     output logic   [WordAddressWidth-1:0] wbuf_read_address,
@@ -79,31 +86,80 @@ module lbn_read_output
       .count    (done_count)
   );
 
+  // Forwarded and linked lines are first copied into the read buffer under the line's mask, so
+  // every beat leaves from the read buffer. Its output holds while a beat is stalled, which the
+  // write-buffer outputs do not, because the drain and the rmw merge keep reading them.
+  logic need_copy;
+  logic need_mask;
+  logic copy_beat_q;
+  logic copied_q;
+  logic copy_issue;
+
+  assign need_copy = head.from_wbuf || head.link_valid;
+  assign need_mask = !head.from_wbuf;
+  assign copy_issue = head_valid && need_copy && !copied_q && !wbuf_read_busy
+      && !(need_mask && mask_read_busy) && !buffer_write_soon;
+
+  assign wbuf_read_valid = copy_issue;
+  assign wbuf_read_address = {head.line, copy_beat_q};
+  assign mask_read_valid = copy_issue && need_mask;
+  assign mask_read_address = {head.line, copy_beat_q};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_beat_q <= 1'b0;
+      copied_q <= 1'b0;
+    end else begin
+      if (copy_issue) copy_beat_q <= !copy_beat_q;
+      if (copy_issue && copy_beat_q) copied_q <= 1'b1;
+      else if (head_pop) copied_q <= 1'b0;
+    end
+  end
+
+  // copy write, one cycle after the read
+  logic copy_write_q;
+  logic copy_whole_q;
+  logic copy_write_beat_q;
+  tag_t copy_write_tag_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_write_q <= 1'b0;
+    end else begin
+      copy_write_q <= copy_issue;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_whole_q <= 1'b0;
+      copy_write_beat_q <= 1'b0;
+      copy_write_tag_q <= '0;
+    end else if (copy_issue) begin
+      copy_whole_q <= head.from_wbuf;
+      copy_write_beat_q <= copy_beat_q;
+      copy_write_tag_q <= head.tag;
+    end
+  end
+
+  assign copy_write_valid = copy_write_q;
+  assign copy_write_address = {copy_write_tag_q, copy_write_beat_q};
+  assign copy_write_data = wbuf_read_data;
+  assign copy_write_enable = copy_whole_q ? '1 : mask_read_data;
+
   // read issue: both beats of the head line, beat 0 first
   logic         read_beat_q;
-  logic         need_buffer;
-  logic         need_wbuf;
-  logic         need_mask;
   logic         stage_free;
   logic         issue;
   logic         stage_valid_q;
-  logic         stage_first_q;
   output_beat_t stage_q;
 
-  assign need_buffer = !head.from_wbuf;
-  assign need_wbuf = head.from_wbuf || head.link_valid;
-  assign need_mask = !head.from_wbuf && head.link_valid;
   assign stage_free = !stage_valid_q || up_rdata_ready;
-  assign issue = head_valid && stage_free && !(need_wbuf && wbuf_read_busy)
-      && !(need_mask && mask_read_busy);
+  assign issue = head_valid && (!need_copy || copied_q) && !copy_write_q && stage_free;
   assign head_pop = issue && read_beat_q;
 
-  assign buffer_read_valid = issue && need_buffer;
+  assign buffer_read_valid = issue;
   assign buffer_read_address = {head.tag, read_beat_q};
-  assign wbuf_read_valid = issue && need_wbuf;
-  assign wbuf_read_address = {head.line, read_beat_q};
-  assign mask_read_valid = issue && need_mask;
-  assign mask_read_address = {head.line, read_beat_q};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -113,16 +169,12 @@ module lbn_read_output
     end
   end
 
-  // output stage on the ram outputs
+  // output stage on the read-buffer output
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stage_valid_q <= 1'b0;
-      stage_first_q <= 1'b0;
     end else if (stage_free) begin
       stage_valid_q <= issue;
-      stage_first_q <= issue;
-    end else begin
-      stage_first_q <= 1'b0;
     end
   end
 
@@ -134,30 +186,9 @@ module lbn_read_output
     end
   end
 
-  // merge: forwarded beats take the write line, linked beats take its bytes under the mask
-  beat_t  merged_data;
-  bmask_t wbuf_byte_select;
-
-  always_comb begin
-    for (int unsigned byte_index = 0; byte_index < BEAT_BYTES; byte_index++) begin
-      wbuf_byte_select[byte_index] = stage_q.done.from_wbuf
-          || (stage_q.done.link_valid && mask_read_data[byte_index]);
-      merged_data[8*byte_index+:8] = wbuf_byte_select[byte_index]
-          ? wbuf_read_data[8*byte_index+:8] : buffer_read_data[8*byte_index+:8];
-    end
-  end
-
-  // The drain and the rmw merge may reuse the write-buffer ports during a stall, so a beat that
-  // is not taken in its first cycle is held here until it is.
-  beat_t hold_data_q;
-
-  always_ff @(posedge clk) begin
-    if (stage_valid_q && stage_first_q && !up_rdata_ready) hold_data_q <= merged_data;
-  end
-
   always_comb begin
     up_rdata       = '0;
-    up_rdata.data  = stage_first_q ? merged_data : hold_data_q;
+    up_rdata.data  = buffer_read_data;
     up_rdata.tag   = stage_q.done.tag;
     up_rdata.beat  = stage_q.beat;
     up_rdata.error = stage_q.done.error;

@@ -67,9 +67,14 @@ module lbn_read_return
 
   localparam int unsigned BufferAddressWidth = TAG_W + 1;
 
-  logic                              buffer_write_valid;
-  logic     [BufferAddressWidth-1:0] buffer_write_address;
-  beat_t                             buffer_write_data;
+  logic                              capture_write_valid;
+  logic     [BufferAddressWidth-1:0] capture_write_address;
+  beat_t                             capture_write_data;
+  logic                              buffer_write_soon;
+  logic                              copy_write_valid;
+  logic     [BufferAddressWidth-1:0] copy_write_address;
+  beat_t                             copy_write_data;
+  bmask_t                            copy_write_enable;
   logic                              buffer_read_valid;
   logic     [BufferAddressWidth-1:0] buffer_read_address;
   beat_t                             buffer_read_data;
@@ -91,11 +96,12 @@ module lbn_read_return
       .dfi_rddata_valid       (dfi_rddata_valid),
       .dfi_rddata             (dfi_rddata),
       .dfi_rddata_ecc         (dfi_rddata_ecc),
-      .buffer_write_valid     (buffer_write_valid),
-      .buffer_write_address   (buffer_write_address),
-      .buffer_write_data      (buffer_write_data),
+      .buffer_write_valid     (capture_write_valid),
+      .buffer_write_address   (capture_write_address),
+      .buffer_write_data      (capture_write_data),
       .done_valid             (done_valid),
       .done                   (done),
+      .buffer_write_soon      (buffer_write_soon),
       .merge_mask_read_valid  (merge_mask_read_valid),
       .merge_mask_read_address(merge_mask_read_address),
       .mask_read_data         (mask_read_data),
@@ -119,6 +125,25 @@ module lbn_read_return
   );
 
   // read buffer, indexed by tag and beat
+  // Decoded beats have fixed timing, and a copy from the write buffer is only issued when none
+  // is due in its write cycle.
+  logic                            buffer_write_valid;
+  logic   [BufferAddressWidth-1:0] buffer_write_address;
+  beat_t                           buffer_write_data;
+  bmask_t                          buffer_byte_enable;
+  logic   [            BEAT_W-1:0] buffer_bit_enable;
+
+  assign buffer_write_valid = capture_write_valid || copy_write_valid;
+  assign buffer_write_address = copy_write_valid ? copy_write_address : capture_write_address;
+  assign buffer_write_data = copy_write_valid ? copy_write_data : capture_write_data;
+  assign buffer_byte_enable = copy_write_valid ? copy_write_enable : '1;
+
+  always_comb begin
+    for (int unsigned byte_index = 0; byte_index < BEAT_BYTES; byte_index++) begin
+      buffer_bit_enable[8*byte_index+:8] = {8{buffer_byte_enable[byte_index]}};
+    end
+  end
+
   lbn_ram_1r1w #(
       .DEPTH(2 * NUM_TAGS),
       .WIDTH(BEAT_W)
@@ -127,7 +152,7 @@ module lbn_read_return
       .write_enable (buffer_write_valid),
       .write_address(buffer_write_address),
       .write_data   (buffer_write_data),
-      .write_mask   ({BEAT_W{1'b1}}),
+      .write_mask   (buffer_bit_enable),
       .read_enable  (buffer_read_valid),
       .read_address (buffer_read_address),
       .read_data    (buffer_read_data)
@@ -144,6 +169,11 @@ module lbn_read_return
       .buffer_read_valid    (buffer_read_valid),
       .buffer_read_address  (buffer_read_address),
       .buffer_read_data     (buffer_read_data),
+      .buffer_write_soon    (buffer_write_soon),
+      .copy_write_valid     (copy_write_valid),
+      .copy_write_address   (copy_write_address),
+      .copy_write_data      (copy_write_data),
+      .copy_write_enable    (copy_write_enable),
       .wbuf_read_valid      (wbuf_read_valid),
       .wbuf_read_address    (wbuf_read_address),
       .wbuf_read_busy       (wbuf_read_busy),

@@ -18,7 +18,14 @@ module lbn_read_capture_chk
     input logic      merge_write_valid,
     input logic      dp_bke_rmw_done_valid,
     input logic      dp_crg_rd_fault,
-    input logic      capture_busy
+    input logic      dp_crg_ecc_dbe,
+    input logic      capture_busy,
+    input logic      running,
+    input logic      stray_idle,
+    input logic      stray_early,
+    input logic      overdue,
+    input logic      missing,
+    input logic      merge_write_poisoned
 );
 
   logic [1:0] block_history_q;
@@ -96,6 +103,31 @@ module lbn_read_capture_chk
   busy_a :
   assert property (!issued_empty || dp_bke_rd_block |-> capture_busy);
 
+  // read fault causes
+  cov_fault_timeout :
+  cover property (running && overdue && !dfi_rddata_valid);
+
+  cov_fault_late_beat :
+  cover property (running && overdue && dfi_rddata_valid);
+
+  cov_fault_early_beat :
+  cover property (running && stray_early);
+
+  cov_fault_stray :
+  cover property (running && stray_idle);
+
+  cov_fault_missing_beat :
+  cover property (running && missing);
+
+  // ecc results
+  cov_double_bit :
+  cover property (dp_crg_ecc_dbe);
+
+  if (ECC_EN) begin : g_rmw_poison
+    cov_rmw_poison :
+    cover property (merge_write_poisoned);
+  end
+
 endmodule
 
 bind lbn_read_capture lbn_read_capture_chk #(
@@ -116,5 +148,12 @@ bind lbn_read_capture lbn_read_capture_chk #(
     .merge_write_valid    (merge_write_valid),
     .dp_bke_rmw_done_valid(dp_bke_rmw_done_valid),
     .dp_crg_rd_fault      (dp_crg_rd_fault),
-    .capture_busy         (capture_busy)
+    .dp_crg_ecc_dbe       (dp_crg_ecc_dbe),
+    .capture_busy         (capture_busy),
+    .running              (running),
+    .stray_idle           (stray_idle),
+    .stray_early          (stray_early),
+    .overdue              (overdue),
+    .missing              (missing),
+    .merge_write_poisoned (merge_write_valid && |merge_write_poison)
 );

@@ -112,6 +112,9 @@ module lbn_read_output_chk
   unpin_a :
   assert property (dp_ing_unpin_valid |-> dp_ing_tag_free_valid);
 
+  cov_rdata_long_stall :
+  cover property (up_rdata_valid && !up_rdata_ready ##1 up_rdata_valid && !up_rdata_ready);
+
 endmodule
 
 bind lbn_read_output lbn_read_output_chk read_output_chk (

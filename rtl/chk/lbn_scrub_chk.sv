@@ -25,6 +25,9 @@ module lbn_scrub_chk
       dp_mnt_scrub_addr
   ));
 
+  cov_scrub_fix :
+  cover property (dp_ing_scrub_valid && ing_dp_scrub_ready);
+
   correction_stable_a :
   assert property (dp_ing_scrub_valid && !ing_dp_scrub_ready |=> dp_ing_scrub_valid && $stable(
       dp_ing_scrub_addr

@@ -13,6 +13,7 @@ module tb;
   localparam int AddressPool = 48;
   localparam int Lines = WB_LINES;
   localparam int HangCycles = 4000;
+  localparam int StreamLines = 12;
 
   // operation kinds
   localparam int OpRead = 0;
@@ -28,12 +29,14 @@ module tb;
     tag_t              tag;
     line_addr_t        addr;
     int                line;
-    logic       [71:0] flips      [2] [8];
-    bit                drop       [2];
-    int                delay      [2];
+    logic       [71:0] flips       [2] [8];
+    bit                drop        [2];
+    int                delay       [2];
     int                fault_from;
-    beat_t             decoded    [2];
-    bit                word_double[2] [8];
+    int                slot_wanted;
+    bit                after_fault;
+    beat_t             decoded     [2];
+    bit                word_double [2] [8];
     bit                single_any;
     bit                double_any;
 
@@ -43,6 +46,8 @@ module tb;
       this.addr = '0;
       this.line = 0;
       this.fault_from = 2;
+      this.slot_wanted = -1;
+      this.after_fault = 1'b0;
       this.single_any = 1'b0;
       this.double_any = 1'b0;
       for (int beat = 0; beat < 2; beat++) begin
@@ -245,6 +250,7 @@ module tb;
   int drained_queue[$];
   line_addr_t scrub_fix_queue[$];
   line_addr_t scrub_request_next;
+  int scrub_requests;
   int unpins_expected[Lines];
 
   // phy model
@@ -258,6 +264,7 @@ module tb;
   int fault_logs;
   int scrub_fixes;
   int scrub_fix_logs;
+  int stream_fault_mark;
 
   // coverage counts
   int started[7];
@@ -553,11 +560,15 @@ module tb;
     started[op.kind]++;
     // directed lines start in slot 0 where they can, the case an even RL cannot tell from a shift
     if (next_free_slot > 2 * cycle) slot = 1;
+    else if (op.slot_wanted >= 0) slot = op.slot_wanted;
     else slot = directed ? 0 : $urandom_range(1, 0);
+    // a line behind a lost beat is flagged if it starts before the recovery ends
+    if (op.after_fault && fault_logs == stream_fault_mark) op.fault_from = 0;
     next_free_slot = 2 * cycle + slot + 4;
     if (op.kind <= OpScrub) begin
       bke_dp_rd_start_valid = 1'b1;
       bke_dp_rd_start = issue_of(op);
+      bke_dp_rd_start.start_p1 = slot[0];
       decode_plan(op);
       phy_schedule(op, slot);
       rddata_en_expected[cycle+int'(grp_chn_cfg.dfi_t_rddata_en)]++;
@@ -901,6 +912,7 @@ module tb;
       check(dp_mnt_scrub_addr == scrub_request_next, $sformatf(
             "scrub address %h, expected %h", dp_mnt_scrub_addr, scrub_request_next));
       scrub_request_next = scrub_request_next + 1'b1;
+      scrub_requests++;
       op = new(OpScrub);
       op.addr = dp_mnt_scrub_addr;
       plan_errors(op, 40, 20);
@@ -1025,6 +1037,37 @@ module tb;
     $display("[%0d] %s done: %0d checks, %0d errors", cycle, name, checks, errors);
   endtask
 
+  // The lines ahead of the lost beat return clean, and every line behind it that started before
+  // the recovery ended returns with the error flag.
+  task automatic stream_fault(string name, int timeout, int lost_line, int lost_beat);
+    Op ops[$];
+    Op op;
+    logic [7:0] timeout_saved;
+    timeout_saved = grp_chn_cfg.rd_timeout;
+    grp_chn_cfg.rd_timeout = 8'(timeout);
+
+    // a clean line first, so the return offset is known
+    ops = {};
+    op = directed_read(OpRead, 0);
+    ops.push_back(op);
+    fault_case({name, ", lead line"}, ops, 0);
+
+    ops = {};
+    for (int index = 0; index < StreamLines; index++) begin
+      op = directed_read(OpRead, 0);
+      if (index == lost_line) begin
+        op.drop[lost_beat] = 1'b1;
+        op.fault_from = lost_beat;
+      end else if (index > lost_line) begin
+        op.after_fault = 1'b1;
+      end
+      ops.push_back(op);
+    end
+    stream_fault_mark = fault_logs;
+    fault_case(name, ops, 1);
+    grp_chn_cfg.rd_timeout = timeout_saved;
+  endtask
+
   task automatic fault_tests();
     Op ops[$];
     Op op;
@@ -1082,6 +1125,26 @@ module tb;
     stray_atom(cycle + 4);
     stray_atom(cycle + 5);
     fault_case("early atom", ops, 1);
+
+    // a line one cycle late or early is a fault in either start slot
+    for (int slot = 0; slot < 2; slot++) begin
+      for (int shift = -1; shift <= 1; shift += 2) begin
+        ops = {};
+        op = directed_read(OpRead, 0);
+        op.slot_wanted = slot;
+        op.delay[0] = shift;
+        op.delay[1] = shift;
+        op.fault_from = 0;
+        ops.push_back(op);
+        fault_case($sformatf("line %0d cycle from slot %0d", shift, slot), ops, 1);
+      end
+    end
+
+    // a beat lost inside a saturating stream, with a tight and a wide return window
+    stream_fault("stream, beat 0 lost", 0, 5, 0);
+    stream_fault("stream, beat 1 lost", 0, 4, 1);
+    stream_fault("stream, beat 0 lost, wide window", 64, 6, 0);
+    stream_fault("stream, beat 1 lost, wide window", 64, 3, 1);
 
     if (!ECC_EN) return;
 
@@ -1188,6 +1251,7 @@ module tb;
     taken_tag = -1;
     held_valid = 1'b0;
     beat1_due = 1'b0;
+    scrub_request_next = '0;
     atoms_counted = atoms_sent;
     ing_dp_wr_valid = 1'b0;
     ing_dp_fwd_valid = 1'b0;
@@ -1211,7 +1275,7 @@ module tb;
 
   task automatic scrub_test();
     int requests;
-    line_addr_t request_mark;
+    int request_mark;
     grp_chn_cfg.scrub_en = 1'b1;
     grp_chn_cfg.scrub_interval = 16'd40;
     scrub_phase = 1'b1;
@@ -1220,15 +1284,15 @@ module tb;
     // nothing new is asked for while held
     mnt_dp_scrub_hold = 1'b1;
     wait_cycles(4);
-    request_mark = scrub_request_next;
+    request_mark = scrub_requests;
     wait_cycles(200);
-    check(scrub_request_next - request_mark <= 1, "scrub requests while held");
+    check(scrub_requests - request_mark <= 1, "scrub requests while held");
     mnt_dp_scrub_hold = 1'b0;
     grp_chn_cfg.scrub_en = 1'b0;
     wait_cycles(100);
     scrub_phase = 1'b0;
     wait_idle("scrub");
-    requests = int'(scrub_request_next);
+    requests = scrub_requests;
     check(requests > 20, $sformatf("scrub: only %0d requests", requests));
     check(scrub_fixes > 0 && scrub_fix_logs == scrub_fixes, $sformatf(
           "scrub: %0d corrections, %0d logged", scrub_fixes, scrub_fix_logs));
@@ -1257,6 +1321,8 @@ module tb;
     fault_logs = 0;
     scrub_fixes = 0;
     scrub_fix_logs = 0;
+    stream_fault_mark = 0;
+    scrub_requests = 0;
     next_free_slot = 0;
     scrub_request_next = '0;
     generate_ops = 1'b0;
