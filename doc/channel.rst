@@ -105,7 +105,7 @@ The channel must fit in 20,000 standard cells after synthesis with every feature
    * - datapath (codec, buffers' control, read return, scrubber, DFI data)
      - DFI read register and DFI write lanes of 576 bits each at two cells per flop (2,304), zero gating of the lanes for fill lines (576), eight encoders (about 740) and eight decoders with correction (about 2,760), write-buffer write-port mux (576), read-buffer write mux for the copies (576), issued-read and completion FIFO control, window checks, drain and read-enable schedules and scrubber (about 1,300)
      - 8,800
-     - 8,765
+     - 8,848
    * - channel registers and counters
      - error log, interrupt status, counters
      - 1,100

@@ -1753,7 +1753,29 @@ Because every line after the first must keep the return offset, a beat lost or s
 Patrol scrubber
 ~~~~~~~~~~~~~~~
 
-With ECC built in and ``scrub_en`` set, the scrubber counts cycles while ``mnt_dp_scrub_hold`` is low and raises ``dp_mnt_scrub_valid`` after ``scrub_interval`` cycles. The request holds its address until ``mnt_dp_scrub_ready``, and the timer restarts after it is taken. The address is a 21-bit line counter that starts at 0 after reset and wraps, so the whole array is visited in address order. The maintenance unit admits the request into the bank engine as a ``TXN_SCRUB`` read at the lowest priority.
+With ECC built in and ``scrub_en`` set, the scrubber counts cycles while ``mnt_dp_scrub_hold`` is low and raises ``dp_mnt_scrub_valid`` after ``scrub_interval`` cycles. The request holds its address until ``mnt_dp_scrub_ready``, and the timer restarts after it is taken. The maintenance unit admits the request into the bank engine as a ``TXN_SCRUB`` read at the lowest priority.
+
+The next patrol address is a 21-bit line counter that is 0 after reset, goes up by one with each request and wraps, so the whole array is visited in address order. A write of the channel register ``SCRUB_ADDR`` loads it. A request already raised keeps its own address, and a request raised in the cycle of the load takes the loaded one.
+
+.. list-table:: Patrol address ports
+   :header-rows: 1
+
+   * - port
+     - direction
+     - type
+     - description
+   * - ``crg_dp_scrub_load``
+     - in
+     - 1
+     - one-cycle pulse on a write of ``SCRUB_ADDR``
+   * - ``crg_dp_scrub_addr``
+     - in
+     - ``line_addr_t``
+     - address written, used as the next patrol address
+   * - ``dp_crg_scrub_next``
+     - out
+     - ``line_addr_t``
+     - next patrol address, read back through ``SCRUB_ADDR`` (0 without ECC)
 
 A scrub read is checked and not returned. A line with a corrected word is sent to the ingress on ``dp_ing_scrub_*`` for a correction. The ingress turns it into an RMW write with an empty mask on write-buffer line 31, which rewrites what DRAM holds at that moment. One correction waits at a time, and a single-bit error found while one waits is left for the next pass. An uncorrectable scrub line is only logged.
 

@@ -49,6 +49,9 @@ module lbn_datapath
     input logic mnt_dp_scrub_ready,
     output line_addr_t dp_mnt_scrub_addr,
     input logic mnt_dp_scrub_hold,
+    input logic crg_dp_scrub_load,
+    input line_addr_t crg_dp_scrub_addr,
+    output line_addr_t dp_crg_scrub_next,
     output logic dp_mnt_busy,
     output logic dp_crg_ecc_sbe,
     output logic dp_crg_ecc_dbe,
@@ -214,6 +217,9 @@ module lbn_datapath
         .rst_n              (rst_n),
         .scrub_enable       (grp_chn_cfg.scrub_en),
         .scrub_interval     (grp_chn_cfg.scrub_interval),
+        .crg_dp_scrub_load  (crg_dp_scrub_load),
+        .crg_dp_scrub_addr  (crg_dp_scrub_addr),
+        .dp_crg_scrub_next  (dp_crg_scrub_next),
         .dp_mnt_scrub_valid (dp_mnt_scrub_valid),
         .mnt_dp_scrub_ready (mnt_dp_scrub_ready),
         .dp_mnt_scrub_addr  (dp_mnt_scrub_addr),
@@ -230,12 +236,14 @@ module lbn_datapath
     logic unused_scrub;
 
     assign unused_scrub = ^{mnt_dp_scrub_ready, mnt_dp_scrub_hold, ing_dp_scrub_ready,
-        scrub_result_valid, scrub_result_single, scrub_result_addr};
+        scrub_result_valid, scrub_result_single, scrub_result_addr, crg_dp_scrub_load,
+        crg_dp_scrub_addr};
     assign dp_mnt_scrub_valid = 1'b0;
     assign dp_mnt_scrub_addr = '0;
     assign dp_ing_scrub_valid = 1'b0;
     assign dp_ing_scrub_addr = '0;
     assign dp_crg_scrub_fix = 1'b0;
+    assign dp_crg_scrub_next = '0;
   end
 
   // status, with write data still owed to the DFI counted as busy

@@ -6,6 +6,11 @@ module lbn_scrub
     input logic        scrub_enable,
     input logic [15:0] scrub_interval,
 
+    // patrol address load and read back
+    input  logic       crg_dp_scrub_load,
+    input  line_addr_t crg_dp_scrub_addr,
+    output line_addr_t dp_crg_scrub_next,
+
     // patrol reads through the maintenance unit
     output logic       dp_mnt_scrub_valid,
     input  logic       mnt_dp_scrub_ready,
@@ -28,10 +33,12 @@ module lbn_scrub
   logic [15:0] interval_count_q;
   logic        request_valid_q;
   logic        request_taken;
+  logic        request_raise;
   logic        counting;
 
   assign request_taken = request_valid_q && mnt_dp_scrub_ready;
   assign counting = scrub_enable && !mnt_dp_scrub_hold && !request_valid_q;
+  assign request_raise = counting && interval_count_q + 1'b1 >= scrub_interval;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -49,24 +56,37 @@ module lbn_scrub
       request_valid_q <= 1'b0;
     end else if (request_taken) begin
       request_valid_q <= 1'b0;
-    end else if (counting && interval_count_q + 1'b1 >= scrub_interval) begin
+    end else if (request_raise) begin
       request_valid_q <= 1'b1;
     end
   end
 
-  // patrol address
-  line_addr_t scrub_addr_q;
+  // A request keeps the address it was raised with, so a load only moves the next one.
+  line_addr_t next_addr;
+  line_addr_t next_addr_q;
+  line_addr_t request_addr_q;
+
+  assign next_addr = crg_dp_scrub_load ? crg_dp_scrub_addr : next_addr_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      scrub_addr_q <= '0;
-    end else if (request_taken) begin
-      scrub_addr_q <= scrub_addr_q + 1'b1;
+      next_addr_q <= '0;
+    end else if (crg_dp_scrub_load || request_raise) begin
+      next_addr_q <= request_raise ? next_addr + 1'b1 : next_addr;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request_addr_q <= '0;
+    end else if (request_raise) begin
+      request_addr_q <= next_addr;
     end
   end
 
   assign dp_mnt_scrub_valid = request_valid_q;
-  assign dp_mnt_scrub_addr  = scrub_addr_q;
+  assign dp_mnt_scrub_addr  = request_addr_q;
+  assign dp_crg_scrub_next  = next_addr_q;
 
   // One correction waits at a time. A single-bit error found meanwhile is left for the next pass.
   logic       fix_valid_q;

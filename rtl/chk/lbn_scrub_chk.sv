@@ -8,7 +8,10 @@ module lbn_scrub_chk
     input line_addr_t dp_mnt_scrub_addr,
     input logic       dp_ing_scrub_valid,
     input logic       ing_dp_scrub_ready,
-    input line_addr_t dp_ing_scrub_addr
+    input line_addr_t dp_ing_scrub_addr,
+    input logic       crg_dp_scrub_load,
+    input line_addr_t crg_dp_scrub_addr,
+    input line_addr_t dp_crg_scrub_next
 );
 
   default clocking @(posedge clk);
@@ -24,6 +27,14 @@ module lbn_scrub_chk
   assert property (dp_mnt_scrub_valid && !mnt_dp_scrub_ready |=> dp_mnt_scrub_valid && $stable(
       dp_mnt_scrub_addr
   ));
+
+  // the next address is the loaded one, or one past it when a request took it
+  load_next_a :
+  assert property (crg_dp_scrub_load |=> dp_crg_scrub_next == $past(
+      crg_dp_scrub_addr
+  ) || dp_crg_scrub_next == $past(
+      crg_dp_scrub_addr
+  ) + 1'b1);
 
   cov_scrub_fix :
   cover property (dp_ing_scrub_valid && ing_dp_scrub_ready);
@@ -43,5 +54,8 @@ bind lbn_scrub lbn_scrub_chk scrub_chk (
     .dp_mnt_scrub_addr (dp_mnt_scrub_addr),
     .dp_ing_scrub_valid(dp_ing_scrub_valid),
     .ing_dp_scrub_ready(ing_dp_scrub_ready),
-    .dp_ing_scrub_addr (dp_ing_scrub_addr)
+    .dp_ing_scrub_addr (dp_ing_scrub_addr),
+    .crg_dp_scrub_load (crg_dp_scrub_load),
+    .crg_dp_scrub_addr (crg_dp_scrub_addr),
+    .dp_crg_scrub_next (dp_crg_scrub_next)
 );

@@ -145,6 +145,9 @@ module tb;
   logic       mnt_dp_scrub_ready;
   line_addr_t dp_mnt_scrub_addr;
   logic       mnt_dp_scrub_hold;
+  logic       crg_dp_scrub_load;
+  line_addr_t crg_dp_scrub_addr;
+  line_addr_t dp_crg_scrub_next;
   logic       dp_mnt_busy;
   logic       dp_crg_ecc_sbe;
   logic       dp_crg_ecc_dbe;
@@ -203,6 +206,9 @@ module tb;
       .mnt_dp_scrub_ready   (mnt_dp_scrub_ready),
       .dp_mnt_scrub_addr    (dp_mnt_scrub_addr),
       .mnt_dp_scrub_hold    (mnt_dp_scrub_hold),
+      .crg_dp_scrub_load    (crg_dp_scrub_load),
+      .crg_dp_scrub_addr    (crg_dp_scrub_addr),
+      .dp_crg_scrub_next    (dp_crg_scrub_next),
       .dp_mnt_busy          (dp_mnt_busy),
       .dp_crg_ecc_sbe       (dp_crg_ecc_sbe),
       .dp_crg_ecc_dbe       (dp_crg_ecc_dbe),
@@ -250,6 +256,9 @@ module tb;
   int drained_queue[$];
   line_addr_t scrub_fix_queue[$];
   line_addr_t scrub_request_next;
+  bit scrub_load_pending;
+  line_addr_t scrub_load_value;
+  int scrub_loads;
   int scrub_requests;
   int unpins_expected[Lines];
 
@@ -820,6 +829,16 @@ module tb;
     // a plain read's beat 1 follows its beat 0 at once
     if (beat1_due) check(up_rdata_valid && up_rdata.beat, "plain read beat 1 not back to back");
 
+    // next patrol address read back
+    if (ECC_EN) begin
+      line_addr_t next_expected;
+      if (!dp_mnt_scrub_valid) next_expected = scrub_request_next;
+      else if (scrub_load_pending) next_expected = scrub_load_value;
+      else next_expected = scrub_request_next + 1'b1;
+      check(dp_crg_scrub_next == next_expected, $sformatf(
+            "next scrub address %h, expected %h", dp_crg_scrub_next, next_expected));
+    end
+
     // a stalled beat stays put
     if (held_valid) begin
       check(up_rdata_valid && up_rdata == held_beat, "read beat changed under a stall");
@@ -863,6 +882,8 @@ module tb;
     end
 
     mnt_dp_scrub_ready = scrub_phase && $urandom_range(3, 0) == 0;
+    crg_dp_scrub_load  = scrub_phase && $urandom_range(199, 0) == 0;
+    crg_dp_scrub_addr  = line_addr_t'($urandom());
     ing_dp_scrub_ready = $urandom_range(3, 0) != 0;
   endfunction
 
@@ -907,11 +928,23 @@ module tb;
       expected[int'(op.tag)] = entry;
     end
 
+    // a load moves the next patrol address, and a request already raised keeps its own
+    if (crg_dp_scrub_load) begin
+      scrub_loads++;
+      if (dp_mnt_scrub_valid) begin
+        scrub_load_pending = 1'b1;
+        scrub_load_value   = crg_dp_scrub_addr;
+      end else begin
+        scrub_request_next = crg_dp_scrub_addr;
+      end
+    end
+
     if (dp_mnt_scrub_valid && mnt_dp_scrub_ready) begin
       Op op;
       check(dp_mnt_scrub_addr == scrub_request_next, $sformatf(
             "scrub address %h, expected %h", dp_mnt_scrub_addr, scrub_request_next));
-      scrub_request_next = scrub_request_next + 1'b1;
+      scrub_request_next = scrub_load_pending ? scrub_load_value : scrub_request_next + 1'b1;
+      scrub_load_pending = 1'b0;
       scrub_requests++;
       op = new(OpScrub);
       op.addr = dp_mnt_scrub_addr;
@@ -1252,6 +1285,8 @@ module tb;
     held_valid = 1'b0;
     beat1_due = 1'b0;
     scrub_request_next = '0;
+    scrub_load_pending = 1'b0;
+    crg_dp_scrub_load = 1'b0;
     atoms_counted = atoms_sent;
     ing_dp_wr_valid = 1'b0;
     ing_dp_fwd_valid = 1'b0;
@@ -1294,6 +1329,7 @@ module tb;
     wait_idle("scrub");
     requests = scrub_requests;
     check(requests > 20, $sformatf("scrub: only %0d requests", requests));
+    check(scrub_loads > 2, $sformatf("scrub: only %0d address loads", scrub_loads));
     check(scrub_fixes > 0 && scrub_fix_logs == scrub_fixes, $sformatf(
           "scrub: %0d corrections, %0d logged", scrub_fixes, scrub_fix_logs));
     $display("[%0d] scrub done: %0d requests, %0d corrections, %0d checks, %0d errors", cycle,
@@ -1322,6 +1358,9 @@ module tb;
     scrub_fixes = 0;
     scrub_fix_logs = 0;
     stream_fault_mark = 0;
+    scrub_load_pending = 1'b0;
+    scrub_load_value = '0;
+    scrub_loads = 0;
     scrub_requests = 0;
     next_free_slot = 0;
     scrub_request_next = '0;
@@ -1373,6 +1412,8 @@ module tb;
     bke_dp_rd_start = '0;
     mnt_dp_scrub_ready = 1'b0;
     mnt_dp_scrub_hold = 1'b0;
+    crg_dp_scrub_load = 1'b0;
+    crg_dp_scrub_addr = '0;
 
     // a falling edge, so the asynchronous reset acts from a random start state
     rst_n = 1'b1;
