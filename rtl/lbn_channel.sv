@@ -161,6 +161,11 @@ module lbn_channel
   logic       dp_crg_rd_fault;
   logic       dp_crg_rd_beat;
   logic       dp_crg_wr_beat;
+  line_addr_t dp_crg_scrub_next;
+
+  // channel register outputs
+  logic       crg_dp_scrub_load;
+  line_addr_t crg_dp_scrub_addr;
 
   // maintenance outputs
   logic                 mnt_ing_busy;
@@ -376,6 +381,9 @@ module lbn_channel
       .mnt_dp_scrub_ready   (mnt_dp_scrub_ready),
       .dp_mnt_scrub_addr    (dp_mnt_scrub_addr),
       .mnt_dp_scrub_hold    (mnt_dp_scrub_hold),
+      .crg_dp_scrub_load    (crg_dp_scrub_load),
+      .crg_dp_scrub_addr    (crg_dp_scrub_addr),
+      .dp_crg_scrub_next    (dp_crg_scrub_next),
       .dp_mnt_busy          (dp_mnt_busy),
       .dp_crg_ecc_sbe       (dp_crg_ecc_sbe),
       .dp_crg_ecc_dbe       (dp_crg_ecc_dbe),
@@ -476,7 +484,10 @@ module lbn_channel
       .grp_chn_reg_addr (grp_chn_reg_addr),
       .grp_chn_reg_wdata(grp_chn_reg_wdata),
       .chn_grp_reg_rdata(chn_grp_reg_rdata),
-      .chn_grp_irq      (chn_grp_irq)
+      .chn_grp_irq      (chn_grp_irq),
+      .crg_dp_scrub_load(crg_dp_scrub_load),
+      .crg_dp_scrub_addr(crg_dp_scrub_addr),
+      .dp_crg_scrub_next(dp_crg_scrub_next)
   );
 
 endmodule
