@@ -1410,7 +1410,7 @@ Power states
 
 ``chn_grp_pwr_state`` reports the state. Power-down is reported from the cycle PDE is on the DFI to the cycle before PDX is on the DFI, self-refresh likewise from SRE to SRX, and active otherwise, so an automatic power-down is reported too. Upstream requests are taken in both low-power states. They wait in the queues and wake the channel.
 
-This holds while ``grp_chn_pwr_req`` still asks for the low-power state. Under a held ``PWR_SELF_REF`` request, a channel in self-refresh that takes a request leaves self-refresh (SRX, tXS and the REFab below), serves it together with every request that arrives meanwhile, and enters self-refresh again through the quiesce as soon as it is idle, without waiting for ``sr_idle``. A held ``PWR_POWER_DOWN`` request works the same way with PDX and PDE. Channels that take no request stay in the state, and ``pwr_ack`` is low until every channel is back in it.
+This holds while ``grp_chn_pwr_req`` still asks for the low-power state. Under a held ``PWR_SELF_REF`` request, a channel in self-refresh that takes a request leaves self-refresh (SRX, tXS and the REFab below), serves it together with every request that arrives meanwhile, and enters self-refresh again through the quiesce as soon as it is idle, without waiting for ``sr_idle``. The other channels stay in self-refresh. A held ``PWR_POWER_DOWN`` request works the same way with PDX and PDE, without waiting for ``pd_idle``. ``pwr_ack`` is low until every channel is back in the requested state.
 
 The channel counts idle cycles in normal operation and in power-down, and restarts the count at any upstream activity. Refresh does not restart it. It is idle, for entry, when the channel is idle as defined above, every bank queue is empty, every bank is closed and no patrol-scrub read waits.
 
