@@ -75,21 +75,23 @@ class ResponseWatch : public Observer {
   std::array<std::deque<uint64_t>, kChannels> second_beat_;
 };
 
-// Power commands, first request handshakes and scrub reads, per channel.
+// Power commands, first request handshakes and read lines, per channel.
 class ChannelWatch : public Observer {
  public:
   std::array<uint64_t, kChannels> srx{};
   std::array<uint64_t, kChannels> sre{};
-  std::array<uint64_t, kChannels> first_srx_cycle{};
+  std::array<uint64_t, kChannels> pdx{};
+  std::array<uint64_t, kChannels> pde{};
+  std::array<uint64_t, kChannels> first_exit_cycle{};
   std::array<uint64_t, kChannels> first_request_cycle{};
   std::array<std::vector<uint32_t>, kChannels> reads;
 
   void on_dfi_row(int ch, uint64_t cycle, int, const RowCmd& cmd) override {
-    if (cmd.op == RowOp::SRX) {
-      ++srx[ch];
-      if (!first_srx_cycle[ch]) first_srx_cycle[ch] = cycle;
-    }
+    if (cmd.op == RowOp::SRX) ++srx[ch];
     if (cmd.op == RowOp::SRE) ++sre[ch];
+    if (cmd.op == RowOp::PDX) ++pdx[ch];
+    if (cmd.op == RowOp::PDE) ++pde[ch];
+    if ((cmd.op == RowOp::SRX || cmd.op == RowOp::PDX) && !first_exit_cycle[ch]) first_exit_cycle[ch] = cycle;
   }
   void on_up_req(int ch, uint64_t cycle, const UpReq&) override {
     if (!first_request_cycle[ch]) first_request_cycle[ch] = cycle;
@@ -261,8 +263,10 @@ LBN_TEST(ecc_count) {
   env.finish();
 }
 
-// Requests offered while the group holds self-refresh wake their channel,
-// which serves them and returns to self-refresh once it is idle again.
+// Requests offered while the group holds self-refresh (or, with +state=pd,
+// power-down) wake their channel, which serves them and returns to the state
+// once it is idle again. Power-down on idle is off, so that only the held
+// request can bring a channel back.
 LBN_TEST(sr_requests) {
   TopEnv env(h);
   PowerModel power(h, h.io());
@@ -270,24 +274,38 @@ LBN_TEST(sr_requests) {
   h.add_observer(&power);
   h.add_observer(&watch);
   env.bring_up();
+  h.cfg().pd_en = 0;
+  env.write_ctrl();
   power.start(h.cfg());
   unsigned rows = std::min(64u, env.data_rows());
   uint64_t limit = static_cast<uint64_t>(h.options().get("return_limit", 4000));
+  const bool power_down = h.options().get_string("state", "sr") == "pd";
+  const PwrState held = power_down ? PWR_POWER_DOWN : PWR_SELF_REF;
+  const char* name = power_down ? "power-down" : "self-refresh";
+  auto in_state = [&](int ch) { return power_down ? h.device(ch).power_down() : h.device(ch).self_refresh(); };
 
-  h.io().set_pwr_req(PWR_SELF_REF);
-  h.wait_until([&] { return h.io().pwr_state() == PWR_SELF_REF && h.io().pwr_ack(); }, 40000,
-               "self-refresh entry");
+  h.io().set_pwr_req(held);
+  h.wait_until([&] { return h.io().pwr_state() == held && h.io().pwr_ack(); }, 40000, std::string(name) + " entry");
   h.step(600);
 
   const int rounds = static_cast<int>(h.options().get("rounds", 3));
   for (int round = 0; round < rounds; ++round) {
-    std::array<uint64_t, kChannels> srx_before = watch.srx;
-    std::array<uint64_t, kChannels> sre_before = watch.sre;
-    watch.first_request_cycle.fill(0);
-    watch.first_srx_cycle.fill(0);
+    std::array<uint64_t, kChannels> exits_before = power_down ? watch.pdx : watch.srx;
+    std::array<uint64_t, kChannels> entries_before = power_down ? watch.pde : watch.sre;
     int channels = round == 1 ? 1 : kChannels;
+
+    // a channel of power-down may be out for a refresh, so wait until it is back
+    h.wait_until(
+        [&] {
+          for (int ch = 0; ch < channels; ++ch) {
+            if (!in_state(ch)) return false;
+          }
+          return true;
+        },
+        limit, std::string("every channel in ") + name + " before the round");
+    watch.first_request_cycle.fill(0);
+    watch.first_exit_cycle.fill(0);
     for (int ch = 0; ch < channels; ++ch) {
-      if (!h.device(ch).self_refresh()) h.error("ch" + std::to_string(ch) + ": not in self-refresh before the round");
       for (int i = 0; i < 12; ++i) {
         uint32_t line = make_line(static_cast<unsigned>(1 + (3 * i + round) % (rows - 1)),
                                   static_cast<unsigned>((i + ch) % kBanks), static_cast<unsigned>(i % 4));
@@ -298,28 +316,32 @@ LBN_TEST(sr_requests) {
         }
       }
     }
-    env.wait_quiet(40000, "requests offered in self-refresh");
+    env.wait_quiet(40000, std::string("requests offered in ") + name);
     uint64_t served = h.cycle();
     h.wait_until(
         [&] {
           for (int ch = 0; ch < kChannels; ++ch) {
-            if (!h.device(ch).self_refresh()) return false;
+            if (!in_state(ch)) return false;
           }
-          return h.io().pwr_state() == PWR_SELF_REF && h.io().pwr_ack();
+          return h.io().pwr_state() == held && h.io().pwr_ack();
         },
-        limit, "every channel to return to self-refresh");
-    std::printf("sr_requests: round %d, %d channels served and back in self-refresh %llu cycles later\n", round,
-                channels, static_cast<unsigned long long>(h.cycle() - served));
+        limit, std::string("every channel to return to ") + name);
+    std::printf("sr_requests: round %d, %d channels served and back in %s %llu cycles later\n", round, channels,
+                name, static_cast<unsigned long long>(h.cycle() - served));
+    const auto& exits = power_down ? watch.pdx : watch.srx;
+    const auto& entries = power_down ? watch.pde : watch.sre;
     for (int ch = 0; ch < channels; ++ch) {
       std::string who = "ch" + std::to_string(ch) + ": ";
-      if (watch.srx[ch] == srx_before[ch]) h.error(who + "requests served without a self-refresh exit");
-      if (watch.sre[ch] == sre_before[ch]) h.error(who + "no self-refresh entry after the requests");
-      if (watch.first_request_cycle[ch] > watch.first_srx_cycle[ch]) {
-        h.error(who + "no request was taken while the channel was in self-refresh");
+      if (exits[ch] == exits_before[ch]) h.error(who + "requests served without an exit from " + name);
+      if (entries[ch] == entries_before[ch]) h.error(who + "no entry into " + name + " after the requests");
+      if (watch.first_request_cycle[ch] > watch.first_exit_cycle[ch]) {
+        h.error(who + "no request was taken while the channel was in " + name);
       }
     }
-    for (int ch = channels; ch < kChannels; ++ch) {
-      if (watch.srx[ch] != srx_before[ch]) h.error("ch" + std::to_string(ch) + ": left self-refresh with no request");
+
+    // power-down is also left for refreshes, self-refresh only for requests
+    for (int ch = channels; ch < kChannels && !power_down; ++ch) {
+      if (exits[ch] != exits_before[ch]) h.error("ch" + std::to_string(ch) + ": left self-refresh with no request");
     }
     h.step(800);
   }
