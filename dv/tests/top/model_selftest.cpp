@@ -203,6 +203,43 @@ LBN_TEST(model_selftest) {
     check.expect(bench.reporter.errors == 1, "request accepted while up_init_busy is high");
   }
 
+  {
+    Bench bench;
+    bench.model.set_response_timing(true);
+    bench.write(10, 1, line, a0, a1);
+    bench.model.on_up_wrsp(0, 13, 1);
+    check.expect(bench.reporter.errors == 0, "response in the cycle after the second beat");
+    bench.write(20, 2, line, a0, a1);
+    bench.write(21, 3, line, a0, a1);
+    bench.model.on_up_wrsp(0, 23, 2);
+    bench.model.on_up_wrsp(0, 24, 3);
+    check.expect(bench.reporter.errors == 0, "queued response in the cycle after the previous one");
+    bench.write(30, 4, line, a0, a1);
+    bench.model.on_up_wrsp(0, 34, 4);
+    check.expect(bench.reporter.errors == 1, "response a cycle late with up_wrsp_ready high");
+  }
+  {
+    Bench bench;
+    auto read_line = [&](uint64_t cycle, uint32_t addr, Beat first, Beat second, uint64_t check0) {
+      bench.model.on_dfi_col(0, cycle, 0, DfiColEvent{ColCmd{ColOp::RD, line_bank(addr), 4 * line_col(addr)}, true,
+                                                      addr, 0});
+      bench.model.on_dfi_rddata(0, cycle + 10, first, check0);
+      bench.model.on_dfi_rddata(0, cycle + 11, second, 0);
+    };
+    Beat one = zero;
+    one.word[1] ^= 1ull << 3;
+    Beat other = zero;
+    other.word[5] ^= 1ull << 7;
+    read_line(10, line, one, other, 0);
+    check.expect(bench.model.ecc_count(0) == 1, "corrected words in both beats count one line");
+    Beat both = zero;
+    both.word[2] ^= 3ull;
+    both.word[3] ^= 1ull << 40;
+    read_line(30, line, both, zero, 0);
+    read_line(50, line, zero, zero, 0xffull << 8);
+    check.expect(bench.model.ecc_count(0) == (2u | (2u << 16)), "uncorrectable and poisoned words count per line");
+  }
+
   // FR-FCFS reference cases
   FrFcfsPolicy policy(h.timing(), h.cfg());
   {
