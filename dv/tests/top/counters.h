@@ -52,10 +52,9 @@ class CounterCheck : public Observer {
         }
         ++checked;
       }
-      uint64_t cycles = env_.read_reg(window + LBN_CHN_CNT_CYCLE_LO) |
-                        (uint64_t(env_.read_reg(window + LBN_CHN_CNT_CYCLE_HI) & 0xffff) << 32);
+      uint64_t cycles = env_.read_reg(window + LBN_CHN_CNT_CYCLE);
       uint64_t occupancy = env_.read_reg(window + LBN_CHN_CNT_OCC_LO) |
-                           (uint64_t(env_.read_reg(window + LBN_CHN_CNT_OCC_HI) & 0xffff) << 32);
+                           (uint64_t(env_.read_reg(window + LBN_CHN_CNT_OCC_HI) & LBN_CHN_CNT_OCC_HI_MASK) << 32);
       uint64_t cycles_low = built ? last_.first - first_.second - 1 : 0;
       uint64_t cycles_high = built ? last_.second - first_.first + 1 : 0;
       if (cycles < cycles_low || cycles > cycles_high) {
