@@ -25,19 +25,7 @@ Missed targets
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-
-   * - test
-     - reason
-   * - ``top_order_scrub_linked_read``
-     - The case steers the patrol scrubber back to a lower line through ``SCRUB_ADDR``, which the channel registers do not have yet. Its first access is answered with PSLVERR.
-   * - ``top_scrub_addr``
-     - ``SCRUB_ADDR`` (channel offset 0x1C) is not in the channel registers yet.
-   * - ``top_pwr_ack_automatic``
-     - ``pwr_ack`` falls when the channels enter power-down on idle under an active request with ``pd_en`` = 1, where the acknowledge rule keeps it high.
-   * - ``top_lost_beat_first``
-     - Beat 0 of line 0x000039 on channel 1 is lost in cycle 6815 inside a stream of row-hit reads. The return window takes the line's beat 1 as its beat 0, so the line (tag 25) comes back in cycle 6820 with the data of the wrong beat and no error flag.
+No test of ``dv/tests.list`` is known to fail.
 
 Weaknesses
 ----------
