@@ -748,6 +748,16 @@ clear (stage 3), with data beats that may arrive any number of cycles late.
 There the bank queue head and the output of forwarded lines act between clock
 edges, each at most once per cycle.
 
+The pipeline model follows the queues with row signatures. While the bank
+queue holds a line, the guard may refuse the push of a granted write, because
+its hit may have been predicted from a signature only. The entry then stays
+queued, and the dependency clear, the granting test of the insert path and the
+newest-for-line update act only on an accepted push. A write that coalesces
+into the entry picked in the same cycle makes it fill-pending, which refuses
+its push. Each read is given at its request a signature that either differs
+from the other line's or equals it. A read whose signature equals the other
+line's holds writes to both lines, as a false WAR match does.
+
 Both models run a read-modify-write, and a device read together with the
 return of its line, as one step. Nothing else can touch the line between those
 phases, because later accesses to it wait in the bank queue and the bytes of a
@@ -767,11 +777,14 @@ Both models check:
   value)
 * no deadlock
 
-Neither model has a cycle apart from the restart of the workload after
-quiescence, so a deadlock can only show as a state with no enabled rule, which
-the checker reports. Quiescence was also shown reachable from every state, as
-a liveness property, at a reduced size (three reads and two writes in the
-message model, two of each in the pipeline model).
+The message model has no cycle apart from the restart of the workload after
+quiescence. The pipeline model also cycles through a refused push and a new
+grant of the same entry, which the guard can repeat only while another row
+holds the bank queue. In both models a deadlock shows as a state with no
+enabled rule, which the checker reports. Quiescence was shown reachable from
+every state, as a liveness property, at a reduced size (three reads and two
+writes in the message model, two of each in the pipeline model) before the
+refused push was added to the pipeline model, and has not been checked since.
 
 .. list-table:: Model sizes and results
    :header-rows: 1
@@ -797,19 +810,22 @@ message model, two of each in the pipeline model).
      - 1, depth 2
    * - tags
      - 3
-     - 3
+     - 2
    * - pin limit
      - 2
      - 2
    * - writes, reads, scrub corrections, double-bit errors
      - 3, 3, 1, 1
-     - 2, 3, 1, 0
+     - 2, 2, 1, 0
+   * - refused pushes, signature WAR matches
+     - none
+     - any write push while the bank queue holds a line, any read
    * - states
      - 5,025,671
-     - 4,294,281
+     - 3,690,001
    * - run time, two threads
      - 89 s
-     - 76 s
+     - 80 s
 
 ``make model`` generates each verifier with rumur, compiles it with
 ``cc -O2 -mcx16`` and runs it. A model passes when the verifier reports no
@@ -818,8 +834,8 @@ verifier limited to two threads (``rumur --threads 2``).
 
 Each amended rule has a constant at the top of its model. Setting it back
 restores the earlier rule, and the checker then reports the
-counterexample below. Every counterexample is a directed test in
-``dv/tests/cases/order_directed.txt``.
+counterexample below. Every counterexample is a directed test, either a case
+of ``dv/tests/cases/order_directed.txt`` or a top-level test of its own.
 
 .. list-table:: Earlier rules and their counterexamples
    :header-rows: 1
@@ -873,6 +889,17 @@ counterexample below. Every counterexample is a directed test in
        A count of 0 to 2 drops a credit. Found with one line, five
        write-buffer lines, four writes and one read.
      - write_credit_triple
+   * - ``PUSH_FOLLOWS_ACCEPT`` (pipeline model)
+     - Full write W1 is picked, and partial write W2 to its line is decided
+       in the pick cycle. W2 takes a new entry without a dependency and clears
+       W1's newest bit. W1's push is refused and W2 is pushed first, leaving
+       W1 queued with no newest entry and its older bytes to follow W2's.
+     - ``top_queue_dr16_cancel_narrow_sig``
+   * - ``PICK_COALESCE_CANCELS`` (pipeline model)
+     - Write W2 coalesces into write W in the cycle the scan picks W, and W
+       is pushed anyway. W2's beats arrive for a line that has left the write
+       queue.
+     - ``top_queue_dr17_pick_coalesce``
 
 The models leave out:
 
@@ -884,7 +911,12 @@ The models leave out:
   so the poisoning of partly covered words is not checked
 * the channel read fault, the issued-read FIFO and read-data backpressure
 * double-bit errors in the pipeline model (the message model covers them)
-* a pin limit of three (both models use two, with a third read held)
+* a pin limit of three (both models use two, with a third read held in the
+  message model only, because the pipeline model has two reads)
+* refused pushes of reads, which only delay the read, and refused pushes and
+  signature matches in the message model
+* the row-hit prediction itself, because the model has one row, so a refused
+  push stands for a line of another row that holds the bank queue
 * the three-credit case in the main configuration, which has too few
   write-buffer lines for it (the separate run in the table finds it)
 * the exact cycle in which a write's data beats may first be accepted, beyond

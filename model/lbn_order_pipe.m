@@ -5,10 +5,10 @@ const
   SCRUB_WB: 2;
   RQ_DEPTH: 2;
   BQ_DEPTH: 2;
-  TAGS: 3;
+  TAGS: 2;
   PIN_MAX: 2;
   WRITES: 2;
-  READS: 3;
+  READS: 2;
   SCRUBS: 1;
   READ_RETURN_MAX: 2;
   WRITE_RETURN_MAX: 3;
@@ -19,6 +19,8 @@ const
   NEWEST_CLEARED_ON_INSERT: true;
   FILL_PENDING: true;
   SCRUB_MASK_ZEROED: true;
+  PUSH_FOLLOWS_ACCEPT: true;
+  PICK_COALESCE_CANCELS: true;
 
 type
   line_t: scalarset(LINES);
@@ -51,6 +53,7 @@ type
     link: wb_t;
     dep: wb_t;
     expect: data_t;
+    same_signature: boolean;
   end;
 
   op_t: enum { OP_READ, OP_WRITE, OP_SCRUB };
@@ -140,25 +143,40 @@ begin
   return WB_LINES;
 end;
 
+-- A write is compared with the queued reads by bank, column and row
+-- signature. A read with same_signature set shares all three with the other
+-- line's row, so it also holds writes to that line.
 function read_in_queue(l: line_t): boolean;
 begin
-  return exists t: tag_t do tags[t].state = TAG_QUEUED & same_line(tags[t].line, l) end;
+  return exists t: tag_t do
+    tags[t].state = TAG_QUEUED & (same_line(tags[t].line, l) | tags[t].same_signature)
+  end;
 end;
 
-function granting_write(g: grant_t; w: wb_t): boolean;
+-- A push refused by the guard leaves its entry queued, and the insert path
+-- sees only the push that is accepted in this cycle.
+function pushing_write(cancel: boolean; w: wb_t): boolean;
 begin
+  return s3_grant.kind = GRANT_WRITE & s3_grant.wb = w & !cancel;
+end;
+
+function granting_write(g: grant_t; cancel: boolean; w: wb_t): boolean;
+begin
+  if PUSH_FOLLOWS_ACCEPT then
+    return pushing_write(cancel, w);
+  end;
   return (g.kind = GRANT_WRITE & g.wb = w) | (s3_grant.kind = GRANT_WRITE & s3_grant.wb = w);
 end;
 
 -- stage 3 clears the dependency flops as they stand, so a dependency written
 -- on its entry in the same cycle would never clear
-function usable_dep(g: grant_t; w: wb_ref_t): boolean;
+function usable_dep(g: grant_t; cancel: boolean; w: wb_ref_t): boolean;
 begin
   if w = WB_LINES then
     return false;
   end;
   if INSERT_SEES_GRANT then
-    return !granting_write(g, w);
+    return !granting_write(g, cancel, w);
   end;
   return true;
 end;
@@ -248,6 +266,24 @@ begin
   bq_count := bq_count - 1;
 end;
 
+procedure clear_dependencies(e: wb_t);
+begin
+  for v: wb_t do
+    if wb[v].state = WB_QUEUED & !isundefined(wb[v].dep) then
+      if wb[v].dep = e then
+        undefine wb[v].dep;
+      end;
+    end;
+  end;
+  for u: tag_t do
+    if tags[u].state = TAG_QUEUED & !isundefined(tags[u].dep) then
+      if tags[u].dep = e then
+        undefine tags[u].dep;
+      end;
+    end;
+  end;
+end;
+
 -- scan eligibility
 
 function grant_none(): grant_t;
@@ -276,8 +312,9 @@ end;
 
 -- one clock edge
 
-procedure clock(g: grant_t; beat: boolean);
+procedure clock(g: grant_t; beat: boolean; refused: boolean);
 var
+  cancel: boolean;
   go: boolean;
   w: wb_ref_t;
   e: wb_t;
@@ -302,6 +339,18 @@ begin
   undefine d;
   undefine e;
 
+  -- a write that took a coalescing write in its pick cycle is fill-pending
+  -- and loses its push
+  cancel := false;
+  if s3_grant.kind != GRANT_NONE then
+    cancel := refused;
+    if s3_grant.kind = GRANT_WRITE & PICK_COALESCE_CANCELS then
+      if wb[s3_grant.wb].fill then
+        cancel := true;
+      end;
+    end;
+  end;
+
   -- stage 1 decision, from the state before this edge
   go := s1_valid & !held(s1);
   if go then
@@ -316,26 +365,26 @@ begin
         if wb[w].full then
           forward := true;
         elsif !isundefined(wb[w].dep) then
-          if usable_dep(g, wb[w].dep) then
+          if usable_dep(g, cancel, wb[w].dep) then
             d := wb[w].dep;
           end;
         end;
       end;
     case OP_WRITE:
-      if w != WB_LINES & wb[w].pins = 0 & !granting_write(g, w) then
+      if w != WB_LINES & wb[w].pins = 0 & !granting_write(g, cancel, w) then
         coalesce := true;
       else
         allocate := true;
-        if usable_dep(g, w) then
+        if usable_dep(g, cancel, w) then
           d := w;
         end;
       end;
     case OP_SCRUB:
-      if w != WB_LINES & wb[w].pins = 0 & !granting_write(g, w) then
+      if w != WB_LINES & wb[w].pins = 0 & !granting_write(g, cancel, w) then
         absorbed := true;
       else
         allocate := true;
-        if usable_dep(g, w) then
+        if usable_dep(g, cancel, w) then
           d := w;
         end;
       end;
@@ -345,8 +394,11 @@ begin
   move := s0_valid & !fill_valid & (!s1_valid | (go & s1.op = OP_READ));
 
   -- stage 3, registered grant
-  switch s3_grant.kind
-  case GRANT_READ:
+  if cancel then
+    if !PUSH_FOLLOWS_ACCEPT & s3_grant.kind = GRANT_WRITE then
+      clear_dependencies(s3_grant.wb);
+    end;
+  elsif s3_grant.kind = GRANT_READ then
     t := s3_grant.tag;
     undefine entry;
     entry.kind := BQ_READ;
@@ -355,7 +407,7 @@ begin
     tags[t].state := TAG_BANK;
     undefine tags[t].dep;
     read_returns := read_returns + 1;
-  case GRANT_WRITE:
+  elsif s3_grant.kind = GRANT_WRITE then
     e := s3_grant.wb;
     undefine entry;
     entry.wb := e;
@@ -368,22 +420,8 @@ begin
     wb[e].state := WB_BANK;
     undefine wb[e].newest;
     undefine wb[e].dep;
-    for v: wb_t do
-      if wb[v].state = WB_QUEUED & !isundefined(wb[v].dep) then
-        if wb[v].dep = e then
-          undefine wb[v].dep;
-        end;
-      end;
-    end;
-    for u: tag_t do
-      if tags[u].state = TAG_QUEUED & !isundefined(tags[u].dep) then
-        if tags[u].dep = e then
-          undefine tags[u].dep;
-        end;
-      end;
-    end;
+    clear_dependencies(e);
     undefine e;
-  else
   end;
 
   -- write data beat
@@ -543,44 +581,51 @@ begin
     | head_busy | output_busy | lines_freed > 0;
 end;
 
-ruleset beat: boolean do
+-- The guard may refuse a write's push while the bank queue holds a line,
+-- because a signature hit can be false.
+function may_refuse(refused: boolean): boolean;
+begin
+  return !refused | (s3_grant.kind = GRANT_WRITE & bq_count > 0);
+end;
+
+ruleset beat: boolean; refused: boolean do
   rule "clock"
-    (beat -> fill_valid) & clock_active(grant_none(), beat)
+    (beat -> fill_valid) & may_refuse(refused) & clock_active(grant_none(), beat)
   ==>
   begin
-    clock(grant_none(), beat);
+    clock(grant_none(), beat, refused);
   end;
 
   ruleset t: tag_t do
     rule "clock, read granted"
-      (beat -> fill_valid) & read_eligible(t)
+      (beat -> fill_valid) & may_refuse(refused) & read_eligible(t)
     ==>
     var g: grant_t;
     begin
       undefine g;
       g.kind := GRANT_READ;
       g.tag := t;
-      clock(g, beat);
+      clock(g, beat, refused);
     end;
   end;
 
   ruleset w: wb_t do
     rule "clock, write granted"
-      (beat -> fill_valid) & write_eligible(w)
+      (beat -> fill_valid) & may_refuse(refused) & write_eligible(w)
     ==>
     var g: grant_t;
     begin
       undefine g;
       g.kind := GRANT_WRITE;
       g.wb := w;
-      clock(g, beat);
+      clock(g, beat, refused);
     end;
   end;
 end;
 
 -- requests offered at the port
 
-ruleset l: line_t; t: tag_t do
+ruleset l: line_t; t: tag_t; same_signature: boolean do
   rule "read offered"
     !port_valid & reads_left > 0 & read_credits > 0 & tags[t].state = TAG_FREE
   ==>
@@ -591,6 +636,7 @@ ruleset l: line_t; t: tag_t do
     port.line := l;
     port.tag := t;
     tags[t].state := TAG_INGRESS;
+    tags[t].same_signature := same_signature;
     reads_left := reads_left - 1;
     read_credits := read_credits - 1;
   end;
