@@ -365,8 +365,17 @@ void Harness::finish_init(uint64_t limit) {
     if (!device_[ch]->initialized()) error("ch" + std::to_string(ch) + ": upstream opened before device init ended");
   }
 
-  // fill writes still on their way to the device land within a few cycles
+  // Fill writes still on their way to the device land within a few cycles,
+  // or after a refresh of their bank, which at TEMP_RATE_4X often falls here.
   step(32);
+  uint64_t fill_limit = cycle_ + 1024;
+  auto fill_landed = [&] {
+    for (int ch = 0; ch < kChannels; ++ch) {
+      if (!device_[ch]->fill_check(std::min(fill_rows_, 64u)).empty()) return false;
+    }
+    return true;
+  };
+  while (build_.ecc && cycle_ < fill_limit && !fill_landed()) step(16);
   for (int ch = 0; ch < kChannels; ++ch) {
     if (build_.ecc) {
       std::string fill = device_[ch]->fill_check(std::min(fill_rows_, 64u));

@@ -19,7 +19,15 @@ HARNESS_HEADERS := $(wildcard $(HARNESS_TOP)/dv/harness/*.h) \
   $(wildcard $(HARNESS_TOP)/dv/tests/top/*.h) \
   $(wildcard $(HARNESS_TOP)/include/*.h)
 HARNESS_RTL_DEPS := $(wildcard $(HARNESS_TOP)/rtl/*.sv $(HARNESS_TOP)/rtl/*/*.sv $(HARNESS_TOP)/rtl/*.f \
-  $(HARNESS_TOP)/rtl/builds/*.f) $(HARNESS_TOP)/dv/harness/lbn_tb_top.sv
+  $(HARNESS_TOP)/rtl/builds/*.f $(HARNESS_TOP)/dv/builds/*.f) $(HARNESS_TOP)/dv/harness/lbn_tb_top.sv
+
+# test-only builds are kept in dv/builds
+HARNESS_BUILD_FILE := $(firstword $(wildcard $(HARNESS_TOP)/rtl/builds/$(HARNESS_BUILD).f \
+  $(HARNESS_TOP)/dv/builds/$(HARNESS_BUILD).f))
+
+# The testbench top passes ROW_SIG_W to the group only for a build that sets
+# it, because the group of the other builds may not have the parameter.
+HARNESS_DEFINES := $(if $(and $(HARNESS_BUILD_FILE),$(shell grep -l ROW_SIG_W $(HARNESS_BUILD_FILE))),+define+LBN_TB_ROW_SIG_W)
 
 # units that the shipped file list does not name yet, packages first
 HARNESS_LISTED := $(addprefix $(HARNESS_TOP)/rtl/,$(shell grep -o '^[A-Za-z0-9_/]*\.sv' $(HARNESS_TOP)/rtl/lbn.f))
@@ -31,11 +39,12 @@ HARNESS_VFLAGS := --cc --exe --build -j $(HARNESS_JOBS) --top-module lbn_tb_top 
   -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1" \
   -CFLAGS "-std=c++17 -O1 -I$(HARNESS_TOP)/dv/harness -I$(HARNESS_TOP)/dv/model -I$(HARNESS_TOP)/dv/tests/top -I$(HARNESS_TOP)/include"
 
-HARNESS_VSOURCES = -F $(HARNESS_TOP)/rtl/builds/$(HARNESS_BUILD).f -F $(HARNESS_TOP)/rtl/lbn_models.f \
+HARNESS_VSOURCES = $(HARNESS_DEFINES) -F $(HARNESS_BUILD_FILE) -F $(HARNESS_TOP)/rtl/lbn_models.f \
   $(HARNESS_RTL_EXTRA) -F $(HARNESS_TOP)/rtl/lbn_chk.f $(HARNESS_TOP)/dv/harness/lbn_tb_top.sv $(HARNESS_CXX)
 
 # $(1) folder, $(2) extra options
 define harness_verilate
+	@test -n "$(HARNESS_BUILD_FILE)" || { echo "harness: no $(HARNESS_BUILD).f in rtl/builds or dv/builds"; exit 1; }
 	@mkdir -p $(1)
 	$(HARNESS_VERILATE) $(HARNESS_VFLAGS) $(2) -Mdir $(1) -o lbn_harness $(HARNESS_VSOURCES) > $(1)/build.log 2>&1 \
 	  || { tail -40 $(1)/build.log; exit 1; }

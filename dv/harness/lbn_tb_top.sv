@@ -5,6 +5,10 @@ module lbn_tb_top
     parameter bit GUARD_EN = 1'b1,
     parameter bit RFM_EN = 1'b1,
     parameter bit COUNTERS_EN = 1'b1
+`ifdef LBN_TB_ROW_SIG_W
+    ,
+    parameter int ROW_SIG_W = 1
+`endif
 ) (
     input logic clk,
     input logic rst_n,
@@ -87,6 +91,10 @@ module lbn_tb_top
       .GUARD_EN(GUARD_EN),
       .RFM_EN(RFM_EN),
       .COUNTERS_EN(COUNTERS_EN)
+`ifdef LBN_TB_ROW_SIG_W
+      ,
+      .ROW_SIG_W(ROW_SIG_W)
+`endif
   ) u_group (
       .clk(clk),
       .rst_n(rst_n),

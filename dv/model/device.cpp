@@ -163,6 +163,7 @@ void DeviceModel::refresh_bank(unsigned bank) {
   Bank& k = bank_[bank];
   ++k.refreshes;
   k.rfm_count = std::max(0, k.rfm_count - kRfmPerRefresh);
+  k.controller_count = std::max(0, k.controller_count - cfg_.rfm_ref_decrement);
   k.deadline_reported = false;
 }
 
@@ -201,6 +202,12 @@ void DeviceModel::row_command(int slot, const RowCmd& cmd) {
         need(k.rfm_count <= kRfmLimit, "rfm_limit",
              format("bank %lld activation count %lld exceeds %lld", cmd.bank, k.rfm_count, kRfmLimit));
       }
+      if (rfm_threshold_check_ && build_.rfm && cfg_.rfm_en && cfg_.rfm_threshold > 0) {
+        need(k.controller_count < cfg_.rfm_threshold, "rfm_threshold",
+             format("ACT to bank %lld at activation count %lld, threshold %lld", cmd.bank, k.controller_count,
+                    cfg_.rfm_threshold));
+      }
+      k.controller_count = std::min(511, k.controller_count + 1);
       ++stats_.act;
       break;
     }
@@ -235,6 +242,7 @@ void DeviceModel::row_command(int slot, const RowCmd& cmd) {
         ++stats_.ref_pb;
       } else {
         k.rfm_count = std::max(0, k.rfm_count - kRfmPerRfm);
+        k.controller_count = std::max(0, k.controller_count - cfg_.rfm_threshold);
         k.rfm = now_;
         ++stats_.rfm;
       }

@@ -83,6 +83,11 @@ class DeviceModel {
   void set_refresh_check(bool enabled) { refresh_check_ = enabled; }
   void set_rfm_check(bool enabled) { rfm_check_ = enabled; }
 
+  // The controller's activation count, kept with the programmed threshold and
+  // decrement. With the check on, an ACT at a count of rfm_threshold fails.
+  void set_rfm_threshold_check(bool enabled) { rfm_threshold_check_ = enabled; }
+  int controller_rfm_count(unsigned bank) const { return bank_[bank].controller_count; }
+
  private:
   using Time = int64_t;
   static constexpr Time kNever = INT64_MIN / 4;
@@ -100,6 +105,7 @@ class DeviceModel {
     Time rfm = kNever;
     uint64_t refreshes = 0;
     int rfm_count = 0;
+    int controller_count = 0;
     bool deadline_reported = false;
   };
 
@@ -176,6 +182,7 @@ class DeviceModel {
   double refresh_due_ = 0.0;
   bool refresh_check_ = true;
   bool rfm_check_ = true;
+  bool rfm_threshold_check_ = false;
 
   std::unordered_map<uint32_t, StoredLine> array_;
   DeviceStats stats_;
