@@ -32,12 +32,16 @@ Failing tests
      - reason
    * - ``rr_rl16_faults_verilator``
      - At an even RL the datapath does not know which slot a line started in, so a read beat delayed by one cycle in a line started in slot 0 looks on time and is not taken as a read fault. Carrying the slot in ``rd_issue_t`` would make the window exact. The default RL (15) is odd.
+   * - ``top_queue_dr16_cancel_narrow_sig``, ``top_queue_dr17_pick_coalesce_narrow_sig``, ``top_queue_sig_collision_narrow_sig``
+     - These tests run in the ``narrow_sig`` test build, which sets the queues' row-signature width to one bit so that rows collide. The build file ``dv/builds/narrow_sig.f`` and the ``ROW_SIG_W`` parameter of ``lbn_group`` come with the reworked transaction queues, so the harness cannot be built for them yet. The same tests pass in the default build, where no collision is forced.
 
 Weaknesses
 ----------
 
 - With the default ``rd_timeout`` of 64 cycles a read beat lost inside a back-to-back stream of reads is only noticed at the next gap, and the lines in between are returned with wrong data and no error flag. This is a PHY fault case and needs the exact read window above.
 - A maintenance admission (patrol-scrub read or initialization fill) can enter a bank queue in the cycle in which the queues grant a row miss to that bank, so the miss is pushed behind it. The queues' tail rows do not see maintenance admissions either. Both cost performance only.
+- ``top_queue_scrub_meets_miss`` checks data only. The DFI does not show whether a row miss entered the bank queue behind a patrol-scrub line, so the test reports the ACTs per meeting and does not hold them to a limit.
+- The signature hash of the queues is not visible to the testbench, so the narrow-signature tests sweep every ordered choice of three or four rows and rely on two of any three rows sharing a one-bit signature. They do not know which of their sequences produced a refused push.
 - After a timing-set load every command waits for the longest of the new intervals once, which is safe but slower than restarting each interval on its own.
 - With ``pwr_req`` at active, a channel in automatic power-down reports ``PWR_POWER_DOWN``, so ``pwr_ack`` drops while the channel sleeps.
 - A bank's refresh is pulled in (marked urgent) once its activation count reaches ``rfm_ref_decrement``, so that the random-read load issues no RFMpb. The bound checker allows this, and the specification states it.

@@ -1,0 +1,343 @@
+#include <algorithm>
+#include <array>
+#include <cstdio>
+#include <map>
+#include <memory>
+#include <vector>
+
+#include "harness.h"
+#include "lbn_regs.h"
+#include "test_registry.h"
+#include "top_env.h"
+
+using namespace lbn;
+
+// With ROW_SIG_W = 1 (HARNESS_BUILD=narrow_sig) rows fall into two signature
+// classes. The hash is not visible to the testbench, so every case sweeps the
+// rows of a small set over each other, and among three rows two always share
+// a class.
+
+namespace {
+
+constexpr std::array<unsigned, 4> kRows = {40, 41, 42, 43};
+
+// row triples (P, A, B) of distinct rows, the first count of them
+std::vector<std::array<unsigned, 3>> row_triples(unsigned rows_used, int count) {
+  std::vector<std::array<unsigned, 3>> triples;
+  for (unsigned p = 0; p < rows_used; ++p) {
+    for (unsigned a = 0; a < rows_used; ++a) {
+      for (unsigned b = 0; b < rows_used; ++b) {
+        if (p == a || a == b || p == b) continue;
+        triples.push_back({kRows[p], kRows[a], kRows[b]});
+      }
+    }
+  }
+  if (count >= 0 && static_cast<size_t>(count) < triples.size()) triples.resize(static_cast<size_t>(count));
+  return triples;
+}
+
+// ACTs and refreshes of one bank of channel 0
+class BankActs : public Observer {
+ public:
+  void on_dfi_row(int ch, uint64_t cycle, int slot, const RowCmd& cmd) override {
+    (void)slot;
+    if (ch != 0) return;
+    if (cmd.op == RowOp::ACT) acts.push_back({cycle, cmd.bank, cmd.row});
+    bool refresh = cmd.op == RowOp::REFPB || cmd.op == RowOp::RFMPB;
+    if (refresh) refreshes.push_back({cycle, cmd.bank, 0});
+    if (cmd.op == RowOp::REFAB) {
+      for (unsigned bank = 0; bank < kBanks; ++bank) refreshes.push_back({cycle, bank, 0});
+    }
+  }
+
+  struct Event {
+    uint64_t cycle;
+    unsigned bank;
+    unsigned row;
+  };
+  std::vector<Event> acts;
+  std::vector<Event> refreshes;
+
+  std::vector<Event> acts_of(unsigned bank, uint64_t from) const {
+    std::vector<Event> found;
+    for (const Event& e : acts) {
+      if (e.bank == bank && e.cycle >= from) found.push_back(e);
+    }
+    return found;
+  }
+  bool refreshed(unsigned bank, uint64_t from, uint64_t to) const {
+    for (const Event& e : refreshes) {
+      if (e.bank == bank && e.cycle >= from && e.cycle <= to) return true;
+    }
+    return false;
+  }
+};
+
+// DFI write lines of channel 0, by line address
+class LineWrites : public Observer {
+ public:
+  void on_dfi_col(int ch, uint64_t cycle, int slot, const DfiColEvent& event) override {
+    (void)cycle;
+    (void)slot;
+    bool write = event.cmd.op == ColOp::WR || event.cmd.op == ColOp::WRA;
+    if (ch == 0 && write && (event.cmd.col & 3) == 0 && event.line_valid) ++count[event.line];
+  }
+  std::map<uint32_t, int> count;
+};
+
+void report_checked(Harness& h, TopEnv& env, const char* name, int sequences) {
+  const TxnStats& stats = env.model().stats(0);
+  std::printf("%s: %d sequences, %llu reads, %llu writes, %llu bytes checked, %llu unknown\n", name, sequences,
+              static_cast<unsigned long long>(stats.reads_done), static_cast<unsigned long long>(stats.writes),
+              static_cast<unsigned long long>(stats.bytes_checked),
+              static_cast<unsigned long long>(stats.bytes_unknown));
+  if (!stats.bytes_checked || stats.bytes_unknown) h.error(std::string(name) + ": returned bytes left unchecked");
+}
+
+}  // namespace
+
+// DR16. Two hits to row P fill bank queue b, a read of row A waits behind
+// them, and a write W to row B follows. Whenever B shares a signature with
+// P or A, a broadcast gives W a false hit and its push is refused while the
+// bank queue holds a line.
+//   pinned: W is full and a read forwarded from it pins it while the read
+//   data port is stalled, so a newer write W2 to the line depends on W.
+//   sweep:  W is unpinned and a write W3 to the line follows 0 to 31 cycles
+//   later, so one of them is decided in the cycle W's push is refused.
+// A read of the line at the end, and the device after the run, must show
+// the newest write.
+LBN_TEST(queue_dr16_cancel) {
+  TopEnv env(h);
+  env.bring_up();
+  const int ch = 0;
+  Upstream& up = h.up(ch);
+  int sequences = 0;
+  int span = static_cast<int>(h.options().get("span", 32));
+
+  for (const auto& [p, a, b] : row_triples(4, static_cast<int>(h.options().get("triples", 24)))) {
+    unsigned bank = static_cast<unsigned>(sequences % kBanks);
+    uint32_t line = make_line(b, bank, 3);
+    up.rdata_ready_percent = 0;
+    env.push(ch, env.make_read(make_line(p, bank, 0)));
+    env.push(ch, env.make_read(make_line(p, bank, 1)));
+    env.push(ch, env.make_read(make_line(a, bank, 2)));
+    env.push(ch, env.make_write(line));
+    env.push(ch, env.make_read(line));
+    env.push(ch, env.make_write(line, 0x00ff00ff00ff00ffull, ~0ull));
+    h.step(160);
+    up.rdata_ready_percent = 100;
+    env.push(ch, env.make_read(line));
+    env.wait_quiet(20000, "pinned cancel sequence to complete");
+    ++sequences;
+  }
+
+  for (const auto& [p, a, b] : row_triples(3, -1)) {
+    for (int delay = 0; delay < span; ++delay) {
+      unsigned bank = static_cast<unsigned>(sequences % kBanks);
+      unsigned col = static_cast<unsigned>(delay) % 4;
+      uint32_t line = make_line(b, bank, col);
+      env.push(ch, env.make_read(make_line(p, bank, (col + 1) % 4)));
+      env.push(ch, env.make_read(make_line(p, bank, (col + 2) % 4)));
+      env.push(ch, env.make_read(make_line(a, bank, (col + 3) % 4)));
+      env.push(ch, env.make_write(line, ~0ull, 0xffffffff00000000ull, delay));
+      env.push(ch, env.make_write(line, 0x0000ffff0000ffffull, 0x00000000ffffffffull));
+      env.push(ch, env.make_read(line));
+      env.wait_quiet(20000, "cancel-cycle sequence to complete");
+      ++sequences;
+    }
+  }
+  env.finish();
+  report_checked(h, env, "queue_dr16_cancel", sequences);
+}
+
+// DR17. A write W2 to the line of write W is decided in the cycle the scan
+// picks W, with W2's beats held back. One or two reads of W's row go first
+// and hold W's bank queue, so W is picked when the first of them has issued,
+// and W2 follows W by 0 to 24 cycles. A line written
+// once to the device took the coalesce and a line written twice took a new
+// entry, and the sweep must show both, so that it crosses the pick cycle.
+LBN_TEST(queue_dr17_pick_coalesce) {
+  TopEnv env(h);
+  LineWrites writes;
+  env.bring_up();
+  h.add_observer(&writes);
+  const int ch = 0;
+  int sequences = 0;
+  int hold = static_cast<int>(h.options().get("hold", 40));
+  unsigned rows = std::min(64u, env.data_rows());
+  std::vector<uint32_t> lines;
+
+  for (int reads = 1; reads <= 2; ++reads) {
+    for (int delay = 0; delay <= 24; ++delay) {
+      unsigned bank = static_cast<unsigned>(sequences % kBanks);
+      unsigned row = 2 + static_cast<unsigned>(sequences) % (rows - 2);
+      unsigned col = static_cast<unsigned>(sequences / kBanks) % 4;
+      uint32_t line = make_line(row, bank, col);
+      for (int i = 0; i < reads; ++i) env.push(ch, env.make_read(make_line(row, bank, (col + 1 + i) % 4)));
+      lines.push_back(line);
+      bool partial = sequences % 2;
+      env.push(ch, partial ? env.make_write(line, 0xffffffff00000000ull, ~0ull, delay)
+                           : env.make_write(line, ~0ull, ~0ull, delay));
+      UpOp late = env.make_write(line, 0x00000000ffff0000ull, 0xff000000000000ffull);
+      late.beat_gap = {hold, 0};
+      env.push(ch, late);
+      env.push(ch, env.make_read(line));
+      env.wait_quiet(20000, "pick-cycle coalesce sequence to complete");
+      ++sequences;
+    }
+  }
+  env.finish();
+
+  int once = 0;
+  int twice = 0;
+  for (uint32_t line : lines) {
+    int count = writes.count.count(line) ? writes.count[line] : 0;
+    if (count == 1) ++once;
+    if (count == 2) ++twice;
+  }
+  std::printf("queue_dr17_pick_coalesce: %d lines written once (coalesced), %d twice (new entry), %d otherwise\n", once,
+              twice, static_cast<int>(lines.size()) - once - twice);
+  if (!once || !twice) h.error("the sweep did not cross the cycle in which W is picked");
+  report_checked(h, env, "queue_dr17_pick_coalesce", sequences);
+}
+
+// Forced signature collisions. Directed part: a read of row X opens bank b,
+// a read of row Y follows as a miss, and eight more reads of row X follow
+// with STREAK_MAX at 15. The hits are all reads, because a write hit does
+// not mask a read miss in read mode. The guard must keep Y out of the bank queue until
+// the hits are done, so the bank sees exactly two ACTs, X then Y; a false
+// hit of Y pushed behind a hit would open Y between the hits of X. Random
+// part: reads and writes to two banks over four rows, data checked.
+LBN_TEST(queue_sig_collision) {
+  TopEnv env(h);
+  BankActs acts;
+  h.add_observer(&acts);
+  env.bring_up();
+  const int ch = 0;
+  h.cfg().streak_max = 15;
+  env.write_ctrl();
+
+  int patterns = 0;
+  int counted = 0;
+  for (unsigned x = 0; x < kRows.size(); ++x) {
+    for (unsigned y = 0; y < kRows.size(); ++y) {
+      if (x == y) continue;
+      for (unsigned bank = 0; bank < kBanks; bank += 3) {
+        uint64_t start = h.cycle();
+        unsigned row_x = kRows[x];
+        unsigned row_y = kRows[y];
+        env.push(ch, env.make_read(make_line(row_x, bank, 0)));
+        env.push(ch, patterns % 2 ? env.make_write(make_line(row_y, bank, 1)) : env.make_read(make_line(row_y, bank, 1)));
+        for (unsigned i = 1; i <= 8; ++i) env.push(ch, env.make_read(make_line(row_x, bank, i % 4)));
+        h.wait_until([&] { return env.quiet(); }, 20000, "guard pattern to complete");
+        uint64_t end = h.cycle();
+        h.step(64);
+        ++patterns;
+        if (acts.refreshed(bank, start, end)) continue;
+        ++counted;
+        std::vector<BankActs::Event> seen = acts.acts_of(bank, start);
+        bool right = seen.size() == 2 && seen[0].row == row_x && seen[1].row == row_y;
+        if (!right) {
+          std::string rows_seen;
+          for (const auto& e : seen) rows_seen += " " + std::to_string(e.row);
+          h.error("bank " + std::to_string(bank) + ", rows " + std::to_string(row_x) + " then " + std::to_string(row_y) +
+                  ": ACTs to rows" + rows_seen + ", expected " + std::to_string(row_x) + " " + std::to_string(row_y));
+        }
+      }
+    }
+  }
+  if (counted < patterns / 2) h.error("refresh disturbed too many guard patterns");
+
+  uint64_t ops = static_cast<uint64_t>(h.options().get("ops", 3000));
+  std::mt19937_64& rng = env.rng();
+  uint64_t sent = 0;
+  h.up(ch).generator = [&](UpOp& op) {
+    if (sent >= ops) return false;
+    ++sent;
+    uint32_t line = make_line(kRows[rng() % kRows.size()], static_cast<unsigned>(rng() % 2), static_cast<unsigned>(rng() % 4));
+    if (rng() % 100 < 55) {
+      op = env.make_read(line, static_cast<int>(rng() % 2));
+    } else {
+      uint64_t mask = rng() % 3 ? ~0ull : rng();
+      op = env.make_write(line, mask, rng() % 4 ? ~0ull : rng(), static_cast<int>(rng() % 2));
+    }
+    return true;
+  };
+  h.wait_until([&] { return sent >= ops && env.quiet(); }, 200 * ops + 20000, "random same-bank traffic to complete");
+  h.up(ch).generator = nullptr;
+  env.finish();
+  std::printf("queue_sig_collision: %d guard patterns, %d without refresh, all with two ACTs\n", patterns, counted);
+  report_checked(h, env, "queue_sig_collision", patterns);
+}
+
+// A row miss offered around the cycle in which a patrol-scrub read is
+// admitted to the same bank. The scrubber walks the lines upward, so once
+// one scrub read is seen the next one, to the next column of the same row
+// and bank, is due one interval later. The miss, a read of row Y, and a
+// read of the scrubbed row follow it at offsets swept around that cycle.
+// Data is checked, and the ACTs of each meeting are counted and reported.
+// The DFI does not show whether the miss entered the bank queue behind the
+// scrub line, so the ACT count is not compared with a limit.
+LBN_TEST(queue_scrub_meets_miss) {
+  TopEnv env(h);
+  BankActs acts;
+  h.add_observer(&acts);
+
+  // DFI reads of lines that the slice never asked for
+  class ScrubReads : public Observer {
+   public:
+    void on_up_req(int ch, uint64_t cycle, const UpReq& req) override {
+      (void)cycle;
+      if (ch == 0) requested.push_back(req.addr);
+    }
+    void on_dfi_col(int ch, uint64_t cycle, int slot, const DfiColEvent& event) override {
+      (void)slot;
+      bool read = event.cmd.op == ColOp::RD || event.cmd.op == ColOp::RDA;
+      if (ch != 0 || !read || (event.cmd.col & 3) != 0 || !event.line_valid) return;
+      if (std::find(requested.begin(), requested.end(), event.line) == requested.end()) {
+        seen.push_back({cycle, event.line});
+      }
+    }
+    std::vector<uint32_t> requested;
+    std::vector<std::pair<uint64_t, uint32_t>> seen;
+  } scrubs;
+  h.add_observer(&scrubs);
+  env.bring_up();
+  const int ch = 0;
+
+  int interval = static_cast<int>(h.options().get("interval", 40));
+  h.cfg().scrub_en = 1;
+  h.cfg().scrub_interval = interval;
+  env.write_ctrl();
+
+  int meetings = 0;
+  uint64_t act_total = 0;
+  int trials = static_cast<int>(h.options().get("trials", 48));
+  for (int trial = 0; trial < trials; ++trial) {
+    size_t before = scrubs.seen.size();
+    h.wait_until(
+        [&] {
+          return scrubs.seen.size() > before && line_col(scrubs.seen.back().second) < 3;
+        },
+        static_cast<uint64_t>(interval) * 64 + 20000, "a patrol-scrub read");
+    auto [seen_cycle, seen_line] = scrubs.seen.back();
+    int offset = trial % 16 - 10;
+    uint64_t due = seen_cycle + static_cast<uint64_t>(interval + offset);
+    while (h.cycle() < due) h.step();
+
+    unsigned bank = line_bank(seen_line);
+    unsigned row_y = 44 + static_cast<unsigned>(trial) % 16;
+    uint64_t start = h.cycle();
+    env.push(ch, trial % 3 == 2 ? env.make_write(make_line(row_y, bank, 0)) : env.make_read(make_line(row_y, bank, 0)));
+    env.push(ch, env.make_read(make_line(line_row(seen_line), bank, line_col(seen_line))));
+    h.wait_until([&] { return env.quiet(); }, 20000, "scrub meeting to complete");
+    act_total += acts.acts_of(bank, start).size();
+    ++meetings;
+  }
+  h.cfg().scrub_en = 0;
+  env.write_ctrl();
+  env.finish();
+  std::printf("queue_scrub_meets_miss: %d meetings at scrub interval %d, %.2f ACTs per meeting\n", meetings, interval,
+              meetings ? static_cast<double>(act_total) / meetings : 0.0);
+  report_checked(h, env, "queue_scrub_meets_miss", meetings);
+}
