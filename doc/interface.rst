@@ -781,10 +781,13 @@ The message model has no cycle apart from the restart of the workload after
 quiescence. The pipeline model also cycles through a refused push and a new
 grant of the same entry, which the guard can repeat only while another row
 holds the bank queue. In both models a deadlock shows as a state with no
-enabled rule, which the checker reports. Quiescence was shown reachable from
-every state, as a liveness property, at a reduced size (three reads and two
-writes in the message model, two of each in the pipeline model) before the
-refused push was added to the pipeline model, and has not been checked since.
+enabled rule, which the checker reports. Quiescence was also shown reachable
+from every state, as a liveness property: in the message model at a reduced
+size (three reads and two writes), and in the pipeline model at the size in
+the table below, with refused pushes and signature matches. The property is
+checked on a copy of the model with a ``liveness`` rule added, because it
+takes the pipeline model's run close to the five-minute limit of
+``make model``.
 
 .. list-table:: Model sizes and results
    :header-rows: 1
@@ -825,7 +828,7 @@ refused push was added to the pipeline model, and has not been checked since.
      - 3,690,001
    * - run time, two threads
      - 89 s
-     - 80 s
+     - 82 s
 
 ``make model`` generates each verifier with rumur, compiles it with
 ``cc -O2 -mcx16`` and runs it. A model passes when the verifier reports no
