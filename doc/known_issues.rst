@@ -25,7 +25,13 @@ Missed targets
 Failing tests
 -------------
 
-No test of ``dv/tests.list`` is known to fail.
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - reason
+   * - ``top_queue_dr16_cancel_narrow_sig``, ``top_queue_dr17_pick_coalesce_narrow_sig``, ``top_queue_sig_collision_narrow_sig``
+     - These tests run in the ``narrow_sig`` test build, which sets the queues' row-signature width to one bit so that rows collide. The build file ``dv/builds/narrow_sig.f`` and the ``ROW_SIG_W`` parameter of ``lbn_group`` come with the reworked transaction queues, so the harness cannot be built for them yet. The same tests pass in the default build, where no collision is forced.
 
 Weaknesses
 ----------
@@ -34,6 +40,8 @@ Weaknesses
 - The datapath synthesizes to 8,848 cells against its line of 5,300 (``make synth TOP=lbn_datapath``). The two 576-bit DFI registers and the eight encoders and decoders alone count about 5,800 cells. Sharing the check-bit trees between the encoder and the syndrome generator needs the drain's RAM read and a read beat's arrival never to fall in the same cycle, which the column scheduler does not guarantee (a WR started 7 to 9 cycles after a RD at the default timing does it).
 - A PHY whose read latency changes, for example after a training window, takes one read fault, and the reads outstanding at that moment return with the error flag.
 - A maintenance admission (patrol-scrub read or initialization fill) can enter a bank queue in the cycle in which the queues grant a row miss to that bank, so the miss is pushed behind it. The queues' tail rows do not see maintenance admissions either. Both cost performance only.
+- ``top_queue_scrub_meets_miss`` checks data only. The DFI does not show whether a row miss entered the bank queue behind a patrol-scrub line, so the test reports the ACTs per meeting and does not hold them to a limit.
+- The signature hash of the queues is not visible to the testbench, so the narrow-signature tests sweep every ordered choice of three or four rows and rely on two of any three rows sharing a one-bit signature. They do not know which of their sequences produced a refused push.
 - After a timing-set load every command waits for the longest of the new intervals once, which is safe but slower than restarting each interval on its own.
 - A bank's refresh is pulled in (marked urgent) once its activation count reaches ``rfm_ref_decrement``, so that the random-read load issues no RFMpb. The bound checker allows this, and the specification states it.
 - The closed-bank latency test leaves out samples in which a refresh or RFM falls between the request and the data. A read to a bank in the middle of a pulled-in refresh waits up to 148 cycles.
