@@ -206,8 +206,8 @@ module lbn_refresh
       assign act_here = bke_ref_act && bke_ref_act_bank == bank_t'(bank);
       assign rfm_here = bke_ref_rfm_done && bke_ref_rfm_bank == bank_t'(bank);
       // a bank never gets a refresh and an RFMpb in one cycle
-      assign lower = refreshed[bank] ? RFM_CNT_W'(grp_chn_cfg.rfm_ref_decrement)
-          : rfm_here ? RFM_CNT_W'(grp_chn_cfg.rfm_threshold) : '0;
+      assign lower = refreshed[bank] ? grp_chn_cfg.rfm_ref_decrement
+          : rfm_here ? grp_chn_cfg.rfm_threshold : '0;
       assign difference = {1'b0, act_count_q[bank]} - {1'b0, lower};
       assign remain = difference[RFM_CNT_W] ? '0 : difference[RFM_CNT_W-1:0];
 
@@ -228,9 +228,9 @@ module lbn_refresh
       end
 
       assign rfm_wanted[bank] = grp_chn_cfg.rfm_en && grp_chn_cfg.rfm_threshold != '0
-          && act_count_q[bank] >= RFM_CNT_W'(grp_chn_cfg.rfm_threshold);
+          && act_count_q[bank] >= grp_chn_cfg.rfm_threshold;
       assign act_high[bank] = grp_chn_cfg.rfm_en && grp_chn_cfg.rfm_ref_decrement != '0
-          && act_count_q[bank] >= RFM_CNT_W'(grp_chn_cfg.rfm_ref_decrement);
+          && act_count_q[bank] >= grp_chn_cfg.rfm_ref_decrement;
     end
   end else begin : g_no_rfm
     logic unused_rfm;
