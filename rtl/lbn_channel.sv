@@ -4,7 +4,8 @@ module lbn_channel
     parameter bit ECC_EN = 1'b1,
     parameter bit GUARD_EN = 1'b1,
     parameter bit RFM_EN = 1'b1,
-    parameter bit COUNTERS_EN = 1'b1
+    parameter bit COUNTERS_EN = 1'b1,
+    parameter int unsigned ROW_SIG_W = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -237,8 +238,9 @@ module lbn_channel
   );
 
   lbn_txn_queue #(
-      .ECC_EN  (ECC_EN),
-      .GUARD_EN(GUARD_EN)
+      .ECC_EN   (ECC_EN),
+      .GUARD_EN (GUARD_EN),
+      .ROW_SIG_W(ROW_SIG_W)
   ) u_txn_queue (
       .clk                    (clk),
       .rst_n                  (rst_n),

@@ -4,7 +4,8 @@ module lbn_group
     parameter bit ECC_EN = 1'b1,
     parameter bit GUARD_EN = 1'b1,
     parameter bit RFM_EN = 1'b1,
-    parameter bit COUNTERS_EN = 1'b1
+    parameter bit COUNTERS_EN = 1'b1,
+    parameter int unsigned ROW_SIG_W = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -177,7 +178,8 @@ module lbn_group
         .ECC_EN     (ECC_EN),
         .GUARD_EN   (GUARD_EN),
         .RFM_EN     (RFM_EN),
-        .COUNTERS_EN(COUNTERS_EN)
+        .COUNTERS_EN(COUNTERS_EN),
+        .ROW_SIG_W  (ROW_SIG_W)
     ) u_channel (
         .clk              (clk),
         .rst_n            (core_rst_n),

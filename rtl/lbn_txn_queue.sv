@@ -1,8 +1,9 @@
 module lbn_txn_queue
   import lbn_pkg::*;
 #(
-    parameter bit ECC_EN   = 1'b1,
-    parameter bit GUARD_EN = 1'b1
+    parameter bit ECC_EN = 1'b1,
+    parameter bit GUARD_EN = 1'b1,
+    parameter int unsigned ROW_SIG_W = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -71,6 +72,7 @@ module lbn_txn_queue
       .NUM_BANKS(NUM_BANKS),
       .ROW_W    (ROW_W),
       .COL_W    (LCOL_W),
+      .SIG_W    (ROW_SIG_W),
       .PAYLOAD_W($bits(read_payload_t)),
       .GUARD_EN (GUARD_EN)
   ) u_core (

@@ -4,6 +4,7 @@ module lbn_txq_core #(
     parameter int unsigned NUM_BANKS = lbn_pkg::NUM_BANKS,
     parameter int unsigned ROW_W = lbn_pkg::ROW_W,
     parameter int unsigned COL_W = lbn_pkg::LCOL_W,
+    parameter int unsigned SIG_W = 4,
     parameter int unsigned PAYLOAD_W = 12,
     parameter bit GUARD_EN = 1'b1,
     parameter bit PAYLOAD_MACRO = 1'b1,
@@ -81,7 +82,6 @@ module lbn_txq_core #(
 
   typedef struct packed {
     logic [ROW_W-1:0]     row;
-    logic [BankWidth-1:0] bank;
     logic [COL_W-1:0]     col;
     logic [PAYLOAD_W-1:0] payload;
   } slot_t;
@@ -92,9 +92,16 @@ module lbn_txq_core #(
   logic  [    RQ_DEPTH-1:0] grant_read_onehot_q;
   logic  [    WQ_DEPTH-1:0] grant_write_onehot_q;
   logic  [WqIndexWidth-1:0] grant_write_index_q;
+  logic  [   BankWidth-1:0] grant_bank;
+  logic  [   NUM_BANKS-1:0] grant_bank_onehot_q;
+  logic  [   NUM_BANKS-1:0] read_pick_bank;
+  logic  [   NUM_BANKS-1:0] write_pick_bank;
 
   // stage 3 push
-  logic                     push_cancel;
+  logic                     fill_cancel;
+  logic                     guard_cancel;
+  logic                     push_tail_hit;
+  logic                     tail_change;
   logic                     push_valid;
   logic                     read_push;
   logic                     write_push;
@@ -105,12 +112,18 @@ module lbn_txq_core #(
   logic  [   NUM_BANKS-1:0] push_bank_onehot;
   logic  [   NUM_BANKS-1:0] granted_bank;
   logic  [   NUM_BANKS-1:0] tail_clear;
+  logic  [   NUM_BANKS-1:0] bank_empty_q;
+  logic  [   NUM_BANKS-1:0] pushed_bank_q;
+  logic  [   NUM_BANKS-1:0] admission_seen;
+  logic  [   NUM_BANKS-1:0] tail_valid_now;
 
   // bank tail rows
   logic  [   NUM_BANKS-1:0] tail_valid_q;
   logic  [       ROW_W-1:0] tail_row_q                   [NUM_BANKS];
   logic                     insert_tail_valid;
-  logic  [       ROW_W-1:0] insert_tail_row;
+  logic                     insert_tail_hit;
+  logic                     insert_push_hit;
+  logic                     insert_push_here;
   logic                     insert_hit;
 
   // insert
@@ -128,8 +141,6 @@ module lbn_txq_core #(
   // entry arrays
   logic  [    RQ_DEPTH-1:0] read_valid;
   logic  [    RQ_DEPTH-1:0] read_eligible;
-  logic  [   NUM_BANKS-1:0] read_hit_pending;
-  logic  [   NUM_BANKS-1:0] read_miss_pending;
   logic  [   NUM_BANKS-1:0] read_hit_ready;
   logic  [   NUM_BANKS-1:0] read_miss_ready;
   logic  [   NUM_BANKS-1:0] write_miss_ready;
@@ -141,15 +152,11 @@ module lbn_txq_core #(
   logic                     read_lookup_full_unused;
   logic  [    RQ_DEPTH-1:0] read_fill_pending_unused;
   logic                     read_selected_full_unused;
-  logic                     read_selected_hit;
   logic  [    WQ_DEPTH-1:0] write_valid_unused;
   logic  [    WQ_DEPTH-1:0] write_eligible;
   logic  [    WQ_DEPTH-1:0] write_fill_pending;
-  logic  [   NUM_BANKS-1:0] write_hit_pending;
-  logic  [   NUM_BANKS-1:0] write_miss_pending;
   logic  [   NUM_BANKS-1:0] write_hit_ready;
   logic                     write_urgent;
-  logic                     write_selected_hit;
   logic                     write_selected_full;
 
   // admission
@@ -174,6 +181,10 @@ module lbn_txq_core #(
   logic  [  DrainWidth-1:0] drain_count_q;
   logic  [  DrainWidth-1:0] drain_next;
   logic                     drain_reached_q;
+  logic                     drain_reached_next;
+  logic                     drain_clear;
+  logic                     drain_step;
+  logic  [  DrainWidth-1:0] drain_count_step;
   logic                     drain_limit;
   logic                     write_turn;
 
@@ -181,21 +192,43 @@ module lbn_txq_core #(
   logic  [RqCountWidth-1:0] read_count_q;
   logic  [WqCountWidth-1:0] write_count_q;
 
-  // stage 3: push the granted entry unless a coalescing write made it
-  // fill-pending in the grant cycle, in which case it stays queued
-  assign push_cancel = grant_write_q && |(grant_write_onehot_q & write_fill_pending);
-  assign push_valid = grant_valid_q && !push_cancel;
+  // stage 3 push and row-hit guard
+  assign push_row = push_data.row;
+  assign push_bank = grant_bank;
+  assign push_col = push_data.col;
+
+  assign push_tail_hit = tail_valid_now[push_bank] && tail_row_q[push_bank] == push_row;
+  assign fill_cancel = grant_write_q && |(grant_write_onehot_q & write_fill_pending);
+  assign guard_cancel = GUARD_EN && grant_valid_q && !push_tail_hit &&
+      !bke_txq_bank_empty[push_bank];
+  assign push_valid = grant_valid_q && !fill_cancel && !guard_cancel;
   assign read_push = push_valid && !grant_write_q;
   assign write_push = push_valid && grant_write_q;
+  assign push_hit = push_tail_hit;
 
-  assign push_row = push_data.row;
-  assign push_bank = push_data.bank;
-  assign push_col = push_data.col;
-  assign push_hit = grant_write_q ? write_selected_hit : read_selected_hit;
+  // Only a push that changes the tail row is broadcast. Repeating the tail
+  // would set the bit of an entry cancelled on a false hit again, and it could
+  // then lose every grant to a stream of true hits despite the streak limit.
+  assign tail_change = push_valid && !push_tail_hit;
 
-  assign granted_bank = grant_valid_q ? NUM_BANKS'(1) << push_bank : '0;
+  assign granted_bank = grant_bank_onehot_q;
   assign push_bank_onehot = granted_bank & {NUM_BANKS{push_valid}};
-  assign tail_clear = bke_txq_tail_clear & ~push_bank_onehot;
+
+  // A maintenance admission enters an empty bank queue without a push from
+  // here. Its row is not known, so the tail row is dropped as on a close.
+  assign admission_seen = bank_empty_q & ~bke_txq_bank_empty & ~pushed_bank_q;
+  assign tail_valid_now = tail_valid_q & ~admission_seen;
+  assign tail_clear = (bke_txq_tail_clear | admission_seen) & ~push_bank_onehot;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_empty_q  <= '1;
+      pushed_bank_q <= '0;
+    end else begin
+      bank_empty_q  <= bke_txq_bank_empty;
+      pushed_bank_q <= push_bank_onehot;
+    end
+  end
 
   assign txq_bke_push_valid = push_valid;
   assign txq_bke_push_write = grant_write_q;
@@ -232,12 +265,15 @@ module lbn_txq_core #(
     assign tail_row_q[bank] = row_q;
   end
 
-  // insert compares against the tail row as it will be after this cycle
-  assign insert_tail_valid = push_bank_onehot[ing_txq_ins_bank_s1] ||
-      (tail_valid_q[ing_txq_ins_bank_s1] && !tail_clear[ing_txq_ins_bank_s1]);
-  assign insert_tail_row = push_bank_onehot[ing_txq_ins_bank_s1] ?
-      push_row : tail_row_q[ing_txq_ins_bank_s1];
-  assign insert_hit = insert_tail_valid && ing_txq_ins_row_s1 == insert_tail_row;
+  // Exact hit against the next tail row. The push settles late, so both
+  // compares run in parallel and it only selects.
+  assign insert_tail_valid = tail_valid_now[ing_txq_ins_bank_s1] &&
+      !bke_txq_tail_clear[ing_txq_ins_bank_s1];
+  assign insert_tail_hit = insert_tail_valid &&
+      ing_txq_ins_row_s1 == tail_row_q[ing_txq_ins_bank_s1];
+  assign insert_push_hit = ing_txq_ins_row_s1 == push_row;
+  assign insert_push_here = grant_bank == ing_txq_ins_bank_s1 && push_valid;
+  assign insert_hit = insert_push_here ? insert_push_hit : insert_tail_hit;
 
   assign read_insert = ing_txq_ins_valid_s1 && !ing_txq_ins_write_s1;
   assign write_insert = ing_txq_ins_valid_s1 && ing_txq_ins_write_s1;
@@ -261,6 +297,7 @@ module lbn_txq_core #(
       .NUM_BANKS(NUM_BANKS),
       .ROW_W    (ROW_W),
       .COL_W    (COL_W),
+      .SIG_W    (SIG_W),
       .DEP_W    (WqIndexWidth),
       .WRITE    (1'b0)
   ) u_read_entries (
@@ -291,24 +328,24 @@ module lbn_txq_core #(
       .fill_done_full    (1'b0),
       .grant_q           (grant_read_onehot_q),
       .push_valid        (read_push),
+      .push_cancel_miss  (guard_cancel),
       .dep_clear_valid   (write_push),
       .dep_clear_index   (grant_write_index_q),
-      .broadcast_valid   (push_valid),
+      .broadcast_valid   (tail_change),
       .broadcast_bank    (push_bank),
-      .broadcast_row     (push_row),
+      .broadcast_sig     (push_row[SIG_W-1:0]),
       .tail_clear        (tail_clear),
       .hit_admit         (hit_admit),
       .miss_admit        (miss_admit),
+      .pick              (read_pick_onehot),
+      .pick_bank         (read_pick_bank),
       .valid             (read_valid),
       .eligible          (read_eligible),
       .fill_pending      (read_fill_pending_unused),
-      .hit_pending       (read_hit_pending),
-      .miss_pending      (read_miss_pending),
       .hit_ready         (read_hit_ready),
       .miss_ready        (read_miss_ready),
       .any_ready         (read_any_ready),
       .urgent            (read_urgent_unused),
-      .selected_hit      (read_selected_hit),
       .selected_full     (read_selected_full_unused)
   );
 
@@ -317,6 +354,7 @@ module lbn_txq_core #(
       .NUM_BANKS(NUM_BANKS),
       .ROW_W    (ROW_W),
       .COL_W    (COL_W),
+      .SIG_W    (SIG_W),
       .DEP_W    (WqIndexWidth),
       .WRITE    (1'b1)
   ) u_write_entries (
@@ -347,29 +385,30 @@ module lbn_txq_core #(
       .fill_done_full    (ing_txq_fill_done_full),
       .grant_q           (grant_write_onehot_q),
       .push_valid        (write_push),
+      .push_cancel_miss  (guard_cancel),
       .dep_clear_valid   (write_push),
       .dep_clear_index   (grant_write_index_q),
-      .broadcast_valid   (push_valid),
+      .broadcast_valid   (tail_change),
       .broadcast_bank    (push_bank),
-      .broadcast_row     (push_row),
+      .broadcast_sig     (push_row[SIG_W-1:0]),
       .tail_clear        (tail_clear),
       .hit_admit         (hit_admit),
       .miss_admit        (miss_admit),
+      .pick              (write_pick_onehot),
+      .pick_bank         (write_pick_bank),
       .valid             (write_valid_unused),
       .eligible          (write_eligible),
       .fill_pending      (write_fill_pending),
-      .hit_pending       (write_hit_pending),
-      .miss_pending      (write_miss_pending),
       .hit_ready         (write_hit_ready),
       .miss_ready        (write_miss_ready),
       .any_ready         (write_any_ready_unused),
       .urgent            (write_urgent),
-      .selected_hit      (write_selected_hit),
       .selected_full     (write_selected_full)
   );
 
-  assign txq_bke_pend_hit = read_hit_pending | write_hit_pending;
-  assign txq_bke_pend_miss = read_miss_pending | write_miss_pending;
+  // page policy hints from both queues
+  assign txq_bke_pend_hit = read_hit_ready | write_hit_ready;
+  assign txq_bke_pend_miss = read_miss_ready | write_miss_ready;
 
   // bank admission, with the bank granted last cycle masked because its
   // hit bits and bank-queue state are one cycle behind
@@ -480,6 +519,24 @@ module lbn_txq_core #(
     if (write_grant) grant_write_index_q <= write_pick_index;
   end
 
+  // The granted bank is registered one-hot, so the bank mask of the next
+  // scan starts from a flop rather than from the slot memory.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant_bank_onehot_q <= '0;
+    end else begin
+      grant_bank_onehot_q <= (read_pick_bank & {NUM_BANKS{read_grant}}) |
+          (write_pick_bank & {NUM_BANKS{write_grant}});
+    end
+  end
+
+  always_comb begin
+    grant_bank = '0;
+    for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
+      if (grant_bank_onehot_q[bank]) grant_bank = grant_bank | BankWidth'(bank);
+    end
+  end
+
   // line and read payload of every entry, write entries above the reads
   // The slot of the scan pick is read in every cycle and used only after a
   // grant, which keeps the macro's read-clock gate off the scan path.
@@ -490,7 +547,6 @@ module lbn_txq_core #(
 
   assign insert_data = '{
           row: ing_txq_ins_row_s1,
-          bank: ing_txq_ins_bank_s1,
           col: ing_txq_ins_col_s1,
           payload: ing_txq_ins_payload_s1
       };
@@ -527,12 +583,21 @@ module lbn_txq_core #(
     end
   end
 
+  // The grant settles late, so the limit is compared for each possible next
+  // count ahead of it.
+  assign drain_clear = !write_mode_q || read_grant;
+  assign drain_step = write_grant && write_turn && read_any_ready;
+  assign drain_count_step = drain_count_q + DrainWidth'(1);
+
   always_comb begin
     drain_next = drain_count_q;
-    if (!write_mode_q || read_grant) begin
+    drain_reached_next = drain_count_q >= cfg_drain_max;
+    if (drain_clear) begin
       drain_next = '0;
-    end else if (write_grant && write_turn && read_any_ready) begin
-      drain_next = drain_count_q + DrainWidth'(1);
+      drain_reached_next = cfg_drain_max == '0;
+    end else if (drain_step) begin
+      drain_next = drain_count_step;
+      drain_reached_next = drain_count_step >= cfg_drain_max;
     end
   end
 
@@ -542,7 +607,7 @@ module lbn_txq_core #(
       drain_reached_q <= 1'b0;
     end else begin
       drain_count_q   <= drain_next;
-      drain_reached_q <= drain_next >= cfg_drain_max;
+      drain_reached_q <= drain_reached_next;
     end
   end
 

@@ -3,10 +3,12 @@ module lbn_txq_entries #(
     parameter int unsigned NUM_BANKS = 8,
     parameter int unsigned ROW_W = 16,
     parameter int unsigned COL_W = 2,
+    parameter int unsigned SIG_W = 4,
     parameter int unsigned DEP_W = 5,
     parameter bit WRITE = 1'b0,
     localparam int unsigned IndexWidth = DEPTH > 1 ? unsigned'($clog2(DEPTH)) : 1,
     localparam int unsigned BankWidth = NUM_BANKS > 1 ? unsigned'($clog2(NUM_BANKS)) : 1,
+    localparam int unsigned KeyWidth = WRITE ? ROW_W : SIG_W,
     localparam int unsigned AgeWidth = 10
 ) (
     input logic clk,
@@ -40,35 +42,38 @@ module lbn_txq_entries #(
 
     input logic [DEPTH-1:0] grant_q,
     input logic             push_valid,
+    input logic             push_cancel_miss,
     input logic             dep_clear_valid,
     input logic [DEP_W-1:0] dep_clear_index,
 
     input logic                 broadcast_valid,
     input logic [BankWidth-1:0] broadcast_bank,
-    input logic [    ROW_W-1:0] broadcast_row,
+    input logic [    SIG_W-1:0] broadcast_sig,
     input logic [NUM_BANKS-1:0] tail_clear,
 
     input logic [NUM_BANKS-1:0] hit_admit,
     input logic [NUM_BANKS-1:0] miss_admit,
 
+    input  logic [    DEPTH-1:0] pick,
+    output logic [NUM_BANKS-1:0] pick_bank,
+
     output logic [    DEPTH-1:0] valid,
     output logic [    DEPTH-1:0] eligible,
     output logic [    DEPTH-1:0] fill_pending,
-    output logic [NUM_BANKS-1:0] hit_pending,
-    output logic [NUM_BANKS-1:0] miss_pending,
     output logic [NUM_BANKS-1:0] hit_ready,
     output logic [NUM_BANKS-1:0] miss_ready,
     output logic                 any_ready,
     output logic                 urgent,
 
-    output logic selected_hit,
     output logic selected_full
 );
 
   localparam logic [AgeWidth-1:0] AgeLast = '1;
 
+  // A read entry keeps the row signature as its key and a write entry the
+  // whole row, whose low bits are then its signature.
   typedef struct packed {
-    logic [ROW_W-1:0]     row;
+    logic [KeyWidth-1:0]  key;
     logic [BankWidth-1:0] bank;
     logic [COL_W-1:0]     col;
     logic [DEP_W-1:0]     dep_index;
@@ -76,7 +81,7 @@ module lbn_txq_entries #(
 
   // entry flops, of which only valid is reset because it qualifies the rest
   logic    [    DEPTH-1:0] valid_q;
-  logic    [    ROW_W-1:0] row_q         [DEPTH];
+  logic    [ KeyWidth-1:0] key_q         [DEPTH];
   logic    [BankWidth-1:0] bank_q        [DEPTH];
   logic    [    COL_W-1:0] col_q         [DEPTH];
   logic    [    DEPTH-1:0] hit_q;
@@ -107,7 +112,7 @@ module lbn_txq_entries #(
   end
 
   assign insert_fields = '{
-          row: insert_row,
+          key: insert_row[KeyWidth-1:0],
           bank: insert_bank,
           col: insert_col,
           dep_index: insert_dep_index
@@ -120,9 +125,9 @@ module lbn_txq_entries #(
   for (genvar entry = 0; entry < DEPTH; entry++) begin : g_entry
     logic    entry_clk;
     fields_t fields_q;
-    logic hit_enable;
-    logic hit_next;
-    logic dep_enable;
+    logic    hit_enable;
+    logic    hit_next;
+    logic    dep_enable;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -143,18 +148,20 @@ module lbn_txq_entries #(
       fields_q <= insert_fields;
     end
 
-    assign row_q[entry] = fields_q.row;
+    assign key_q[entry] = fields_q.key;
     assign bank_q[entry] = fields_q.bank;
     assign col_q[entry] = fields_q.col;
     assign dep_index_q[entry] = fields_q.dep_index;
 
-    // row-hit bit follows its bank's tail row
+    // predicted row-hit bit
     always_comb begin
       hit_enable = 1'b1;
       if (insert_here[entry]) begin
         hit_next = insert_hit;
+      end else if (grant_q[entry] && push_cancel_miss) begin
+        hit_next = 1'b0;
       end else if (broadcast_valid && bank_q[entry] == broadcast_bank) begin
-        hit_next = row_q[entry] == broadcast_row;
+        hit_next = key_q[entry][SIG_W-1:0] == broadcast_sig;
       end else if (tail_clear[bank_q[entry]]) begin
         hit_next = 1'b0;
       end else begin
@@ -256,26 +263,26 @@ module lbn_txq_entries #(
     end
   end
 
-  // per-bank summaries
+  // Per-bank summaries leave out the granted entry, whether or not its push
+  // goes ahead, which keeps the push decision off the scan path.
   always_comb begin
-    hit_pending  = '0;
-    miss_pending = '0;
-    hit_ready    = '0;
-    miss_ready   = '0;
+    hit_ready  = '0;
+    miss_ready = '0;
     for (int unsigned index = 0; index < DEPTH; index++) begin
-      hit_pending = hit_pending | (bank_onehot[index] & {NUM_BANKS{live[index] && hit_q[index]}});
-      miss_pending = miss_pending |
-          (bank_onehot[index] & {NUM_BANKS{live[index] && !hit_q[index]}});
-      hit_ready = hit_ready | (bank_onehot[index] & {NUM_BANKS{ready[index] && hit_q[index]}});
-      miss_ready = miss_ready | (bank_onehot[index] & {NUM_BANKS{ready[index] && !hit_q[index]}});
+      hit_ready = hit_ready |
+          (bank_onehot[index] & {NUM_BANKS{ready[index] && !grant_q[index] && hit_q[index]}});
+      miss_ready = miss_ready |
+          (bank_onehot[index] & {NUM_BANKS{ready[index] && !grant_q[index] && !hit_q[index]}});
     end
   end
 
-  // line compare
+  // Write entries compare the whole line. Read entries compare bank, column
+  // and signature, so a read of another row can hold a write.
   always_comb begin
     for (int unsigned index = 0; index < DEPTH; index++) begin
-      lookup_match[index] = live[index] && newest_q[index] && row_q[index] == lookup_row &&
-          bank_q[index] == lookup_bank && col_q[index] == lookup_col;
+      lookup_match[index] = live[index] && newest_q[index] &&
+          key_q[index] == lookup_row[KeyWidth-1:0] && bank_q[index] == lookup_bank &&
+          col_q[index] == lookup_col;
     end
   end
 
@@ -289,11 +296,23 @@ module lbn_txq_entries #(
   assign lookup_dep_valid = |(lookup_match & dep_valid_q);
   assign lookup_full = |(lookup_match & full_q);
 
+  // bank of the scan pick, one-hot for the grant register
+  always_comb begin
+    pick_bank = '0;
+    for (int unsigned index = 0; index < DEPTH; index++) begin
+      pick_bank = pick_bank | (bank_onehot[index] & {NUM_BANKS{pick[index]}});
+    end
+  end
+
   // granted entry
-  assign selected_hit = |(grant_q & hit_q);
   assign selected_full = |(grant_q & full_q);
 
   assign valid = valid_q;
   assign fill_pending = fill_q;
+
+  if (!WRITE && ROW_W > KeyWidth) begin : g_row_unused
+    logic row_unused;
+    assign row_unused = ^{insert_row[ROW_W-1:KeyWidth], lookup_row[ROW_W-1:KeyWidth]};
+  end
 
 endmodule

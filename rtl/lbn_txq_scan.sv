@@ -13,6 +13,17 @@ module lbn_txq_scan #(
 
   localparam logic [IndexWidth-1:0] LastIndex = IndexWidth'(DEPTH - 1);
 
+  // A parallel prefix OR finds the lowest set bit in log2(DEPTH) levels,
+  // where a subtract would be mapped as a ripple chain.
+  function automatic logic [DEPTH-1:0] lowest_set(logic [DEPTH-1:0] bits);
+    logic [DEPTH-1:0] below;
+    below = bits << 1;
+    for (int unsigned span = 1; span < DEPTH; span = span * 2) begin
+      below = below | (below << span);
+    end
+    return bits & ~below;
+  endfunction
+
   logic [IndexWidth-1:0] pointer_q;
   logic [     DEPTH-1:0] from_pointer;
   logic [     DEPTH-1:0] upper_eligible;
@@ -29,8 +40,8 @@ module lbn_txq_scan #(
   end
 
   assign upper_eligible = eligible & from_pointer;
-  assign upper_pick = upper_eligible & (~upper_eligible + {{(DEPTH - 1) {1'b0}}, 1'b1});
-  assign wrap_pick = eligible & (~eligible + {{(DEPTH - 1) {1'b0}}, 1'b1});
+  assign upper_pick = lowest_set(upper_eligible);
+  assign wrap_pick = lowest_set(eligible);
   assign pick_onehot = |upper_eligible ? upper_pick : wrap_pick;
   assign found = |eligible;
 

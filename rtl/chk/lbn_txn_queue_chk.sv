@@ -3,6 +3,7 @@ module lbn_txn_queue_chk #(
     parameter int unsigned WQ_DEPTH = 32,
     parameter int unsigned NUM_BANKS = 8,
     parameter int unsigned ROW_W = 16,
+    parameter int unsigned SIG_W = 4,
     parameter bit GUARD_EN = 1'b1,
     localparam int unsigned RqIndexWidth = RQ_DEPTH > 1 ? unsigned'($clog2(RQ_DEPTH)) : 1,
     localparam int unsigned WqIndexWidth = WQ_DEPTH > 1 ? unsigned'($clog2(WQ_DEPTH)) : 1,
@@ -15,6 +16,7 @@ module lbn_txn_queue_chk #(
 
     input logic                    read_insert,
     input logic [RqIndexWidth-1:0] read_insert_index,
+    input logic [       ROW_W-1:0] insert_row,
     input logic                    write_insert,
     input logic [WqIndexWidth-1:0] write_insert_index,
     input logic                    insert_dep_valid,
@@ -31,8 +33,6 @@ module lbn_txn_queue_chk #(
     input logic [    WQ_DEPTH-1:0] write_eligible,
     input logic [    RQ_DEPTH-1:0] read_hit,
     input logic [    WQ_DEPTH-1:0] write_hit,
-    input logic [       ROW_W-1:0] read_row      [RQ_DEPTH],
-    input logic [       ROW_W-1:0] write_row     [WQ_DEPTH],
     input logic [   BankWidth-1:0] read_bank     [RQ_DEPTH],
     input logic [   BankWidth-1:0] write_bank    [WQ_DEPTH],
     input logic [RqCountWidth-1:0] read_count,
@@ -46,7 +46,10 @@ module lbn_txn_queue_chk #(
     input logic [WqIndexWidth-1:0] write_pointer,
     input logic [   NUM_BANKS-1:0] granted_bank,
     input logic [   NUM_BANKS-1:0] bank_empty,
+    input logic [   NUM_BANKS-1:0] bank_full,
+    input logic                    write_mode,
 
+    input logic                 grant_valid_q,
     input logic                 push_valid,
     input logic                 push_write,
     input logic [ RQ_DEPTH-1:0] grant_read_onehot_q,
@@ -87,24 +90,53 @@ module lbn_txn_queue_chk #(
     end
   end
 
-  // shadow tail rows
+  // shadow rows of the entries
+  logic [ROW_W-1:0] read_row[RQ_DEPTH];
+  logic [ROW_W-1:0] write_row[WQ_DEPTH];
+
+  always_ff @(posedge clk) begin
+    if (read_insert) read_row[read_insert_index] <= insert_row;
+    if (write_insert) write_row[write_insert_index] <= insert_row;
+  end
+
+  // Shadow tail rows. A bank queue that fills without a push from the queues
+  // took a maintenance admission, whose row is not seen here.
+  logic [NUM_BANKS-1:0] bank_empty_q;
+  logic [NUM_BANKS-1:0] bank_pushed_q;
+  logic [NUM_BANKS-1:0] bank_pushed;
+  logic [NUM_BANKS-1:0] admitted;
+
+  assign bank_pushed = NUM_BANKS'(push_valid) << push_bank;
+  assign admitted = bank_empty_q & ~bank_empty & ~bank_pushed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_empty_q  <= '1;
+      bank_pushed_q <= '0;
+    end else begin
+      bank_empty_q  <= bank_empty;
+      bank_pushed_q <= bank_pushed;
+    end
+  end
+
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_tail
-    logic pushed_here;
-
-    assign pushed_here = push_valid && push_bank == BankWidth'(bank);
-
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         tail_valid_q[bank] <= 1'b0;
-      end else if (pushed_here || tail_clear[bank]) begin
-        tail_valid_q[bank] <= pushed_here;
+      end else if (bank_pushed[bank] || tail_clear[bank] || admitted[bank]) begin
+        tail_valid_q[bank] <= bank_pushed[bank];
       end
     end
 
     always_ff @(posedge clk) begin
-      if (pushed_here) tail_row_q[bank] <= push_row;
+      if (bank_pushed[bank]) tail_row_q[bank] <= push_row;
     end
   end
+
+  logic push_tail_hit;
+
+  assign push_tail_hit = tail_valid_q[push_bank] && !admitted[push_bank] &&
+      tail_row_q[push_bank] == push_row;
 
   // inputs the queue relies on
   read_insert_has_space_a :
@@ -158,12 +190,22 @@ module lbn_txn_queue_chk #(
   write_pointer_a :
   assert property (!write_grant |=> $stable(write_pointer));
 
-  // hit bits follow the tail rows, and the guard admits a miss only to an
-  // empty bank queue and nothing to the bank granted in the previous cycle
+  // A hit bit is a prediction: never clear for a true hit, and never set
+  // unless the signature matches the tail row.
   for (genvar entry = 0; entry < RQ_DEPTH; entry++) begin : g_read
-    read_hit_current_a :
-    assert property (read_valid[entry] |-> read_hit[entry] ==
-        (tail_valid_q[read_bank[entry]] && read_row[entry] == tail_row_q[read_bank[entry]]));
+    logic true_hit;
+    logic signature_hit;
+
+    assign true_hit = tail_valid_q[read_bank[entry]] &&
+        read_row[entry] == tail_row_q[read_bank[entry]];
+    assign signature_hit = tail_valid_q[read_bank[entry]] &&
+        read_row[entry][SIG_W-1:0] == tail_row_q[read_bank[entry]][SIG_W-1:0];
+
+    read_true_hit_predicted_a :
+    assert property (read_valid[entry] && true_hit |-> read_hit[entry]);
+
+    read_hit_signature_a :
+    assert property (read_valid[entry] && read_hit[entry] |-> signature_hit);
 
     read_not_regranted_bank_a :
     assert property (read_granted[entry] |-> !granted_bank[read_bank[entry]]);
@@ -175,9 +217,19 @@ module lbn_txn_queue_chk #(
   end
 
   for (genvar entry = 0; entry < WQ_DEPTH; entry++) begin : g_write
-    write_hit_current_a :
-    assert property (write_valid[entry] |-> write_hit[entry] ==
-        (tail_valid_q[write_bank[entry]] && write_row[entry] == tail_row_q[write_bank[entry]]));
+    logic true_hit;
+    logic signature_hit;
+
+    assign true_hit = tail_valid_q[write_bank[entry]] &&
+        write_row[entry] == tail_row_q[write_bank[entry]];
+    assign signature_hit = tail_valid_q[write_bank[entry]] &&
+        write_row[entry][SIG_W-1:0] == tail_row_q[write_bank[entry]][SIG_W-1:0];
+
+    write_true_hit_predicted_a :
+    assert property (write_valid[entry] && true_hit |-> write_hit[entry]);
+
+    write_hit_signature_a :
+    assert property (write_valid[entry] && write_hit[entry] |-> signature_hit);
 
     write_not_regranted_bank_a :
     assert property (write_granted[entry] |-> !granted_bank[write_bank[entry]]);
@@ -188,6 +240,49 @@ module lbn_txn_queue_chk #(
     end
   end
 
+  // the guard decides at the push, on the exact row
+  push_not_full_a :
+  assert property (push_valid |-> !bank_full[push_bank]);
+
+  if (GUARD_EN) begin : g_guard_push
+    miss_push_empty_a :
+    assert property (push_valid && !push_tail_hit |-> bank_empty[push_bank]);
+  end
+
+  // reachability
+  logic read_pushed_hit;
+  logic write_pushed_hit;
+
+  assign read_pushed_hit  = |(grant_read_onehot_q & read_hit);
+  assign write_pushed_hit = |(grant_write_onehot_q & write_hit);
+
+  cov_read_queue_full :
+  cover property (&read_valid);
+
+  cov_read_queue_empty :
+  cover property (read_valid == '0 && $past(read_valid != '0));
+
+  cov_write_queue_full :
+  cover property (&write_valid);
+
+  cov_write_queue_empty :
+  cover property (write_valid == '0 && $past(write_valid != '0));
+
+  cov_drain_entry :
+  cover property (!$past(write_mode) && write_mode);
+
+  cov_drain_exit :
+  cover property ($past(write_mode) && !write_mode);
+
+  cov_push_cancelled :
+  cover property (grant_valid_q && !push_valid);
+
+  cov_guard_miss_empty :
+  cover property (push_valid && !push_tail_hit && bank_empty[push_bank]);
+
+  cov_signature_false_hit :
+  cover property (grant_valid_q && (read_pushed_hit || write_pushed_hit) && !push_tail_hit);
+
 endmodule
 
 bind lbn_txq_core lbn_txn_queue_chk #(
@@ -195,12 +290,14 @@ bind lbn_txq_core lbn_txn_queue_chk #(
     .WQ_DEPTH (WQ_DEPTH),
     .NUM_BANKS(NUM_BANKS),
     .ROW_W    (ROW_W),
+    .SIG_W    (SIG_W),
     .GUARD_EN (GUARD_EN)
 ) txq_chk (
     .clk                 (clk),
     .rst_n               (rst_n),
     .read_insert         (read_insert),
     .read_insert_index   (read_free_index),
+    .insert_row          (ing_txq_ins_row_s1),
     .write_insert        (write_insert),
     .write_insert_index  (ing_txq_ins_wr_line_s1),
     .insert_dep_valid    (insert_dep_valid),
@@ -216,8 +313,6 @@ bind lbn_txq_core lbn_txn_queue_chk #(
     .write_eligible      (write_eligible),
     .read_hit            (u_read_entries.hit_q),
     .write_hit           (u_write_entries.hit_q),
-    .read_row            (u_read_entries.row_q),
-    .write_row           (u_write_entries.row_q),
     .read_bank           (u_read_entries.bank_q),
     .write_bank          (u_write_entries.bank_q),
     .read_count          (read_count_q),
@@ -230,6 +325,9 @@ bind lbn_txq_core lbn_txn_queue_chk #(
     .write_pointer       (u_write_scan.pointer_q),
     .granted_bank        (granted_bank),
     .bank_empty          (bke_txq_bank_empty),
+    .bank_full           (bke_txq_bank_full),
+    .write_mode          (write_mode_q),
+    .grant_valid_q       (grant_valid_q),
     .push_valid          (push_valid),
     .push_write          (grant_write_q),
     .grant_read_onehot_q (grant_read_onehot_q),

@@ -4,6 +4,7 @@ module lbn_txq_core_formal_chk #(
     parameter int unsigned NUM_BANKS = 8,
     parameter int unsigned ROW_W = 16,
     parameter int unsigned COL_W = 2,
+    parameter int unsigned SIG_W = 4,
     parameter int unsigned PAYLOAD_W = 12,
     parameter bit GUARD_EN = 1'b1,
     localparam int unsigned RqIndexWidth = RQ_DEPTH > 1 ? unsigned'($clog2(RQ_DEPTH)) : 1,
@@ -42,6 +43,8 @@ module lbn_txq_core_formal_chk #(
     input logic [ RQ_DEPTH-1:0] read_dep_valid,
     input logic [ WQ_DEPTH-1:0] write_dep_valid,
     input logic [ WQ_DEPTH-1:0] write_fill_pending,
+    input logic [ RQ_DEPTH-1:0] read_hit,
+    input logic [ WQ_DEPTH-1:0] write_hit,
     input logic [ RQ_DEPTH-1:0] read_pick_onehot,
     input logic [ WQ_DEPTH-1:0] write_pick_onehot,
     input logic                 read_grant,
@@ -208,11 +211,16 @@ module lbn_txq_core_formal_chk #(
 
   assign bank_pushed = NUM_BANKS'(push_valid) << push_bank;
 
+  logic [NUM_BANKS-1:0] admitted;
+
+  // a bank queue that fills without a push took a maintenance admission
+  assign admitted = bank_empty_q & ~bank_empty & ~bank_pushed_q;
+
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_tail
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         tail_valid_q[bank] <= 1'b0;
-      end else if (bank_pushed[bank] || tail_clear[bank]) begin
+      end else if (bank_pushed[bank] || tail_clear[bank] || admitted[bank]) begin
         tail_valid_q[bank] <= bank_pushed[bank];
       end
     end
@@ -224,7 +232,7 @@ module lbn_txq_core_formal_chk #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bank_empty_q  <= '0;
+      bank_empty_q  <= '1;
       bank_pushed_q <= '0;
     end else begin
       bank_empty_q  <= bank_empty;
@@ -232,7 +240,8 @@ module lbn_txq_core_formal_chk #(
     end
   end
 
-  assign push_tail_hit = tail_valid_q[push_bank] && tail_row_q[push_bank] == push_row;
+  assign push_tail_hit = tail_valid_q[push_bank] && !admitted[push_bank] &&
+      tail_row_q[push_bank] == push_row;
 
   // a read takes a free entry and every push carries what was inserted
   read_insert_free_a :
@@ -252,15 +261,15 @@ module lbn_txq_core_formal_chk #(
       push_col == write_col_q[write_push_index] && push_wr_line == write_push_index &&
       push_full == write_full_q[write_push_index]);
 
-  // line compare
+  // write lookup on the whole line, read lookup on bank, column and signature
   logic [RQ_DEPTH-1:0] read_match_expected;
   logic [WQ_DEPTH-1:0] write_match_expected;
 
   always_comb begin
     for (int entry = 0; entry < RQ_DEPTH; entry++) begin
       read_match_expected[entry] = read_valid[entry] && !read_pushed[entry] &&
-          read_row_q[entry] == lookup_row && read_bank_q[entry] == lookup_bank &&
-          read_col_q[entry] == lookup_col;
+          read_row_q[entry][SIG_W-1:0] == lookup_row[SIG_W-1:0] &&
+          read_bank_q[entry] == lookup_bank && read_col_q[entry] == lookup_col;
     end
     for (int entry = 0; entry < WQ_DEPTH; entry++) begin
       write_match_expected[entry] = write_valid[entry] && !write_pushed[entry] &&
@@ -318,11 +327,27 @@ module lbn_txq_core_formal_chk #(
   write_grant_bank_a :
   assert property (write_grant |-> !bank_full[write_pick_bank] && !bank_block[write_pick_bank]);
 
-  // a row miss goes only into an empty bank queue
+  // A row miss goes only into an empty bank queue, decided at the push. A
+  // grant predicted as a miss is pushed unless its write took a coalesce or a
+  // maintenance admission reached the bank first, so an entry loses at most
+  // one grant to a false hit for each change of its bank's tail row.
   if (GUARD_EN) begin : g_guard
+    logic granted_miss_q;
+    logic granted_fill;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) granted_miss_q <= 1'b0;
+      else granted_miss_q <= |(read_granted & ~read_hit) || |(write_granted & ~write_hit);
+    end
+
+    assign granted_fill = |(grant_write_onehot_q & write_fill_pending);
+
     miss_push_empty_a :
-    assert property (push_valid && !push_tail_hit |->
-        bank_empty_q[push_bank] && !bank_pushed_q[push_bank]);
+    assert property (push_valid && !push_tail_hit |-> bank_empty[push_bank]);
+
+    miss_grant_pushed_a :
+    assert property (grant_valid_q && granted_miss_q && !granted_fill && !admitted[push_bank] |->
+        push_valid);
   end
 
   // round-robin passes
@@ -438,6 +463,7 @@ bind lbn_txq_core lbn_txq_core_formal_chk #(
     .NUM_BANKS(NUM_BANKS),
     .ROW_W    (ROW_W),
     .COL_W    (COL_W),
+    .SIG_W    (SIG_W),
     .PAYLOAD_W(PAYLOAD_W),
     .GUARD_EN (GUARD_EN)
 ) txq_formal_chk (
@@ -471,6 +497,8 @@ bind lbn_txq_core lbn_txq_core_formal_chk #(
     .read_dep_valid      (u_read_entries.dep_valid_q),
     .write_dep_valid     (u_write_entries.dep_valid_q),
     .write_fill_pending  (write_fill_pending),
+    .read_hit            (u_read_entries.hit_q),
+    .write_hit           (u_write_entries.hit_q),
     .read_pick_onehot    (read_pick_onehot),
     .write_pick_onehot   (write_pick_onehot),
     .read_grant          (read_grant),

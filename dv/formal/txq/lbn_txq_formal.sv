@@ -4,6 +4,7 @@ module lbn_txq_formal #(
     parameter int unsigned NUM_BANKS = 2,
     parameter int unsigned ROW_W = 2,
     parameter int unsigned COL_W = 1,
+    parameter int unsigned SIG_W = 1,
     parameter int unsigned PAYLOAD_W = 2,
     parameter int unsigned BQ_DEPTH = 2,
     parameter bit GUARD_EN = 1'b1,
@@ -45,6 +46,8 @@ module lbn_txq_formal #(
     input logic                    ing_txq_fill_done_full,
 
     input logic [NUM_BANKS-1:0] bke_queue_pop,
+    input logic [NUM_BANKS-1:0] bke_admit,
+    input logic [    ROW_W-1:0] bke_admit_row,
     input logic [NUM_BANKS-1:0] bke_txq_tail_clear,
     input logic [NUM_BANKS-1:0] bke_txq_bank_block,
     input logic                 mnt_txq_stop
@@ -94,6 +97,7 @@ module lbn_txq_formal #(
       .NUM_BANKS    (NUM_BANKS),
       .ROW_W        (ROW_W),
       .COL_W        (COL_W),
+      .SIG_W        (SIG_W),
       .PAYLOAD_W    (PAYLOAD_W),
       .GUARD_EN     (GUARD_EN),
       .PAYLOAD_MACRO(1'b0)
@@ -314,11 +318,21 @@ module lbn_txq_formal #(
     end
   end
 
-  // bank engine stand-in with queue counts and tail rows
+  // Bank engine stand-in with queue counts and tail rows. A maintenance
+  // admission enters an empty bank queue in a cycle without a push and
+  // becomes its tail.
   logic [BankCountWidth-1:0] bank_count_q  [NUM_BANKS];
   logic [     NUM_BANKS-1:0] bank_pushed;
   logic [     NUM_BANKS-1:0] tail_valid_q;
   logic [         ROW_W-1:0] tail_row_q    [NUM_BANKS];
+  logic [     NUM_BANKS-1:0] queue_tail_valid_q;
+  logic [         ROW_W-1:0] queue_tail_row_q    [NUM_BANKS];
+  logic [     NUM_BANKS-1:0] admitted_q;
+
+  always_ff @(posedge clk or negedge dut_rst_n) begin
+    if (!dut_rst_n) admitted_q <= '0;
+    else admitted_q <= bke_admit;
+  end
   logic                      push_tail_hit;
 
   assign bank_pushed = NUM_BANKS'(txq_bke_push_valid) << txq_bke_push_bank;
@@ -331,21 +345,36 @@ module lbn_txq_formal #(
       if (!dut_rst_n) begin
         bank_count_q[bank] <= '0;
       end else begin
-        bank_count_q[bank] <= bank_count_q[bank] + BankCountWidth'(bank_pushed[bank]) -
-            BankCountWidth'(bke_queue_pop[bank]);
+        bank_count_q[bank] <= bank_count_q[bank] + BankCountWidth'(bank_pushed[bank]) +
+            BankCountWidth'(bke_admit[bank]) - BankCountWidth'(bke_queue_pop[bank]);
       end
     end
 
     always_ff @(posedge clk or negedge dut_rst_n) begin
       if (!dut_rst_n) begin
         tail_valid_q[bank] <= 1'b0;
-      end else if (bank_pushed[bank] || bke_txq_tail_clear[bank]) begin
-        tail_valid_q[bank] <= bank_pushed[bank];
+      end else if (bank_pushed[bank] || bke_admit[bank] || bke_txq_tail_clear[bank]) begin
+        tail_valid_q[bank] <= bank_pushed[bank] || bke_admit[bank];
       end
     end
 
     always_ff @(posedge clk) begin
       if (bank_pushed[bank]) tail_row_q[bank] <= txq_bke_push_row;
+      else if (bke_admit[bank]) tail_row_q[bank] <= bke_admit_row;
+    end
+
+    // The queues' own view, which drops the tail in the cycle after an
+    // admission, when the queue count shows it.
+    always_ff @(posedge clk or negedge dut_rst_n) begin
+      if (!dut_rst_n) begin
+        queue_tail_valid_q[bank] <= 1'b0;
+      end else if (bank_pushed[bank] || admitted_q[bank] || bke_txq_tail_clear[bank]) begin
+        queue_tail_valid_q[bank] <= bank_pushed[bank];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (bank_pushed[bank]) queue_tail_row_q[bank] <= txq_bke_push_row;
     end
   end
 
@@ -372,6 +401,8 @@ module lbn_txq_formal #(
     always_comb begin
       assume (!bke_queue_pop[bank] || bank_count_q[bank] != '0);
       assume (!bke_txq_tail_clear[bank] || bank_count_q[bank] == '0);
+      assume (!bke_admit[bank] || (bank_count_q[bank] == '0 && !txq_bke_push_valid));
+      assume (!(bke_admit[bank] && (bke_queue_pop[bank] || bke_txq_tail_clear[bank])));
     end
   end
 
@@ -418,14 +449,14 @@ module lbn_txq_formal #(
     end
   end
 
-  // line compare
+  // write lookup on the whole line, read lookup on bank, column and signature
   logic [RQ_DEPTH-1:0] read_match_expected;
   logic [WQ_DEPTH-1:0] write_match_expected;
 
   always_comb begin
     for (int entry = 0; entry < RQ_DEPTH; entry++) begin
       read_match_expected[entry] = read_owned_q[entry] && !read_pushed[entry] &&
-          read_row_q[entry] == ing_txq_lookup_row_s1 &&
+          read_row_q[entry][SIG_W-1:0] == ing_txq_lookup_row_s1[SIG_W-1:0] &&
           read_bank_q[entry] == ing_txq_lookup_bank_s1 &&
           read_col_q[entry] == ing_txq_lookup_col_s1;
     end
@@ -500,13 +531,22 @@ module lbn_txq_formal #(
     end
   end
 
-  // row-hit bits, bank-full and the guard
+  // Hit bits are predictions: set for every true hit against the queues' own
+  // tail, and set only where the signature matches it.
   for (genvar entry = 0; entry < RQ_DEPTH; entry++) begin : g_read_check
+    logic [BankWidth-1:0] bank;
+    logic                 true_hit;
+    logic                 signature_hit;
+
+    assign bank = read_bank_q[entry];
+    assign true_hit = queue_tail_valid_q[bank] && queue_tail_row_q[bank] == read_row_q[entry];
+    assign signature_hit = queue_tail_valid_q[bank] &&
+        queue_tail_row_q[bank][SIG_W-1:0] == read_row_q[entry][SIG_W-1:0];
+
     always_comb begin
       if (dut_rst_n && read_valid[entry]) begin
-        read_hit_a :
-        assert (read_hit[entry] == (tail_valid_q[read_bank_q[entry]] &&
-            tail_row_q[read_bank_q[entry]] == read_row_q[entry]));
+        read_true_hit_a : assert (!true_hit || read_hit[entry]);
+        read_signature_hit_a : assert (!read_hit[entry] || signature_hit);
         read_bank_a : assert (read_entry_bank[entry] == read_bank_q[entry]);
       end
       if (dut_rst_n && GUARD_EN && read_granted[entry] && !read_hit[entry]) begin
@@ -516,11 +556,19 @@ module lbn_txq_formal #(
   end
 
   for (genvar entry = 0; entry < WQ_DEPTH; entry++) begin : g_write_check
+    logic [BankWidth-1:0] bank;
+    logic                 true_hit;
+    logic                 signature_hit;
+
+    assign bank = write_bank_q[entry];
+    assign true_hit = queue_tail_valid_q[bank] && queue_tail_row_q[bank] == write_row_q[entry];
+    assign signature_hit = queue_tail_valid_q[bank] &&
+        queue_tail_row_q[bank][SIG_W-1:0] == write_row_q[entry][SIG_W-1:0];
+
     always_comb begin
       if (dut_rst_n && write_valid[entry]) begin
-        write_hit_a :
-        assert (write_hit[entry] == (tail_valid_q[write_bank_q[entry]] &&
-            tail_row_q[write_bank_q[entry]] == write_row_q[entry]));
+        write_true_hit_a : assert (!true_hit || write_hit[entry]);
+        write_signature_hit_a : assert (!write_hit[entry] || signature_hit);
         write_bank_a : assert (write_entry_bank[entry] == write_bank_q[entry]);
       end
       if (dut_rst_n && GUARD_EN && write_granted[entry] && !write_hit[entry]) begin
@@ -535,9 +583,29 @@ module lbn_txq_formal #(
     end
   end
 
+  // The guard holds on the push against the true tail, admissions included.
+  // A grant predicted as a miss is pushed unless a coalesce or an admission
+  // came first, so an entry loses at most one grant to a false hit for each
+  // change of its bank's tail row.
+  logic granted_miss;
+  logic granted_fill;
+  logic grant_miss_q;
+
+  always_ff @(posedge clk or negedge dut_rst_n) begin
+    if (!dut_rst_n) grant_miss_q <= 1'b0;
+    else grant_miss_q <= |(read_granted & ~read_hit) || |(write_granted & ~write_hit);
+  end
+
+  assign granted_miss = grant_miss_q;
+  assign granted_fill = |(grant_write_onehot_q & write_fill_pending);
+
   always_comb begin
     if (dut_rst_n && GUARD_EN && txq_bke_push_valid && !push_tail_hit) begin
       miss_push_empty_a : assert (bank_count_q[txq_bke_push_bank] == '0);
+    end
+    if (dut_rst_n && GUARD_EN && grant_valid_q && granted_miss && !granted_fill &&
+        !admitted_q[txq_bke_push_bank]) begin
+      miss_grant_pushed_a : assert (txq_bke_push_valid);
     end
   end
 
@@ -691,6 +759,14 @@ module lbn_txq_formal #(
   cover property (@(posedge clk) dut_rst_n && |write_pushed);
   cancel_c :
   cover property (@(posedge clk) dut_rst_n && grant_valid_q && !txq_bke_push_valid);
+  guard_cancel_c :
+  cover property (@(posedge clk) dut_rst_n && grant_valid_q && !granted_fill &&
+      !txq_bke_push_valid);
+  false_hit_c :
+  cover property (@(posedge clk) dut_rst_n && grant_valid_q && !granted_miss && !push_tail_hit);
+  admission_cancel_c :
+  cover property (@(posedge clk) dut_rst_n && grant_valid_q && granted_miss &&
+      admitted_q[txq_bke_push_bank] && !txq_bke_push_valid);
   miss_push_c :
   cover property (@(posedge clk) dut_rst_n && txq_bke_push_valid && !push_tail_hit);
   hit_push_busy_c :

@@ -104,7 +104,6 @@ module tb;
 
   // bank engine stand-in
   int       bank_count       [NUM_BANKS];
-  int       bank_count_before[NUM_BANKS];
   bit       bank_hold        [NUM_BANKS];
   bit       bank_pop         [NUM_BANKS];
   int       block_left       [NUM_BANKS];
@@ -146,6 +145,7 @@ module tb;
   int       pinned_percent;
   int       full_percent;
   int       rows_per_bank;
+  row_t     row_stride;
   int       banks_used;
   bit       rotate_banks;
   int       next_bank;
@@ -191,7 +191,6 @@ module tb;
     model.reset();
     for (int b = 0; b < NUM_BANKS; b++) begin
       bank_count[b] = 0;
-      bank_count_before[b] = 0;
       bank_hold[b] = 0;
       block_left[b] = 0;
       block_forced[b] = 0;
@@ -223,7 +222,7 @@ module tb;
     end else begin
       addr.bank = bank_t'($urandom_range(banks_used - 1));
     end
-    addr.row = row_t'($urandom_range(rows_per_bank - 1) * 16'h0101);
+    addr.row = row_t'($urandom_range(rows_per_bank - 1)) * row_stride;
     addr.col = lcol_t'($urandom_range(3));
     return addr;
   endfunction
@@ -339,11 +338,12 @@ module tb;
     if (model.match_count > 1) fail("more than one newest write matches a line");
   endfunction
 
-  // bank stand-in checks on a push, independent of the model
+  // bank stand-in checks on a push, independent of the model; the guard
+  // looks at the bank queue as the push cycle starts
   function automatic void check_push();
     int b = int'(push.addr.bank);
     if (bank_count[b] >= BQ_DEPTH) fail($sformatf("push to full bank %0d", b));
-    if (GUARD_EN && bank_count_before[b] > 0 &&
+    if (GUARD_EN && bank_count[b] > 0 &&
         !(tail_valid[b] && tail_row[b] == push.addr.row)) begin
       fail($sformatf("row miss admitted to non-empty bank %0d", b));
     end
@@ -387,7 +387,7 @@ module tb;
 
     // request
     in.lookup = line_addr_t'($urandom);
-    in.lookup.row = row_t'($urandom_range(rows_per_bank - 1) * 16'h0101);
+    in.lookup.row = row_t'($urandom_range(rows_per_bank - 1)) * row_stride;
     model.evaluate(in);
     have_request = 1'b0;
     if (held_valid) begin
@@ -444,7 +444,6 @@ module tb;
   function automatic void after_edge();
     for (int b = 0; b < NUM_BANKS; b++) begin
       bit pushed_here = push_valid && int'(push.addr.bank) == b;
-      bank_count_before[b] = bank_count[b];
       bank_count[b] += int'(pushed_here) - int'(bank_pop[b]);
       if (pushed_here) begin
         tail_valid[b] = 1;
@@ -516,8 +515,8 @@ module tb;
         entry_t e = model.queue[q][i];
         if (!e.valid) continue;
         $display("%s %0d: bank %0d row %0h col %0d hit %0d fill %0d dep %0d/%0d old %0d",
-                 q == 0 ? "read" : "write", i, e.addr.bank, e.addr.row, e.addr.col, model.is_hit(e
-                 ), e.fill, e.dep_valid, e.dep_index, e.old);
+                 q == 0 ? "read" : "write", i, e.addr.bank, e.addr.row, e.addr.col, e.hit, e.fill,
+                 e.dep_valid, e.dep_index, e.old);
         $display("  ready %0d eligible %0d", model.ready[q][i], model.eligible[q][i]);
       end
     end
@@ -579,6 +578,7 @@ module tb;
     stop_percent = 0;
     fill_delay_max = 0;
     rows_per_bank = 1;
+    row_stride = 16'h0101;
     banks_used = NUM_BANKS;
     rotate_banks = 0;
   endfunction
@@ -621,6 +621,7 @@ module tb;
     model = new();
     model.guard = GUARD_EN;
     model.ecc = ECC_EN;
+    model.sig_width = int'(dut.ROW_SIG_W);
     errors = 0;
     checks = 0;
     cycle = 0;

@@ -16,6 +16,7 @@ package txq_model_pkg;
     bit         fill;
     bit         full;
     bit         old;
+    bit         hit;
     tag_t       tag;
     bit         link_valid;
     wbidx_t     link_index;
@@ -47,6 +48,7 @@ package txq_model_pkg;
     int                    age_max                          = 512;
     int                    drain_max                        = 16;
     int                    streak_max                       = 4;
+    int                    sig_width                        = 4;
 
     // state
     entry_t                queue           [    2] [Depth];
@@ -67,6 +69,7 @@ package txq_model_pkg;
     bq_entry_t             push;
     int                    push_bank;
     bit                    push_hit;
+    bit                    guard_cancel;
     bit        [Depth-1:0] read_match;
     bit        [Depth-1:0] write_match;
     bit                    match_dep_valid;
@@ -110,8 +113,22 @@ package txq_model_pkg;
       grant_q_index = 0;
     endfunction
 
+    // the predicted bit, which the scan and the page policy use
     function bit is_hit(entry_t e);
-      return tail_valid[e.addr.bank] && tail_row[e.addr.bank] == e.addr.row;
+      return e.hit;
+    endfunction
+
+    function bit exact_hit(line_addr_t addr);
+      return tail_valid[addr.bank] && tail_row[addr.bank] == addr.row;
+    endfunction
+
+    function bit same_signature(row_t a, row_t b);
+      row_t mask = row_t'((1 << sig_width) - 1);
+      return (a & mask) == (b & mask);
+    endfunction
+
+    function bit is_granted(int q, int i);
+      return grant_q_valid && grant_q_queue == q && grant_q_index == i;
     endfunction
 
     function bit is_pushed(int q, int i);
@@ -137,18 +154,20 @@ package txq_model_pkg;
       int read_pick;
       int write_pick;
 
-      // stage 3
+      // stage 3, with the guard decided on the exact tail row
       push_valid = 0;
       push = '0;
       push_bank = -1;
       push_hit = 0;
+      guard_cancel = 0;
       granted_bank = -1;
       if (grant_q_valid) begin
         entry_t e = queue[grant_q_queue][grant_q_index];
         granted_bank = int'(e.addr.bank);
-        push_valid = !(grant_q_queue == WriteQueue && e.fill);
         push_bank = int'(e.addr.bank);
-        push_hit = is_hit(e);
+        push_hit = exact_hit(e.addr);
+        guard_cancel = guard && !push_hit && !in.bank_empty[e.addr.bank];
+        push_valid = !(grant_q_queue == WriteQueue && e.fill) && !guard_cancel;
         push.addr = e.addr;
         if (grant_q_queue == WriteQueue) begin
           push.kind = (ecc && !e.full) ? TXN_RMW : TXN_WRITE;
@@ -169,7 +188,11 @@ package txq_model_pkg;
       match_full = 0;
       match_count = 0;
       for (int i = 0; i < Depth; i++) begin
-        if (is_live(ReadQueue, i) && queue[ReadQueue][i].addr == in.lookup) read_match[i] = 1;
+        if (is_live(ReadQueue, i) && queue[ReadQueue][i].addr.bank == in.lookup.bank &&
+            queue[ReadQueue][i].addr.col == in.lookup.col &&
+            same_signature(queue[ReadQueue][i].addr.row, in.lookup.row)) begin
+          read_match[i] = 1;
+        end
         if (is_live(
                 WriteQueue, i
             ) && queue[WriteQueue][i].newest && queue[WriteQueue][i].addr == in.lookup) begin
@@ -181,18 +204,10 @@ package txq_model_pkg;
         end
       end
 
-      // occupancy and pending bits
-      pend_hit  = '0;
-      pend_miss = '0;
+      // occupancy
       for (int q = 0; q < 2; q++) begin
         count[q] = 0;
-        for (int i = 0; i < Depth; i++) begin
-          if (queue[q][i].valid) count[q]++;
-          if (is_live(q, i)) begin
-            if (is_hit(queue[q][i])) pend_hit[queue[q][i].addr.bank] = 1;
-            else pend_miss[queue[q][i].addr.bank] = 1;
-          end
-        end
+        for (int i = 0; i < Depth; i++) if (queue[q][i].valid) count[q]++;
       end
       read_space = count[ReadQueue] < Depth;
 
@@ -212,6 +227,17 @@ package txq_model_pkg;
       any_read_ready = 0;
       for (int i = 0; i < Depth; i++) if (ready[ReadQueue][i]) any_read_ready = 1;
 
+      // per-bank summaries of ready entries, leaving out the granted one
+      pend_hit  = '0;
+      pend_miss = '0;
+      for (int q = 0; q < 2; q++) begin
+        for (int i = 0; i < Depth; i++) begin
+          if (!ready[q][i] || is_granted(q, i)) continue;
+          if (queue[q][i].hit) pend_hit[queue[q][i].addr.bank] = 1;
+          else pend_miss[queue[q][i].addr.bank] = 1;
+        end
+      end
+
       // admission
       write_turn = write_mode && drain_count < drain_max;
       served = write_turn ? WriteQueue : ReadQueue;
@@ -220,9 +246,9 @@ package txq_model_pkg;
         hit_ready[b]  = 0;
         for (int i = 0; i < Depth; i++) begin
           entry_t e = queue[served][i];
-          if (int'(e.addr.bank) != b) continue;
-          if (ready[served][i] && !is_hit(e)) miss_waits[b] = 1;
-          if (ready[served][i] && is_hit(e)) hit_ready[b] = 1;
+          if (int'(e.addr.bank) != b || !ready[served][i] || is_granted(served, i)) continue;
+          if (e.hit) hit_ready[b] = 1;
+          else miss_waits[b] = 1;
         end
         streak_full[b] = miss_waits[b] && streak[b] >= streak_max;
       end
@@ -293,13 +319,28 @@ package txq_model_pkg;
           streak[b] = push_hit ? (streak[b] < 15 ? streak[b] + 1 : 15) : 0;
       end
 
-      // tail rows
+      // a cancelled grant stays queued as a miss
+      if (guard_cancel) next[grant_q_queue][grant_q_index].hit = 0;
+
+      // tail rows, with the signature broadcast when a push changes the row
       for (int b = 0; b < Banks; b++) begin
         if (push_valid && push_bank == b) begin
           tail_valid[b] = 1;
           tail_row[b]   = push.addr.row;
+          for (int q = 0; q < 2 && !push_hit; q++) begin
+            for (int i = 0; i < Depth; i++) begin
+              if (int'(next[q][i].addr.bank) == b) begin
+                next[q][i].hit = same_signature(next[q][i].addr.row, push.addr.row);
+              end
+            end
+          end
         end else if (in.tail_clear[b]) begin
           tail_valid[b] = 0;
+          for (int q = 0; q < 2; q++) begin
+            for (int i = 0; i < Depth; i++) begin
+              if (int'(next[q][i].addr.bank) == b) next[q][i].hit = 0;
+            end
+          end
         end
       end
 
@@ -325,6 +366,7 @@ package txq_model_pkg;
         e.dep_index = int'(in.insert.dep_idx);
         e.newest = in.insert.write;
         e.fill = in.insert.write;
+        e.hit = exact_hit(in.insert.addr);
         e.tag = in.insert.tag;
         e.link_valid = in.insert.link_valid;
         e.link_index = in.insert.link_idx;

@@ -50,15 +50,17 @@
     pinned_percent = $urandom_range(60);
     full_percent = 50;
     rows_per_bank = $urandom_range(1, 4);
+    // rows that differ only above the signature make false hits
+    row_stride = $urandom_range(1) == 1 ? 16'h0110 : 16'h0101;
     banks_used = $urandom_range(1, NUM_BANKS);
     fill_delay_max = $urandom_range(8);
     pop_percent = $urandom_range(10, 80);
     clear_percent = $urandom_range(20);
     block_percent = $urandom_range(30);
     stop_percent = $urandom_range(10);
-    $display("random: marks %0d/%0d age %0d drain %0d streak %0d, %0d%% writes, %0d banks",
+    $display("random: marks %0d/%0d age %0d drain %0d streak %0d, %0d%% writes, %0d banks, stride %0h",
              cfg.wq_high_mark, cfg.wq_low_mark, cfg.wq_age_max, cfg.drain_max, cfg.streak_max,
-             write_percent, banks_used);
+             write_percent, banks_used, row_stride);
     run(5000);
 
     // reset in mid-traffic, with a request in the first cycle after it

@@ -1,0 +1,2 @@
+-F ../../rtl/lbn.f
+-GROW_SIG_W=1
