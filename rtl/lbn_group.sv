@@ -5,7 +5,7 @@ module lbn_group
     parameter bit GUARD_EN = 1'b1,
     parameter bit RFM_EN = 1'b1,
     parameter bit COUNTERS_EN = 1'b1,
-    parameter int unsigned ROW_SIG_W = 4
+    parameter int unsigned ROW_SIG_W = 2
 ) (
     input logic clk,
     input logic rst_n,

@@ -3,7 +3,7 @@ module lbn_txn_queue
 #(
     parameter bit ECC_EN = 1'b1,
     parameter bit GUARD_EN = 1'b1,
-    parameter int unsigned ROW_SIG_W = 4
+    parameter int unsigned ROW_SIG_W = 2
 ) (
     input logic clk,
     input logic rst_n,

@@ -4,7 +4,7 @@ module lbn_txq_core #(
     parameter int unsigned NUM_BANKS = lbn_pkg::NUM_BANKS,
     parameter int unsigned ROW_W = lbn_pkg::ROW_W,
     parameter int unsigned COL_W = lbn_pkg::LCOL_W,
-    parameter int unsigned SIG_W = 4,
+    parameter int unsigned SIG_W = 2,
     parameter int unsigned PAYLOAD_W = 12,
     parameter bit GUARD_EN = 1'b1,
     parameter bit PAYLOAD_MACRO = 1'b1,
@@ -520,13 +520,13 @@ module lbn_txq_core #(
   end
 
   // The granted bank is registered one-hot, so the bank mask of the next
-  // scan starts from a flop rather than from the slot memory.
+  // scan starts from a flop rather than from the slot memory. A queue without
+  // a pick shows no bank, which stands in for its grant.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       grant_bank_onehot_q <= '0;
     end else begin
-      grant_bank_onehot_q <= (read_pick_bank & {NUM_BANKS{read_grant}}) |
-          (write_pick_bank & {NUM_BANKS{write_grant}});
+      grant_bank_onehot_q <= mnt_txq_stop ? '0 : choose_write ? write_pick_bank : read_pick_bank;
     end
   end
 

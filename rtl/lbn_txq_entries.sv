@@ -3,7 +3,7 @@ module lbn_txq_entries #(
     parameter int unsigned NUM_BANKS = 8,
     parameter int unsigned ROW_W = 16,
     parameter int unsigned COL_W = 2,
-    parameter int unsigned SIG_W = 4,
+    parameter int unsigned SIG_W = 2,
     parameter int unsigned DEP_W = 5,
     parameter bit WRITE = 1'b0,
     localparam int unsigned IndexWidth = DEPTH > 1 ? unsigned'($clog2(DEPTH)) : 1,

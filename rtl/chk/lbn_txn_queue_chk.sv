@@ -3,7 +3,7 @@ module lbn_txn_queue_chk #(
     parameter int unsigned WQ_DEPTH = 32,
     parameter int unsigned NUM_BANKS = 8,
     parameter int unsigned ROW_W = 16,
-    parameter int unsigned SIG_W = 4,
+    parameter int unsigned SIG_W = 2,
     parameter bit GUARD_EN = 1'b1,
     localparam int unsigned RqIndexWidth = RQ_DEPTH > 1 ? unsigned'($clog2(RQ_DEPTH)) : 1,
     localparam int unsigned WqIndexWidth = WQ_DEPTH > 1 ? unsigned'($clog2(WQ_DEPTH)) : 1,

@@ -4,7 +4,7 @@ module lbn_txq_core_formal_chk #(
     parameter int unsigned NUM_BANKS = 8,
     parameter int unsigned ROW_W = 16,
     parameter int unsigned COL_W = 2,
-    parameter int unsigned SIG_W = 4,
+    parameter int unsigned SIG_W = 2,
     parameter int unsigned PAYLOAD_W = 12,
     parameter bit GUARD_EN = 1'b1,
     localparam int unsigned RqIndexWidth = RQ_DEPTH > 1 ? unsigned'($clog2(RQ_DEPTH)) : 1,

@@ -5,6 +5,8 @@ module tb;
   localparam int LineCount = WB_LINES;
   localparam int ScrubLine = WB_SCRUB_LINE;
   localparam int Watchdog = 3000;
+  // row signature width of the queues' default build
+  localparam int SigWidth = 2;
 
   // clock
   logic clk;
@@ -356,9 +358,16 @@ module tb;
     return found;
   endfunction
 
+  // The queues match reads on bank, column and the row signature, so a read
+  // of another row can hold a write.
+  function automatic bit read_matches(line_addr_t queued, line_addr_t addr);
+    return queued.bank == addr.bank && queued.col == addr.col &&
+        queued.row[SigWidth-1:0] == addr.row[SigWidth-1:0];
+  endfunction
+
   function automatic bit read_queued(line_addr_t addr);
     foreach (read_queue[slot])
-    if (read_queue[slot].valid && read_queue[slot].addr == addr) return 1'b1;
+    if (read_queue[slot].valid && read_matches(read_queue[slot].addr, addr)) return 1'b1;
     return 1'b0;
   endfunction
 
@@ -495,7 +504,8 @@ module tb;
 
     // lookup answer from the stand-in
     foreach (read_queue[slot]) begin
-      txq_ing_rd_match_s1[slot] = read_queue[slot].valid && read_queue[slot].addr == ing_txq_lookup_s1;
+      txq_ing_rd_match_s1[slot] = read_queue[slot].valid &&
+          read_matches(read_queue[slot].addr, ing_txq_lookup_s1);
     end
     match = newest_write(ing_txq_lookup_s1);
     txq_ing_wr_match_s1 = '0;
@@ -1236,6 +1246,20 @@ module tb;
     grant_read_of(addr_of(6));
     expect_action(write, HZ_WRITE_NEW, line);
     drain_everything("write after read");
+
+    // a read of another row with the same signature holds the write as well
+    begin
+      line_addr_t other;
+      other = addr_of(6);
+      other.row = other.row + row_t'(1 << SigWidth);
+      send_expect(make_read(addr_of(6), 21), HZ_READ_NEW, line);
+      write = make_write(other, 8, '1, '1);
+      send(write);
+      expect_held(write, 30);
+      grant_read_of(addr_of(6));
+      expect_action(write, HZ_WRITE_NEW, line);
+      drain_everything("write after a read of the same signature");
+    end
   endtask
 
   // a coalesced write returns its credit at once
