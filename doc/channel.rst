@@ -34,11 +34,11 @@ Units
 Request pipeline
 ----------------
 
-A request is taken into the ingress register in stage 0. In stage 1 its line address is driven on ``ing_txq_lookup_s1`` and the transaction queues answer in the same cycle from their entry flops. ``txq_ing_rd_match_s1`` has one bit per valid read entry with the same line address. ``txq_ing_wr_match_s1`` has one bit per valid write entry with the same line address and its newest-for-line bit set, so at most one bit is set. ``txq_ing_wr_dep_valid_s1``, ``txq_ing_wr_dep_idx_s1`` and ``txq_ing_wr_full_s1`` are the dependency and full-mask bit of that entry, and zero without a match. All compares use the full line address (row, bank and the two column bits), which is kept in flops.
+A request is taken into the ingress register in stage 0. In stage 1 its line address is driven on ``ing_txq_lookup_s1`` and the transaction queues answer in the same cycle from their entry flops. ``txq_ing_rd_match_s1`` has one bit per valid read entry with the same bank, line column and row signature. ``txq_ing_wr_match_s1`` has one bit per valid write entry with the same line address and its newest-for-line bit set, so at most one bit is set. ``txq_ing_wr_dep_valid_s1``, ``txq_ing_wr_dep_idx_s1`` and ``txq_ing_wr_full_s1`` are the dependency and full-mask bit of that entry, and zero without a match. Each write entry keeps its full line address (row, bank and the two column bits) in flops, and each read entry only its bank, column and signature. A read of another row that matches holds a new write as a read of the line would.
 
 The hazard logic in the ingress decides the action (``hz_action_e``) and, unless it holds the request, inserts it with ``ing_txq_ins_valid_s1`` and ``ing_txq_ins_s1``. A read is inserted into a read entry that the queue allocates, and ``txq_ing_rd_space`` tells whether one is free. A write is inserted into the write entry whose index is its write-buffer line (``wr_line``). A new write entry starts fill-pending. A coalescing write makes its target fill-pending with ``ing_txq_fill_set_valid`` in the cycle of the decision. When both beats of a write and their masks are in the write buffer, ``ing_txq_fill_done_valid`` clears fill-pending and ``ing_txq_fill_done_full`` is ORed into the entry's full-mask bit. A write that is not full is granted as an RMW in ECC builds.
 
-An entry's dependency on write entry W clears when W is granted. The queue guarantees this for an entry inserted in any cycle, including the cycle in which W is granted and the cycle after it, so the ingress never looks at grants. A read that links to W is inserted with W's own dependency.
+An entry's dependency on write entry W clears when W is pushed into its bank queue, and a cancelled push clears nothing. The queue guarantees this for an entry inserted in any cycle, including the cycle in which W is granted and the cycle after it, so the ingress never looks at grants. A read that links to W is inserted with W's own dependency.
 
 Write beats go to the write buffer on ``ing_dp_wr_*`` (valid-ready, one beat per transfer). ``ing_dp_wr_mask`` is the byte mask. With ``ing_dp_wr_merge`` low the mask word of the beat is replaced by the mask, and with it high the mask is ORed into the stored mask word. Data bytes are written only where the mask is set. A forwarded read is passed to the completion FIFO on ``ing_dp_fwd_*``.
 
@@ -52,9 +52,9 @@ Credits
 Transaction queues to bank engine
 ---------------------------------
 
-A grant is registered in stage 2. In stage 3 the granted entry is pushed into its bank queue with ``txq_bke_push_valid`` and ``txq_bke_push``, which the bank engine always accepts. The queues grant bank b only when ``bke_txq_bank_full[b]`` and ``bke_txq_bank_block[b]`` are low and b was not granted in the previous cycle. ``bke_txq_bank_empty`` and ``bke_txq_bank_full`` are registered and include every push up to the previous cycle.
+A grant is registered in stage 2. In stage 3 the granted entry is pushed into its bank queue with ``txq_bke_push_valid`` and ``txq_bke_push``, which the bank engine always accepts, unless the queues cancel the push. The queues grant bank b only when ``bke_txq_bank_full[b]`` and ``bke_txq_bank_block[b]`` are low and b was not granted in the previous cycle. ``bke_txq_bank_empty`` and ``bke_txq_bank_full`` are registered and include every push and every maintenance admission up to the previous cycle.
 
-The queues keep each bank's tail row. A grant sets it to the granted row. ``bke_txq_tail_clear[b]`` is a pulse when bank b is closed (PRE, PREA, auto-precharge, refresh or RFM) while its bank queue is empty. A grant to bank b in the same cycle or a push to bank b in the same cycle wins over the clear. ``txq_bke_pend_hit[b]`` and ``txq_bke_pend_miss[b]`` are set when a valid entry of either queue for bank b has its row-hit bit set or clear.
+The queues keep each bank's tail row. A push sets it to the pushed row. ``bke_txq_tail_clear[b]`` is a pulse when bank b is closed (PRE, PREA, auto-precharge, refresh or RFM) while its bank queue is empty, and it drops the tail row. A push to bank b in the same cycle wins over the clear. The tail row is also dropped in the cycle after ``bke_txq_bank_empty[b]`` falls without a push, which is how the queues see a maintenance admission. In the push cycle the granted row, read from the slot memory, is compared with the bank's tail row. A row miss to a bank queue that is not empty cancels the push in guard builds, so a maintenance line that entered the bank queue first also stops a miss. ``txq_bke_pend_hit[b]`` and ``txq_bke_pend_miss[b]`` are set when a ready entry of either queue for bank b, other than the one granted in the previous cycle, has its predicted row-hit bit set or clear.
 
 The last column command of a bank queue's head line carries auto-precharge when the bank queue holds no further line to the same row, ``txq_bke_pend_miss[b]`` is set and ``txq_bke_pend_hit[b]`` is clear.
 
@@ -87,13 +87,13 @@ The channel must fit in 20,000 standard cells after synthesis with every feature
      - estimate
      - synthesized
    * - ingress and hazard
-     - request register, 32-line free list, 64-bit tag vector, pin counts, write-response FIFO, credits, decision
+     - request register, 32-line free list, 64-bit tag vector, two-bit pin counts (a fourth linked read waits at the ingress), write-response FIFO, credits, decision
      - 900
      - 2,429
    * - transaction queues
-     - 64 entries of row, bank, column, hit, newest, fill-pending, full and dependency flops (about 1,900), 64 line compares of 21 bits (about 1,800), tail-row compares (about 1,000 when shared with the line compare), two 32-entry scans (about 400), eligibility and dependency clear (about 900), payload array of 64 x 12 bits (about 1,100)
-     - 7,100
-     - 13,895
+     - recounted at two cells a flop: entry flops of bank, hit, age, dependency and status bits, read columns and signatures and write line addresses (about 3,300), tail rows, counters and grant registers (about 500), 64 lookup compares (about 1,250), per-entry eligibility, broadcast and per-bank summaries (about 2,200), dependency clear (about 550), two 32-entry scans (about 500), three row comparators (about 150), state updates and control (about 1,000), row, column and payload in the slot macro
+     - 9,500
+     - 11,041
    * - bank engine, scheduler and timing
      - 16 bank-queue entries of about 45 bits, eight bank state machines and open rows, per-bank and channel counters, slot packing, DFI command registers
      - 2,600
@@ -128,9 +128,43 @@ The first count is over the target. Savings are applied in this order until the 
 Transaction queue implementation
 --------------------------------
 
-The lookup comparators and the tail-row comparators are separate. The lookup is answered in every cycle because the ingress takes a request per cycle, so one comparator shared on alternate cycles would halve the request rate. Sharing it saves about 1,300 cells, but needs a lookup valid signal and an ingress limited to one request per two cycles. Bank fields are binary (3 bits) rather than one-hot. The comparisons of the age, drain and streak counters with their limits are registered from the counters' next values, so the settings stay off the scan path without changing any decision. The queue logic is written for any depth and bank count (``lbn_txq_core``), so its proofs run at four entries and two banks.
+Entries hold only what the scan and the lookup need, and the rest of every entry sits in the slot memory. Bank fields are binary (3 bits). Each entry's insert-only fields (bank, column, dependency index, and the row of a write entry or the signature of a read entry) and each bank's tail row sit behind their own clock gate, so they need no enable multiplexer. The queue logic is written for any depth and bank count (``lbn_txq_core``), so its proofs run at four entries and two banks.
 
-Each entry's insert-only fields (row, bank, column, dependency index) and each bank's tail row sit behind their own clock gate, so they need no enable multiplexer. A 64-slot memory (read entries in slots 0 to 31, write entries in 32 to 63) holds the row, bank, column and read payload of every entry. It is written at every insert and read every cycle at the pick of the queue that would be granted, and the pushed fields come from it. The scan pointer holds the last granted entry, and the scan starts strictly above it.
+The 64-slot memory (read entries in slots 0 to 31, write entries in 32 to 63) holds the row, column and read payload of every entry in one 64x64 register-file macro. It is written at every insert and read every cycle at the pick of the queue that would be granted, so the granted entry's fields are at the macro output in stage 3. The scan pointer holds the last granted entry, and the scan starts strictly above it. The lowest set bit is found by a parallel prefix OR, which synthesis does not turn into a ripple chain as it does a subtract.
+
+The queues have three row comparators of 16 bits: the guard at the push (the macro output against the granted bank's tail row) and two on the insert path (the new row against the tail row and against the row being pushed, selected by the push, which settles late). Per entry there are only the signature compare of the broadcast and the lookup compares: 21 bits for a write entry and 7 bits (bank, column and a 2-bit signature) for a read entry.
+
+Three choices keep the scan path, from the entry flops through eligibility and the scan to the slot-memory read address, short of the push decision and the macro:
+
+* The granted bank is registered one-hot at the grant, so the bank mask of the next scan comes from a flop. The binary bank pushed to the bank engine is encoded from it.
+* The per-bank summaries behind the admission rules and ``txq_bke_pend_*`` leave out the entry granted in the previous cycle, whatever the push decides, so they do not wait for the guard.
+* The comparisons of the age, drain and streak counters with their limits are registered, computed for each possible next count, so the settings and the late grant stay off the scan path without changing any decision.
+
+The signature width ``ROW_SIG_W`` trades entry flops and compare gates against false hits. A false hit costs one grant and leaves the entry to the miss rule, and it never admits a miss. The width was chosen by measurement of the two targets that depend on it. A width of 2 keeps both with margin and costs 0.7 points of random-read utilization against a width of 4, which is about 390 cells larger, so 2 is the default. The cell counts come from ``make synth TOP=lbn_txn_queue PARAMS="ROW_SIG_W=n"`` and the rest from a harness build with ``-GROW_SIG_W=n``, refresh on and seed 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``ROW_SIG_W``
+     - cells
+     - random 128 B reads (``top_perf_gups``, at least 60%)
+     - SPMV bytes per ACT against FR-FCFS (``top_perf_spmv``, at least 95%)
+     - streaming reads (``top_perf_streaming``, at least 88%)
+   * - 1
+     - 11,040
+     - 67.7%
+     - 99.2%
+     - 96.2%
+   * - 2
+     - 11,041
+     - 68.5%
+     - 99.0%
+     - 95.8%
+   * - 4
+     - 11,428
+     - 69.2%
+     - 98.6%
+     - 95.8%
 
 The queues alone were synthesized for ASAP7 at the slow corner and 450 MHz (``make synth TOP=lbn_txn_queue``), with the slot memory in one 64x64 register-file macro.
 
@@ -139,18 +173,21 @@ The queues alone were synthesized for ASAP7 at the slow corner and 450 MHz (``ma
 
    * - build
      - cells
+     - registers
      - macros
      - worst setup slack
    * - default
-     - 13,895
+     - 11,041
+     - 1,892
      - 1
-     - +73.6 ps
-   * - ``GUARD_EN`` = 0
-     - 12,154
+     - +89.5 ps
+   * - ``GUARD_EN`` = 0 (``PARAMS="GUARD_EN=0"``)
+     - 10,063
+     - 1,852
      - 1
-     - -23.7 ps
+     - +39.4 ps
 
-The ``GUARD_EN`` = 0 build misses by 23.7 ps on the path from ``bke_txq_bank_block`` (about 60 unbuffered loads after synthesis) through eligibility and the write scan. The rest of the area is mostly entry state, the 64 line comparators and the 64 tail-row comparators, and the per-bank summaries behind ``txq_bke_pend_*`` and the admission rules.
+The queues miss their line of 5,000 cells by about 6,000. The flops that the entries must keep come to 1,632 (about 3,300 cells at two cells a flop), and with the tail rows, counters and grant registers the queues hold about 1,900 flops. The rest is the logic that each of the 64 entries needs every cycle: the lookup compares, the bank-indexed eligibility, broadcast and tail-clear selects, the per-bank summaries and the dependency clear. The write line addresses and read signatures with their compares (about 2,500 cells) were counted with the ingress in the budget, but the port interface between the units keeps them in the queues, and the ingress line of 2,900 would not hold them beside its own 2,429 cells either. The front end (queues and ingress) therefore comes to about 13,500 cells against 7,900.
 
 Bank engine, scheduler and timing engine
 ----------------------------------------

@@ -466,10 +466,13 @@ read's own, whether that write still sits in the write buffer, waits in a bank
 queue or has reached the device. Two requests to different lines are never
 ordered against each other.
 
-The compare uses the full 21-bit line address (row, bank and the two column
-bits). All of it is kept in flops in every queue entry, because four lines
-share one row and bank and a row and bank compare alone would forward data
-between them.
+The compare against the write queue uses the full 21-bit line address (row,
+bank and the two column bits), which every write entry keeps in flops, because
+four lines share one row and bank and a row and bank compare alone would
+forward data between them. The compare against the read queue uses the bank,
+the two column bits and the row signature (see the transaction queues). A read
+of another row with the same signature holds a write as a read of the line
+would, so it can delay the write and never reorders it.
 
 Hazard decision
 ~~~~~~~~~~~~~~~
@@ -478,8 +481,11 @@ A read is compared against the write queue. A write, and a scrub correction,
 is compared against both queues. Every compare against the write queue is
 qualified by the newest-for-line bit, so at most one write entry per line can
 match. A write entry is *granting* in the cycle in which the scan grants it
-(stage 2) and *granted* in the following cycle (stage 3), after which it leaves
-the write queue.
+(stage 2) and *granted* in the following cycle (stage 3) when its push goes
+ahead, after which it leaves the write queue. A push that the queues cancel
+(see the transaction queues) leaves the entry queued and not granted, and
+every rule below then treats it as a queued entry. An unpinned write that
+coalesces into a granting entry cancels its push.
 
 .. list-table:: Outcome of the hazard decision
    :header-rows: 1
@@ -506,8 +512,8 @@ the write queue.
      - write W with three pins
      - Held in stage 1 until one of the pins is released.
    * - write
-     - a read to the line in the read queue
-     - Held in stage 1 until no read to the line is left in the read queue.
+     - a read in the read queue with the same bank, column and row signature
+     - Held in stage 1 until no such read is left in the read queue.
    * - write
      - W unpinned, neither granting nor granted
      - Coalesced into W under its own mask. The write-buffer credit is
@@ -554,7 +560,7 @@ Write-queue entry state
      - when both data beats and both mask words of that write are written
    * - dependency index and valid
      - at insert, as given by the decision table
-     - when the named entry is granted (stage 3)
+     - when the named entry is pushed (stage 3), never on a cancelled push
    * - pin count (0 to 3)
      - incremented by a read that is forwarded from or linked to the entry
      - decremented when that read's line has been returned
@@ -572,8 +578,8 @@ A dependency is never set on a write that is granting or granted, and this
 holds for the dependency that a linked read takes over as well. The clear of
 stage 3 acts on the dependency flops as they stand, so a dependency written in
 the same cycle on the entry being cleared would never clear, and the read or
-write holding it would wait forever. The insert path therefore sees the scan
-result of the current cycle and the registered grant.
+write holding it would wait forever. The insert path therefore sees the push
+of the current cycle, and only a push that goes ahead.
 
 A write has a dependency only on the entry it matched. The queued entries of
 one line form a chain in which each depends on the one before it, except an
@@ -601,9 +607,9 @@ while stage 1 is held.
        next request moves to stage 1 at the end of the following cycle.
    * - a read whose matching write has three pins
      - one of those pins is released
-   * - a write or scrub correction that finds a read to its line in the read
-       queue
-     - no read to the line remains in the read queue
+   * - a write or scrub correction that finds a read in the read queue with
+       its bank, column and row signature
+     - no such read remains in the read queue
 
 The first hold means that no hazard decision ever meets an entry whose data is
 outstanding, so the full-mask bit is always final when a read is decided. Data
@@ -917,7 +923,7 @@ Request acceptance
 Decisions
 ~~~~~~~~~
 
-The queue answers the lookup in the same cycle. ``txq_ing_rd_match_s1`` shows the reads to the line in the read queue, and ``txq_ing_wr_match_s1`` shows the newest write W to the line in the write queue with its full-mask bit and dependency. The decision uses the pin counts, tag vector, free list and response count as they stand at the start of the cycle. The one exception is a tag released on ``dp_ing_tag_free`` in the same cycle, which counts as free.
+The queue answers the lookup in the same cycle. ``txq_ing_rd_match_s1`` shows the reads in the read queue with the line's bank, column and row signature, and ``txq_ing_wr_match_s1`` shows the newest write W to the line in the write queue with its full-mask bit and dependency. The decision uses the pin counts, tag vector, free list and response count as they stand at the start of the cycle. The one exception is a tag released on ``dp_ing_tag_free`` in the same cycle, which counts as free.
 
 .. list-table::
    :header-rows: 1
@@ -941,7 +947,7 @@ The queue answers the lookup in the same cycle. ``txq_ing_rd_match_s1`` shows th
      - W partial, read queue has space
      - ``HZ_READ_LINK``
    * - write
-     - any read to the line in the read queue
+     - any read in the read queue with the same bank, column and row signature
      - ``HZ_HOLD``
    * - write
      - four write responses wait (upstream writes only)
@@ -1039,7 +1045,7 @@ A read tag is busy from the read's decision until ``dp_ing_tag_free`` names it. 
 Scrub corrections
 ~~~~~~~~~~~~~~~~~
 
-A scrub correction on ``dp_ing_scrub_*`` is taken when write-buffer line 31 is free and stage 1 and the holding register are both empty. While one waits and line 31 is free, ``up_req_ready`` is low, so the ingress empties and lets the correction in. A correction is decided like an upstream write with an empty mask, with line 31 as its new line. It is held while a read to its line is in the read queue.
+A scrub correction on ``dp_ing_scrub_*`` is taken when write-buffer line 31 is free and stage 1 and the holding register are both empty. While one waits and line 31 is free, ``up_req_ready`` is low, so the ingress empties and lets the correction in. A correction is decided like an upstream write with an empty mask, with line 31 as its new line. It is held while a read with its bank, column and row signature is in the read queue.
 
 .. list-table::
    :header-rows: 1
@@ -1061,7 +1067,22 @@ A core reset clears every register of the ingress, the tag vector, the pin count
 Transaction queues
 ------------------
 
-The transaction queues (``lbn_txn_queue``) hold 32 read entries and 32 write entries between the ingress and the bank engine. Each entry keeps in flops only what the per-cycle logic reads: its valid bit, its full line address (row, binary bank and line column), its row-hit bit and its dependency (valid bit and write-entry index). A write entry adds its newest-for-line, fill-pending and full-mask bits. Both queues also keep one age bit per entry. The tag and the link of a read sit in the slot memory described under implementation notes, so the granted entry's payload is ready when the entry is pushed. A write entry's index is its write-buffer line, and a read entry is allocated by the queue (the lowest free index).
+The transaction queues (``lbn_txn_queue``) hold 32 read entries and 32 write entries between the ingress and the bank engine. The scan, the eligibility and the per-bank summaries read only bank IDs and status bits, so no per-entry logic compares a row. Each entry keeps in flops its valid bit, its binary bank, a predicted row-hit bit, an age bit and its dependency (valid bit and write-entry index).
+
+.. list-table:: Entry flops besides those of every entry
+   :header-rows: 1
+
+   * - queue
+     - fields
+     - use
+   * - read
+     - line column, row signature
+     - write-after-read check of a new write
+   * - write
+     - row and line column, newest-for-line, fill-pending, full-mask
+     - exact line compare of every new request, coalesce and write order
+
+The row signature is the low ``ROW_SIG_W`` bits of the row, and a write entry takes it from its own row. Row, column, tag and link of every entry are also written to a 64-slot memory at insert and read for the granted entry, so the pushed fields come from it. A write entry's index is its write-buffer line, and a read entry is allocated by the queue (the lowest free index).
 
 Every request passes three stages.
 
@@ -1071,13 +1092,13 @@ Every request passes three stages.
    * - stage
      - work
    * - 1
-     - line compare (``txq_ing_*_match_s1``) and insert
+     - lookup (``txq_ing_*_match_s1``) and insert, with the hit bit of the new entry
    * - 2
-     - eligibility, two round-robin scans, one grant, registered one-hot, payload read at the pick
+     - eligibility, two round-robin scans, one grant, registered one-hot with its bank, slot memory read at the pick
    * - 3
-     - push to the bank engine, tail-row update and broadcast, dependency clear, entry freed
+     - row-hit guard, then push to the bank engine, tail-row update and signature broadcast, dependency clear, entry freed, or a cancelled push
 
-The grant is registered, so the scan does not wait on the effects of the previous grant. Instead, the bank granted in the previous cycle is masked from the scan. Its hit bits and the bank engine's queue state catch up in that cycle.
+The grant is registered, so the scan does not wait on the effects of the previous grant. Instead, the bank granted in the previous cycle is masked from the scan, whether or not its push went ahead. Its hit bits and the bank engine's queue state catch up in that cycle.
 
 Settings
 ~~~~~~~~
@@ -1109,25 +1130,27 @@ The queues read five fields of the controller settings. All are in controller cy
 Tail rows and row-hit bits
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The queues keep one tail row per bank, the row of the last transaction pushed to that bank, with a valid bit. A push sets it to the pushed row. ``bke_txq_tail_clear`` clears it, and a push to the same bank in the same cycle wins. The tail row changes at the end of the push cycle.
+The queues keep one tail row per bank with a valid bit. It is the row of the last transaction pushed to that bank, and it is dropped when the bank closes (``bke_txq_tail_clear``) or when a maintenance admission enters the bank queue. A push to the same bank in the same cycle wins over both. An admission is seen in the cycle after it, when ``bke_txq_bank_empty`` falls for a bank that the queues did not push. The tail row changes at the end of the push cycle.
 
-An entry's row-hit bit always equals the comparison of its row with its bank's tail row as the cycle starts (tail valid and rows equal). A new entry is compared at insert with the tail row as it will be after the insert cycle. In a push cycle every entry of the pushed bank is compared with the pushed row, and a clear resets the hit bits of its bank. Because the pushed bank is masked in the push cycle, no entry is admitted on a hit bit that is about to change.
+An entry's hit bit is a prediction. It is exact when the entry is inserted, because the new row is compared with the tail row that its bank will have after the insert cycle. When a push changes its bank's tail row, the low ``ROW_SIG_W`` bits of the new row are broadcast in the push cycle, and every entry of that bank sets its bit where its signature is equal and clears it elsewhere. A push of the row already at the tail changes nothing and is not broadcast. A dropped tail clears the bits of its bank. The granted bank is masked in the push cycle, so no entry is granted on a bit that is about to change.
 
-``txq_bke_pend_hit[b]`` and ``txq_bke_pend_miss[b]`` are set when a valid entry of either queue for bank b, other than the one being pushed, has its hit bit set or clear.
+The predicted bit is set for every entry whose row equals its bank's tail row, and it is set only when the signatures are equal. An entry of another row with the same signature is a false hit. The guard below finds it at the push.
+
+``txq_bke_pend_hit[b]`` and ``txq_bke_pend_miss[b]`` are set when a ready entry of either queue for bank b, other than the one granted in the previous cycle, has its hit bit set or clear.
 
 Eligibility and admission
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 An entry is waiting when it is valid, not fill-pending and has no dependency. It is ready when it is waiting and its queue's epoch does not exclude it (see below). A ready entry is eligible when its bank accepts and the admission rule admits it.
 
-Bank b accepts when ``bke_txq_bank_full[b]`` and ``bke_txq_bank_block[b]`` are low and the grant registered in the previous cycle was not for bank b. The mask applies even when that grant is cancelled. Nothing is granted while ``mnt_txq_stop`` is high, and the scan pointers then stay where they are.
+Bank b accepts when ``bke_txq_bank_full[b]`` and ``bke_txq_bank_block[b]`` are low and the grant registered in the previous cycle was not for bank b. Nothing is granted while ``mnt_txq_stop`` is high, and the scan pointers then stay where they are.
 
-Without the guard (``GUARD_EN`` = 0), every entry of an accepting bank is admitted. With the guard, the rules below depend on the queue being served, which is the write queue on a write turn and the read queue otherwise (see drain mode).
+Without the guard (``GUARD_EN`` = 0), every entry of an accepting bank is admitted. With the guard, the rules below depend on the queue being served, which is the write queue on a write turn and the read queue otherwise (see drain mode). They read the predicted hit bits and leave out the entry granted in the previous cycle.
 
 * A miss waits for bank b when a ready entry of the served queue for bank b has its hit bit clear. A blocked miss does not count, because it could not take the place of the hits that the streak would stop.
 * A hit is ready for bank b when a ready entry of the served queue for bank b has its hit bit set.
 * The streak of bank b is full when a miss waits for it and its streak counter has reached ``streak_max``.
-* A hit is admitted when its bank accepts and the bank's streak is not full. The bank engine's queue then holds at most one entry, and its tail is the hit's row.
+* A hit is admitted when its bank accepts and the bank's streak is not full.
 * A miss is admitted when its bank accepts, ``bke_txq_bank_empty[b]`` is set, and no hit is ready for the bank unless its streak is full.
 
 The last rule keeps an empty bank queue from taking a miss while a hit to the open row is waiting, which would cost an extra activation. The streak counter of each bank is cleared when no miss waits for the bank or when a miss is pushed to it, and it counts up, saturating at 15, for each hit pushed to it while a miss waits. A waiting miss therefore sees at most ``streak_max`` hits admitted ahead of it before hits to its bank stop.
@@ -1137,18 +1160,25 @@ Scan and grant
 
 Each queue has a round-robin pointer. Its scan picks the lowest-index eligible entry at or above the pointer, or the lowest-index eligible entry when there is none above it. On a write turn the write pick is granted if there is one and the read pick otherwise. Outside a write turn the read pick is granted if there is one and the write pick otherwise. At most one entry is granted per cycle. Only the queue whose entry is granted moves its pointer, to the entry after the granted one.
 
-In stage 3 the granted entry is pushed on ``txq_bke_push``. A read is pushed as ``TXN_READ`` with its tag and link. A write is pushed as ``TXN_WRITE`` with its index as ``wr_line``. In ECC builds a write whose full-mask bit is clear is pushed as ``TXN_RMW``. The push frees the entry, clears every dependency that names a pushed write, updates the tail row and, for a read, pulses ``txq_ing_rd_free``.
+In stage 3 the granted row is read from the slot memory and compared with its bank's tail row. This is the only row comparator of a grant. The push goes ahead when the row hits, or when it misses and ``bke_txq_bank_empty`` is set for the bank, which counts maintenance admissions as well. Otherwise the push is cancelled. Without the guard every push goes ahead unless it is cancelled for a coalesce.
 
-A coalescing write can set fill-pending on a write entry in the cycle in which that entry is granted. The grant is then cancelled in stage 3. Nothing is pushed, the entry stays queued and fill-pending, and only the scan pointer has moved.
+A pushed read goes out as ``TXN_READ`` with its tag and link. A pushed write goes out as ``TXN_WRITE`` with its index as ``wr_line``, or as ``TXN_RMW`` in ECC builds when its full-mask bit is clear. The push frees the entry, clears every dependency that names a pushed write, updates the tail row and, for a read, pulses ``txq_ing_rd_free``.
+
+A push is cancelled in two cases, and nothing is pushed, the entry stays queued and only the scan pointer has moved:
+
+* The guard finds a row miss for a bank queue that is not empty. The entry's hit bit is cleared, and it is eligible again under the miss rule.
+* A coalescing write set fill-pending on the write entry in the cycle in which it was granted. The entry stays fill-pending.
+
+A cancelled grant clears no dependency and changes no newest-for-line bit, and the lookup of that cycle still matches the entry.
 
 Lookup, insert and dependencies
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The line compare in stage 1 matches valid entries other than the one being pushed in that cycle. Once an entry is pushed, the bank queue keeps its order with later requests to the line. A write entry matches only with its newest-for-line bit set. The bit is set when the entry is inserted. A write inserted with a dependency clears the bit of the entry it names.
+The lookup in stage 1 matches valid entries other than the one being pushed in that cycle. An entry whose push is cancelled still matches. A write entry matches on its whole line address and only with its newest-for-line bit set. A read entry matches on bank, column and row signature, so ``txq_ing_rd_match_s1`` can show a read of another row, and the ingress then holds the write as it would for a read of the same line. The newest-for-line bit is set when the entry is inserted. A write inserted with a dependency clears the bit of the entry it names.
 
 A new write entry starts fill-pending with its full-mask bit clear. ``ing_txq_fill_set_valid`` sets fill-pending and ``ing_txq_fill_done_valid`` clears it and ORs ``ing_txq_fill_done_full`` into the full-mask bit. A set and a done for the same entry in one cycle leave it fill-pending.
 
-A dependency clears when the write it names is pushed. An insert in the push cycle that names that write gets no dependency, and entries inserted in the grant cycle are already in the entry flops when the clear happens. Together these cover an insert in the grant cycle and in the cycle after it. Later inserts cannot name the write, because it no longer matches.
+A dependency clears when the write it names is pushed, and a cancelled push clears nothing. An insert in the push cycle that names the pushed write gets no dependency, and entries inserted in the grant cycle are already in the entry flops when the clear happens. Together these cover an insert in the grant cycle and in the cycle after it. Later inserts cannot name the write, because it no longer matches.
 
 Drain mode
 ~~~~~~~~~~
@@ -1162,24 +1192,28 @@ Each queue divides time into epochs. When no old entry of the queue is waiting, 
 Wait bound
 ~~~~~~~~~~
 
-The bound counts from the cycle in which an entry is waiting until it is pushed. The queues are assumed to be neither stopped nor in a quiesce window. Let :math:`T` be the longest time a line holds the head of its bank queue. With the default timing, one per-bank refresh (126 cycles), one RFM (90), a row cycle and an RMW round trip bound it by :math:`T = 300` cycles. While an epoch is urgent, its old entries only leave and no new entry is ready, so each push of an old entry comes within
+The bound counts from the cycle in which an entry is waiting until it is pushed. The queues are assumed to be neither stopped nor in a quiesce window. Let :math:`T` be the longest time a line holds the head of its bank queue. With the default timing, one per-bank refresh (126 cycles), one RFM (90), a row cycle and an RMW round trip bound it by :math:`T = 300` cycles.
+
+A cancelled push costs its entry one grant. An entry granted on a false hit is cancelled once and then waits as a miss, whose grant goes into an empty bank queue and is pushed unless a maintenance admission entered that bank queue in the grant cycle. Its hit bit is set again only when its bank's tail row changes to a row of the same signature, which takes a miss pushed to the bank, so an entry loses at most one grant to a false hit for each miss pushed to its bank, and one to each admission. A write loses one more grant to each write that coalesces into it in its grant cycle, and each such write holds the ingress until its data is written.
+
+While an epoch is urgent, its old entries only leave and no new entry is ready, so each push of an old entry comes within
 
 .. math::
 
-   G = (\mathrm{drain\_max} + \mathrm{streak\_max} + 2)\,T
+   G = (\mathrm{drain\_max} + \mathrm{streak\_max} + 3)\,T
 
-cycles of the last one. This allows for one drain, one streak of hits and two lines already in the bank queue. An epoch then ends within :math:`A + N G`, where :math:`A` is ``wq_age_max`` and :math:`N = 32` is the queue depth. An entry that starts waiting just after an epoch began is old in the next epoch, so it is pushed within
+cycles of the last one. This allows for one drain, one streak of hits, two lines already in the bank queue and the line ahead of a grant lost to a false hit. An epoch then ends within :math:`A + N G`, where :math:`A` is ``wq_age_max`` and :math:`N = 32` is the queue depth. An entry that starts waiting just after an epoch began is old in the next epoch, so it is pushed within
 
 .. math::
 
    W = 2\,(A + N G) + 1 .
 
-At the default values :math:`G = 22 \times 300 = 6600`, :math:`N G = 211200` and :math:`W = 423425` cycles (0.94 ms). A read that depends on a write waits at most the write's bound before it starts waiting, so its total bound is :math:`2W`. The time a write spends fill-pending depends on the upstream write data and is not included.
+At the default values :math:`G = 23 \times 300 = 6900`, :math:`N G = 220800` and :math:`W = 442625` cycles (0.98 ms). A read that depends on a write waits at most the write's bound before it starts waiting, so its total bound is :math:`2W`. The time a write spends fill-pending depends on the upstream write data and is not included, and neither are maintenance admissions, which the patrol scrubber issues once per ``scrub_interval``.
 
 Build options
 ~~~~~~~~~~~~~
 
-Without the guard there are no streak counters and no admission rule beyond the bank's acceptance. The row-hit bits and ``txq_bke_pend_*`` are kept for the bank engine's page policy. ``ECC_EN`` only selects ``TXN_RMW`` for partial writes.
+Without the guard there are no streak counters, no admission rule beyond the bank's acceptance and no cancel for a row miss. The hit bits and ``txq_bke_pend_*`` are kept for the bank engine's page policy. ``ECC_EN`` only selects ``TXN_RMW`` for partial writes. ``ROW_SIG_W`` sets the signature width (2 by default, at least 1 and at most the row width).
 
 Maintenance
 -----------
