@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan of the channel was reviewed before any RTL by reviewers who had no part in it and were given only the requirements and the plan. They worked concrete cases through it and reported faults shown with a failing case. A second round on the revised plan added the R rows, and the Murphi models of the ordering rules added the M rows. Each row gives the failing case, its severity, the fix taken and the test or run that covers it.
+The plan of the channel was reviewed before any RTL by reviewers who had no part in it and were given only the requirements and the plan. They worked concrete cases through it and reported faults shown with a failing case. A second round on the revised plan added the R rows, a review of the queue and area redesign added DR16 to DR19, and the Murphi models of the ordering rules added the M rows. Each row gives the failing case, its severity, the fix taken and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -56,12 +56,12 @@ The plan of the channel was reviewed before any RTL by reviewers who had no part
      - Under saturating traffic a long training window or forced self-refresh entry misses a refresh deadline.
      - serious
      - Early refresh when a bank closes anyway, every quiesce pays all positive debt, the longest PHY window is stated.
-     - ``refresh_verilator`` (quiesce pays debt), ``top_stress_training``, ``top_corner_train_tfaw``
+     - ``refresh_verilator`` (quiesce pays debt), ``top_stress_training``, ``top_corner_train_tfaw``, ``top_dr9_train_max``, ``top_dr9_train_max_all_bank``
    * - DR10
      - Without the guard, a bank one below the RFM threshold activates twice before the RFMpb.
      - moderate
      - At the threshold the bank issues no further ACT.
-     - ``sched_verilator`` (no ACT to a bank under an RFM request), ``refresh_random_verilator``; the directed no-guard case is not written yet
+     - ``sched_verilator`` (no ACT to a bank under an RFM request), ``refresh_random_verilator``, ``top_dr10_rfm_no_guard``, ``top_dr10_rfm_no_guard_high_decrement``
    * - DR11
      - After a timing-set update a running counter still holds the old value and the next command is early.
      - moderate
@@ -95,7 +95,7 @@ The plan of the channel was reviewed before any RTL by reviewers who had no part
    * - R2
      - A forwarded beat stalled by the slice changes when a drain reads the shared write-data port.
      - serious
-     - A 512-bit hold register keeps a stalled beat stable.
+     - Every upstream beat is read from the read buffer, which holds its read data until the next read, and forwarded or linked lines are first copied into the read buffer under the line's mask, so a stalled beat stays stable without a hold register.
      - ``rr_verilator`` (stalled beats while drains use the RAM)
    * - R3
      - With ECC, partial writes to never-written DRAM read a double-bit error and stay poisoned for good.
@@ -127,3 +127,23 @@ The plan of the channel was reviewed before any RTL by reviewers who had no part
      - moderate
      - ``up_wr_credit`` counts 0 to 3.
      - ``model/lbn_order_msg.m``, directed case ``write_credit_triple``
+   * - DR16
+     - A write W granted on a false signature hit has its push cancelled, but its dependants are released on the grant, so a newer write to the same line reaches DRAM first and is overwritten by W.
+     - serious
+     - The dependency clear, the insert path's granting test and the newest-for-line update follow the accepted push, never a cancelled grant.
+     - ``model/lbn_order_pipe.m`` (refused pushes), ``make formal`` (nothing lost or duplicated with cancels), ``top_queue_dr16_sequence``, ``top_queue_dr16_cancel_narrow_sig``
+   * - DR17
+     - A write coalesces into the entry that the scan picks in the same cycle. The entry is pushed and drained before the new beats arrive, so they are lost.
+     - serious
+     - A write that coalesces into the picked entry cancels its push.
+     - ``model/lbn_order_pipe.m``, ``top_queue_dr17_pick_coalesce``, ``top_queue_dr17_pick_coalesce_narrow_sig``
+   * - DR18
+     - A scrub correction merged under a forced empty mask overwrites a write that coalesced into it, and a read linked to it merges an unwritten mask row.
+     - serious
+     - The correction's allocation writes zero mask words and it merges like any partial write.
+     - ``top_order_scrub_coalesce``, ``top_order_scrub_linked_read``
+   * - DR19
+     - Counted at two cells per flop, the redesigned units come to about 21,700 cells per channel, and the slot memory was not listed.
+     - serious
+     - Per-unit budget recounted with its measures, and the slot memory listed as a macro.
+     - ``make synth TOP=<unit>`` of each unit and ``make synth TOP=lbn_channel`` (the channel still misses the budget, see the known issues)
