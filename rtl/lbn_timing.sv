@@ -118,14 +118,38 @@ module lbn_timing
   assign ap_rd = t_rtp + t_rp + long_t'(1);
   assign ap_wr = len_write_recovery + t_rp + long_t'(1);
 
-  // one maintenance command per cycle
+  // The shorter tRCD runs in the rest timer of the activated bank and the
+  // longer one in its own timer. The scheduler never issues an ACT in the
+  // cycle of a maintenance command, so the ACT shares the maintenance value.
+  // The choice is registered to keep its compare off the line pick. It is one
+  // cycle late only after a timing-set load, when the load hold stops every
+  // command.
+  short_t rcd_short;
+  short_t rcd_long;
+  logic   read_long;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_long <= 1'b0;
+    end else begin
+      read_long <= grp_chn_timing.t_rcd_rd > grp_chn_timing.t_rcd_wr;
+    end
+  end
+
+  assign rcd_short = read_long ? grp_chn_timing.t_rcd_wr : grp_chn_timing.t_rcd_rd;
+  assign rcd_long  = read_long ? grp_chn_timing.t_rcd_rd : grp_chn_timing.t_rcd_wr;
+
+  // one maintenance command or ACT per cycle
   long_t maint_rest;
+  logic  maint_rest_slot;
   long_t maint_cmd;
 
   always_comb begin
-    if (|sch_tim_ref) maint_rest = grp_chn_timing.t_rfc_pb;
+    if (|sch_tim_act) maint_rest = long_t'(rcd_short);
+    else if (|sch_tim_ref) maint_rest = grp_chn_timing.t_rfc_pb;
     else if (|sch_tim_rfm) maint_rest = grp_chn_timing.t_rfm_pb;
     else maint_rest = t_rp;
+    maint_rest_slot = (|sch_tim_act) ? sch_tim_act_slot : sch_tim_maint_slot;
 
     if (sch_tim_refab) maint_cmd = grp_chn_timing.t_rfc_ab;
     else if (sch_tim_mrw) maint_cmd = long_t'(grp_chn_timing.t_mrd);
@@ -138,9 +162,11 @@ module lbn_timing
   assign ap_rest = sch_tim_started_write ? ap_wr : ap_rd;
 
   // An open bank needs no rest timer, because its ACT and refresh wait for
-  // its close, and every close loads the timer. So the timer counts the page
-  // idle time while the bank is open: it is held at the idle length while the
-  // bank queue holds a line and runs down once it is empty.
+  // its close, and every close loads the timer. So the timer counts the
+  // shorter tRCD after the ACT and then the page idle time: it is held at the
+  // idle length while the bank queue holds a line and runs down once it is
+  // empty. The hold starts only when that tRCD has passed, which is before
+  // any line of the bank can start, and a flag keeps the tRCD met from then.
   long_t idle_length;
 
   assign idle_length = {1'b0, sch_tim_idle_close, 1'b0} + long_t'(2);
@@ -148,8 +174,9 @@ module lbn_timing
   // per-bank timers
   logic [NUM_BANKS-1:0][1:0] rest_ready;
   logic [NUM_BANKS-1:0][1:0] pre_ready;
-  logic [NUM_BANKS-1:0][1:0] rcd_rd_ready;
-  logic [NUM_BANKS-1:0][1:0] rcd_wr_ready;
+  logic [NUM_BANKS-1:0][1:0] rcd_short_ready;
+  logic [NUM_BANKS-1:0][1:0] rcd_long_ready;
+  logic [NUM_BANKS-1:0] rcd_short_done_q;
   long_t [NUM_BANKS-1:0] pre_count;
   logic [NUM_BANKS-1:0] pre_slot;
   logic started_late;
@@ -161,23 +188,25 @@ module lbn_timing
     logic  pre_load;
     long_t pre_value;
     logic  pre_value_slot;
+    logic  idle_load;
 
     // activate, precharge and refresh never overlap on one bank
     always_comb begin
-      rest_load = sch_tim_pre[bank] || sch_tim_prea[bank] || sch_tim_ref[bank]
-          || sch_tim_rfm[bank] || sch_tim_ap[bank] || sch_tim_idle_hold[bank];
+      idle_load = sch_tim_idle_hold[bank] && (rcd_short_done_q[bank] || rest_ready[bank][0]);
+      rest_load = sch_tim_act[bank] || sch_tim_pre[bank] || sch_tim_prea[bank]
+          || sch_tim_ref[bank] || sch_tim_rfm[bank] || sch_tim_ap[bank] || idle_load;
       if (sch_tim_pre[bank]) begin
         rest_value = t_rp;
         rest_slot  = sch_tim_pre_slot;
       end else if (sch_tim_ap[bank]) begin
         rest_value = ap_rest;
         rest_slot  = sch_tim_started_slot;
-      end else if (sch_tim_idle_hold[bank] && !sch_tim_prea[bank]) begin
+      end else if (idle_load && !sch_tim_prea[bank]) begin
         rest_value = idle_length;
         rest_slot  = 1'b0;
       end else begin
         rest_value = maint_rest;
-        rest_slot  = sch_tim_maint_slot;
+        rest_slot  = maint_rest_slot;
       end
 
       pre_load = sch_tim_act[bank] || (started_late && sch_tim_started_bank == bank_t'(bank));
@@ -218,26 +247,27 @@ module lbn_timing
       fits(pre_count[bank], pre_slot[bank], 3), fits(pre_count[bank], pre_slot[bank], 2)
     };
 
-    lbn_slot_timer #(
-        .WIDTH(ShortWidth)
-    ) u_rcd_rd (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .load      (sch_tim_act[bank]),
-        .load_count(grp_chn_timing.t_rcd_rd),
-        .load_slot (sch_tim_act_slot),
-        .ready     (rcd_rd_ready[bank])
-    );
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        rcd_short_done_q[bank] <= 1'b0;
+      end else if (sch_tim_act[bank]) begin
+        rcd_short_done_q[bank] <= 1'b0;
+      end else if (idle_load) begin
+        rcd_short_done_q[bank] <= 1'b1;
+      end
+    end
+
+    assign rcd_short_ready[bank] = rest_ready[bank] | {2{rcd_short_done_q[bank]}};
 
     lbn_slot_timer #(
         .WIDTH(ShortWidth)
-    ) u_rcd_wr (
+    ) u_rcd (
         .clk       (clk),
         .rst_n     (rst_n),
         .load      (sch_tim_act[bank]),
-        .load_count(grp_chn_timing.t_rcd_wr),
+        .load_count(rcd_long),
         .load_slot (sch_tim_act_slot),
-        .ready     (rcd_wr_ready[bank])
+        .ready     (rcd_long_ready[bank])
     );
   end
 
@@ -258,7 +288,6 @@ module lbn_timing
   logic [1:0] rrefd_ready;
   logic [1:0] turn_ready;
   logic [1:0] cmd_ready;
-  logic [1:0] load_hold_ready;
   logic [FawDepth-1:0][1:0] faw_ready;
   logic [1:0] faw_oldest_q;
   logic act_any;
@@ -335,22 +364,12 @@ module lbn_timing
       .ready     (turn_ready)
   );
 
-  // REFab stops every command for tRFCab, as the command port's commands do
-  lbn_slot_timer #(
-      .WIDTH(LongWidth)
-  ) u_cmd (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .load      (sch_tim_refab || sch_tim_mrw || sch_tim_pdx || sch_tim_sre || sch_tim_srx),
-      .load_count(maint_cmd),
-      .load_slot (sch_tim_maint_slot),
-      .ready     (cmd_ready)
-  );
-
   // After a timing-set load every command waits for the OR of the new
   // lengths, which is at least the longest of them. Every interval running
   // at the load therefore ends no earlier than its new length, and the
-  // channel is quiesced then, so the wait costs no bandwidth.
+  // channel is quiesced then, so the wait costs no bandwidth. The wait shares
+  // the timer with REFab and the command port, which are never issued in the
+  // cycle of a load.
   short_t hold_short;
   long_t hold_long;
   logic [HoldWidth-1:0] load_hold;
@@ -363,15 +382,17 @@ module lbn_timing
       | grp_chn_timing.t_rfm_pb | len_write_recovery | len_rtw | len_wtr | ap_wr;
   assign load_hold = HoldWidth'(long_t'(hold_short) | hold_long) + HoldWidth'(4);
 
+  // REFab stops every command for tRFCab, as the command port's commands do
   lbn_slot_timer #(
       .WIDTH(HoldWidth)
-  ) u_load_hold (
+  ) u_cmd (
       .clk       (clk),
       .rst_n     (rst_n),
-      .load      (grp_chn_tset_load),
-      .load_count(load_hold),
-      .load_slot (1'b0),
-      .ready     (load_hold_ready)
+      .load      (grp_chn_tset_load || sch_tim_refab || sch_tim_mrw || sch_tim_pdx || sch_tim_sre
+          || sch_tim_srx),
+      .load_count(grp_chn_tset_load ? load_hold : HoldWidth'(maint_cmd)),
+      .load_slot (!grp_chn_tset_load && sch_tim_maint_slot),
+      .ready     (cmd_ready)
   );
 
   // combined flags
@@ -381,7 +402,7 @@ module lbn_timing
   logic [1:0] rd_channel_ok;
   logic [1:0] wr_channel_ok;
 
-  assign any_ok = cmd_ready & load_hold_ready;
+  assign any_ok = cmd_ready;
   assign act_channel_ok = rrd_ready & faw_ready[faw_oldest_q] & rrefd_ready & any_ok;
   assign ref_channel_ok = rrefd_ready & any_ok;
   assign rd_channel_ok = (last_write_q ? turn_ready : 2'b11) & any_ok;
@@ -394,8 +415,10 @@ module lbn_timing
       tim_sch_pre_ok[bank] = pre_ready[bank] & any_ok
           & {2{!(sch_tim_started && sch_tim_started_bank == bank_t'(bank))}};
       tim_sch_ref_ok[bank] = rest_ready[bank] & ref_channel_ok;
-      tim_sch_rd_ok[bank] = rcd_rd_ready[bank] & rd_channel_ok;
-      tim_sch_wr_ok[bank] = rcd_wr_ready[bank] & wr_channel_ok;
+      tim_sch_rd_ok[bank] = (read_long ? rcd_long_ready[bank] : rcd_short_ready[bank])
+          & rd_channel_ok;
+      tim_sch_wr_ok[bank] = (read_long ? rcd_short_ready[bank] : rcd_long_ready[bank])
+          & wr_channel_ok;
       tim_sch_bank_rest[bank] = rest_ready[bank] & any_ok;
     end
   end
