@@ -55,13 +55,20 @@ module lbn_bank_engine
     output logic bke_crg_wr_line
 );
 
-  // Bank queue entry. The bank is implied by the queue, and one field holds
-  // what the line's kind needs: tag and link for a read, the write-buffer
-  // line for a write or an RMW, nothing for a scrub or a fill.
+  // Bank queue entry. The bank is implied by the queue. A read keeps its tag
+  // and link in the info field. The other kinds need at most a write-buffer
+  // line, so their kind is kept in spare info bits above it.
   localparam int unsigned InfoWidth = TAG_W + 1 + WB_IDX_W;
 
+  typedef enum logic [1:0] {
+    OTHER_WRITE = 2'd0,
+    OTHER_RMW   = 2'd1,
+    OTHER_SCRUB = 2'd2,
+    OTHER_FILL  = 2'd3
+  } other_kind_e;
+
   typedef struct packed {
-    txn_kind_e kind;
+    logic read;
     row_t row;
     lcol_t col;
     logic [InfoWidth-1:0] info;
@@ -72,16 +79,28 @@ module lbn_bank_engine
 
   function automatic queue_entry_t to_queue(input bq_entry_t entry, input logic same_row);
     queue_entry_t result;
-    result.kind = entry.kind;
+    result.read = entry.kind == TXN_READ;
     result.row = entry.addr.row;
     result.col = entry.addr.col;
     result.same_row = same_row;
     case (entry.kind)
       TXN_READ: result.info = {entry.tag, entry.link_valid, entry.link_idx};
-      TXN_WRITE, TXN_RMW: result.info = InfoWidth'(entry.wr_line);
-      default: result.info = '0;
+      TXN_WRITE: result.info = InfoWidth'({OTHER_WRITE, entry.wr_line});
+      TXN_RMW: result.info = InfoWidth'({OTHER_RMW, entry.wr_line});
+      TXN_SCRUB: result.info = InfoWidth'({OTHER_SCRUB, wbidx_t'(0)});
+      default: result.info = InfoWidth'({OTHER_FILL, wbidx_t'(0)});
     endcase
     return result;
+  endfunction
+
+  function automatic txn_kind_e entry_kind(input logic read, input logic [1:0] other);
+    if (read) return TXN_READ;
+    case (other_kind_e'(other))
+      OTHER_WRITE: return TXN_WRITE;
+      OTHER_RMW: return TXN_RMW;
+      OTHER_SCRUB: return TXN_SCRUB;
+      default: return TXN_FILL;
+    endcase
   endfunction
 
   function automatic bank_t encode(input logic [NUM_BANKS-1:0] onehot);
@@ -132,6 +151,7 @@ module lbn_bank_engine
   // per-bank view
   queue_entry_t [NUM_BANKS-1:0] head;
   queue_entry_t [NUM_BANKS-1:0] second;
+  txn_kind_e [NUM_BANKS-1:0] head_kind;
   logic [NUM_BANKS-1:0] has_head;
   logic [NUM_BANKS-1:0] has_second;
   logic [NUM_BANKS-1:0] head_hit;
@@ -229,10 +249,11 @@ module lbn_bank_engine
       adm_hit[bank] = adm_fire && mnt_bke_adm.addr.bank == bank_t'(bank);
 
       // column phases, an RMW line reads, waits for the merge, then writes
-      read_phase[bank] = head[bank].kind == TXN_READ || head[bank].kind == TXN_SCRUB
-          || (head[bank].kind == TXN_RMW && !rmw_read_done_q[bank]);
-      write_phase[bank] = head[bank].kind == TXN_WRITE || head[bank].kind == TXN_FILL
-          || (head[bank].kind == TXN_RMW && rmw_merge_done_q[bank]);
+      head_kind[bank] = entry_kind(head[bank].read, head[bank].info[WB_IDX_W+:2]);
+      read_phase[bank] = head_kind[bank] == TXN_READ || head_kind[bank] == TXN_SCRUB
+          || (head_kind[bank] == TXN_RMW && !rmw_read_done_q[bank]);
+      write_phase[bank] = head_kind[bank] == TXN_WRITE || head_kind[bank] == TXN_FILL
+          || (head_kind[bank] == TXN_RMW && rmw_merge_done_q[bank]);
       col_req[bank] = head_hit[bank] && !hold_q
           && ((read_phase[bank] && !rd_block_q) || write_phase[bank]);
       col_write[bank] = !read_phase[bank];
@@ -320,7 +341,7 @@ module lbn_bank_engine
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       queue_write[bank] = push_hit[bank] || adm_hit[bank];
-      queue_pop[bank] = line_grant[bank] && !(head[bank].kind == TXN_RMW && !rmw_read_done_q[bank]);
+      queue_pop[bank] = line_grant[bank] && !(head_kind[bank] == TXN_RMW && !rmw_read_done_q[bank]);
       queue_count_next[bank] = queue_count_q[bank] + count_t'(queue_write[bank])
           - count_t'(queue_pop[bank]);
       head_load[bank] = (queue_write[bank] && (queue_count_q[bank] == 2'd0
@@ -469,6 +490,10 @@ module lbn_bank_engine
   end
 
   // the payload is read only with its valid, so it loads every cycle
+  txn_kind_e line_kind;
+
+  assign line_kind = entry_kind(line_entry.read, line_entry.info[WB_IDX_W+:2]);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bke_dp_rd_start <= '0;
@@ -476,17 +501,17 @@ module lbn_bank_engine
       bke_dp_wr_start_zero <= 1'b0;
     end else begin
       bke_dp_rd_start <= '0;
-      bke_dp_rd_start.kind <= line_entry.kind;
+      bke_dp_rd_start.kind <= line_kind;
       bke_dp_rd_start.start_p1 <= line_slot;
       bke_dp_rd_start.addr <= '{row: line_entry.row, bank: line_bank, col: line_entry.col};
-      if (line_entry.kind == TXN_READ) begin
+      if (line_entry.read) begin
         {bke_dp_rd_start.tag, bke_dp_rd_start.link_valid, bke_dp_rd_start.link_idx} <=
             line_entry.info;
       end else begin
         bke_dp_rd_start.wr_line <= wbidx_t'(line_entry.info);
       end
       bke_dp_wr_start_line <= wbidx_t'(line_entry.info);
-      bke_dp_wr_start_zero <= line_entry.kind == TXN_FILL;
+      bke_dp_wr_start_zero <= line_kind == TXN_FILL;
     end
   end
 
