@@ -95,9 +95,9 @@ The channel must fit in 20,000 standard cells after synthesis with every feature
      - 7,100
      - 13,895
    * - bank engine, scheduler and timing
-     - recounted at two cells per flop: 16 bank-queue entries of 34 bits (1,088), 32 bank timers of 8 or 10 bits and 9 channel timers, each with a slot bit (840), bank state, request flops, age order, datapath starts and DFI command registers (540), about three gates per timer bit (1,100), queue reads and the row compare (500), picks, slot packing and control (1,300)
-     - 5,400
-     - 5,445
+     - recounted at two cells per flop: 16 bank-queue entries of 32 bits (1,024), 24 bank timers of 8 or 10 bits and 8 channel timers, each with a slot bit, and the bank tRCD flags (700), bank state, request flops, age order, datapath starts and DFI command registers (540), about three gates per timer bit (900), queue reads and the row compare (500), picks, slot packing and control (1,300)
+     - 5,000
+     - 5,196
    * - refresh, RFM, power, init
      - eight debt and activation counters, interval timers, sequencer
      - 1,200
@@ -122,6 +122,8 @@ The channel must fit in 20,000 standard cells after synthesis with every feature
      -
      - 21,700
      - 39,262
+
+The bank engine, scheduler and timing engine miss their line of 4,000 cells. ``make synth TOP=lbn_bank_engine`` gives 5,196 cells, 1,120 of them registers, with 44 ps of setup slack at 450 MHz. The timers are down to three a bank, and most of the remaining cells are in the bank-queue entries, their reads and the picks. A narrower entry needs its row, tag and link to come from the transaction queues' slot memory at the line start, and the push compare could use the tail-row compare of the transaction queues.
 
 The first count is over the target. Savings are applied in this order until the count fits with margin: sharing one row comparator per entry between the line compare and the tail-row broadcast on alternate cycles, binary bank codes in every entry, one set of check-bit trees shared by the encoder and the syndrome generator (about 1,100), and 32-bit counters in place of 48-bit ones.
 
@@ -166,7 +168,7 @@ Each bank queue holds two lines in push order. A push from the transaction queue
 
 ``bke_txq_bank_empty`` and ``bke_txq_bank_full`` are registered and include every push and every line start up to the previous cycle. ``bke_txq_bank_block[b]`` is the OR of ``mnt_bke_ref_urgent[b]``, ``mnt_bke_rfm_req[b]`` (RFM builds) and ``mnt_bke_refab_req`` as they stood in the previous cycle. It is taken from the request flops to keep the maintenance unit off the queues' grant path. A line granted in the cycle a stop rises is still pushed and waits in its bank queue, because the stop reaches the ACT pick in that cycle. ``bke_txq_tail_clear[b]`` is high in the cycle that carries a PRE, REFpb or RFMpb of bank b, a PREA while bank b is open, or a REFab, when the bank queue is empty after the pushes of the deciding cycle. For an auto-precharge it is high one cycle after the line's first column command.
 
-A queue entry keeps the kind, row and line column of its line and one field that depends on the kind.
+A queue entry keeps the row and line column of its line, a read flag and one field that depends on the kind. A read keeps its tag and link there. The other kinds keep their write-buffer line, if any, and their kind in two of the spare bits.
 
 .. list-table::
    :header-rows: 1
@@ -258,9 +260,9 @@ Timing engine
 
 The engine counts slots. A command decided in cycle d that goes in slot s of cycle d + 1 with a constraint of n slots loads n into a timer's count and s into its slot bit, so a load needs no adder. The next command may go from slot 2(d + 1) + s + n on. Each cycle the count drops by 2 until it is below 2. In a cycle whose timer holds count c and slot bit s, the command may go in p0 when c + s is at most 2 and in p1 when it is at most 3. These ready flags are a few gates from the timer's flops.
 
-Every bank has four timers: its rest (ACT and refresh, after tRP, an implied precharge or the refresh interval), its precharge (tRAS or tRC - tRP after ACT, then the recovery of its lines), and tRCD for reads and for writes. The channel has timers for tRRD, the four tFAW windows, tRREFD, bus turnaround, the commands that stop every other command (tRFCab, tMRD, tXP, tXS) and the hold after a timing-set load. Line timers count from the line's first command, three slots before its last. The turnaround timer holds write to read after a write line and read to write after a read line, because a line waits only for the last line of the other direction.
+Every bank has three timers: its rest (ACT and refresh, after tRP, an implied precharge or the refresh interval), its precharge (tRAS or tRC - tRP after ACT, then the recovery of its lines), and the longer of tRCD (read) and tRCD (write). The channel has timers for tRRD, the four tFAW windows, tRREFD, bus turnaround, and the commands that stop every other command (tRFCab, tMRD, tXP, tXS and the hold after a timing-set load). Line timers count from the line's first command, three slots before its last. The turnaround timer holds write to read after a write line and read to write after a read line, because a line waits only for the last line of the other direction.
 
-An open bank has no use for its rest timer, because its ACT and refresh wait for its close and every close loads the timer. While the bank is open the rest timer counts the page idle time instead. It is loaded with 2 ``page_idle_close`` + 2 while the bank queue holds a line and runs down once the queue is empty, so it runs out ``page_idle_close`` cycles after the queue empties.
+An open bank has no use for its rest timer, because its ACT and refresh wait for its close and every close loads the timer. The ACT loads it with the shorter tRCD instead, and once that has passed it counts the page idle time. It is loaded with 2 ``page_idle_close`` + 2 while the bank queue holds a line and runs down once the queue is empty, so it runs out ``page_idle_close`` cycles after the queue empties. A flag set with the first idle load and cleared by the ACT keeps the shorter tRCD met until the bank closes. No line of the bank can start before the shorter tRCD, so the queue is never empty before the idle count starts. The choice of the longer tRCD is registered and is one cycle late after a timing-set load, when the load hold stops every command. An ACT is never decided in a cycle with a maintenance command, so it shares the rest value of REFpb and RFMpb.
 
 The recovery of a line (tRTP or write recovery after its last command) is applied to its bank's precharge timer in the cycle after the line starts, with one comparator shared by the banks. The line replaces the timer when its recovery ends no earlier than the timer, and only then may it carry auto-precharge. No PRE of that bank is decided in that cycle.
 
@@ -329,4 +331,4 @@ The lengths are taken from ``grp_chn_timing`` in the cycle that loads them, with
 Timing-set load
 ^^^^^^^^^^^^^^^
 
-A load in cycle L restarts every interval still running at p0 of cycle L + 2 on the bus, and it then ends no earlier than its new length after that slot (DR11). The engine meets this with one hold timer, loaded in cycle L: no command goes on the bus before slot 2(L + 3) plus the OR of every new length (which is at least the longest). The channel is quiesced at a load, so the wait costs no bandwidth.
+A load in cycle L restarts every interval still running at p0 of cycle L + 2 on the bus, and it then ends no earlier than its new length after that slot (DR11). The engine meets this with the timer of the commands that stop every other command, loaded in cycle L: no command goes on the bus before slot 2(L + 3) plus the OR of every new length (which is at least the longest). REFab and the command port wait for this timer like every other command. One decided in the cycle of the load is covered, because the hold is longer than its new length. The channel is quiesced at a load, so the wait costs no bandwidth.
