@@ -122,8 +122,8 @@ module lbn_timing
   // longer one in its own timer. The scheduler never issues an ACT in the
   // cycle of a maintenance command, so the ACT shares the maintenance value.
   // The choice is registered to keep its compare off the line pick. It is one
-  // cycle late only after a timing-set load, when the load hold stops every
-  // command.
+  // cycle late only after reset, when every bank queue is empty, and after a
+  // timing-set load, when the load hold stops every command.
   short_t rcd_short;
   short_t rcd_long;
   logic   read_long;
@@ -165,8 +165,9 @@ module lbn_timing
   // its close, and every close loads the timer. So the timer counts the
   // shorter tRCD after the ACT and then the page idle time: it is held at the
   // idle length while the bank queue holds a line and runs down once it is
-  // empty. The hold starts only when that tRCD has passed, which is before
-  // any line of the bank can start, and a flag keeps the tRCD met from then.
+  // empty. The hold starts in the first cycle whose p1 meets that tRCD, which
+  // is no later than the start of the first line, and a flag keeps the tRCD
+  // met from the next cycle on.
   long_t idle_length;
 
   assign idle_length = {1'b0, sch_tim_idle_close, 1'b0} + long_t'(2);
@@ -192,7 +193,7 @@ module lbn_timing
 
     // activate, precharge and refresh never overlap on one bank
     always_comb begin
-      idle_load = sch_tim_idle_hold[bank] && (rcd_short_done_q[bank] || rest_ready[bank][0]);
+      idle_load = sch_tim_idle_hold[bank] && (rcd_short_done_q[bank] || rest_ready[bank][1]);
       rest_load = sch_tim_act[bank] || sch_tim_pre[bank] || sch_tim_prea[bank]
           || sch_tim_ref[bank] || sch_tim_rfm[bank] || sch_tim_ap[bank] || idle_load;
       if (sch_tim_pre[bank]) begin
@@ -368,8 +369,8 @@ module lbn_timing
   // lengths, which is at least the longest of them. Every interval running
   // at the load therefore ends no earlier than its new length, and the
   // channel is quiesced then, so the wait costs no bandwidth. The wait shares
-  // the timer with REFab and the command port, which are never issued in the
-  // cycle of a load.
+  // the timer with REFab and the command port, which wait for it to run out.
+  // One decided in the cycle of the load is covered by the hold.
   short_t hold_short;
   long_t hold_long;
   logic [HoldWidth-1:0] load_hold;
