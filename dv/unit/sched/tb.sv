@@ -886,6 +886,71 @@ module tb;
     quiesce(what);
   endtask
 
+  // A lone line in a closed bank. The page must stay open for the idle time
+  // after the line's first command, also when the line starts in p1 right at
+  // the shorter tRCD.
+  task automatic idle_close_case(input int bank, input txn_kind_e kind);
+    bq_entry_t entry;
+    longint closed_cycle;
+    int idle;
+    bit hint_before;
+    bit close_before;
+    idle = 40;
+    @(negedge clk);
+    hint_before = ap_hint_en;
+    close_before = close_all;
+    ap_hint_en = 1'b0;
+    close_all = 1'b0;
+    cfg.page_idle_close = 8'(idle);
+    if (sb_open[bank]) fail("idle close: bank open before the line");
+    first_rd_cycle[bank] = -1;
+    entry = new_entry(bank, 1'b1);
+    entry.kind = kind;
+    forced_q.push_back(entry);
+    closed_cycle = -1;
+    for (int waited = 0; waited < 400 && closed_cycle < 0; waited++) begin
+      @(posedge clk);
+      if (first_rd_cycle[bank] >= 0 && !sb_open[bank]) closed_cycle = tb_cycle;
+    end
+    if (closed_cycle < 0 || first_rd_cycle[bank] < 0) begin
+      fail("idle close: line or PRE not seen");
+    end else if (closed_cycle - first_rd_cycle[bank] < longint'(idle)
+                 || closed_cycle - first_rd_cycle[bank] > longint'(idle) + 2) begin
+      fail($sformatf("idle close: PRE %0d cycles after the line, idle time %0d",
+                     closed_cycle - first_rd_cycle[bank], idle));
+    end
+    @(negedge clk);
+    cfg.page_idle_close = CTRL_CFG_DEFAULT.page_idle_close;
+    ap_hint_en = hint_before;
+    close_all = close_before;
+    run(100);
+  endtask
+
+  // A random set whose write tRCD is the longer one, loaded while quiesced.
+  // The read tRCD is odd, so a lone read starts in p1 at the earliest slot.
+  task automatic longer_write_rcd_case();
+    timing_t next_set;
+    int binding_before;
+    next_set = random_timing();
+    if (!next_set.t_rcd_rd[0]) begin
+      next_set.t_rcd_rd += 8'd1;
+      next_set.t_ras += 8'd1;
+      next_set.t_rc += 8'd1;
+    end
+    next_set.t_rcd_wr = next_set.t_rcd_rd + 8'($urandom_range(1, 6));
+    load_timing(next_set);
+    $display("longer write tRCD: tRCD %0d/%0d", timing.t_rcd_rd, timing.t_rcd_wr);
+    run(200);
+    unloaded_read(2);
+    idle_close_case(5, TXN_READ);
+    idle_close_case(1, TXN_WRITE);
+    binding_before = u_check.binding[u_check.R_RCD_WR];
+    random_phase(20000, "longer write tRCD");
+    if (u_check.binding[u_check.R_RCD_WR] == binding_before) begin
+      fail("tRCD(wr) never binding while it is the longer tRCD");
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -942,6 +1007,7 @@ module tb;
     random_phase(30000, "random timing");
     maintenance_case();
     quiesce("after second maintenance");
+    longer_write_rcd_case();
 
     // DR11, then traffic at the larger set
     cfg.page_idle_close = 8'd255;
