@@ -123,7 +123,7 @@ The channel must fit in 20,000 standard cells after synthesis with every feature
      - 21,700
      - 39,262
 
-The bank engine, scheduler and timing engine miss their line of 4,000 cells. ``make synth TOP=lbn_bank_engine`` gives 5,276 cells, 1,120 of them registers, with 130 ps of setup slack at 450 MHz. The timers are down to three a bank, and most of the remaining cells are in the bank-queue entries, their reads and the picks. A narrower entry needs its row, tag and link to come from the transaction queues' slot memory at the line start, and the push compare could come from the tail-row compare of the transaction queues if their tail row also followed the admitted lines.
+The bank engine, scheduler and timing engine miss their line of 4,000 cells. ``make synth TOP=lbn_bank_engine`` gives 5,276 cells, 1,120 of them registers, with 130 ps of setup slack at 450 MHz. The timers are down to three a bank, and most of the remaining cells are in the bank-queue entries, their reads and the picks. A narrower entry needs its row, tag and link to come from the transaction queues' slot memory at the line start.
 
 The first count is over the target. Savings are applied in this order until the count fits with margin: sharing one row comparator per entry between the line compare and the tail-row broadcast on alternate cycles, binary bank codes in every entry, one set of check-bit trees shared by the encoder and the syndrome generator (about 1,100), and 32-bit counters in place of 48-bit ones.
 
