@@ -48,6 +48,10 @@ read_rtl -top $top {*}$options {*}$files
 link_design $top
 read_sdc $::env(SYNTH_SDC)
 
+# Buffer trees of nets with four or more register or macro data pins are built here rather than
+# left to layout, so that report_checks and worst_slack time them.
+set_layout_estimate -figures {pin_trees 4}
+
 synthesize -stages $out/stages
 write_netlist $out/$top.v
 
