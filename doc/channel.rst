@@ -78,6 +78,11 @@ The four refresh and RFM requests leave ``lbn_refresh`` from flops, so that no s
 
 The extra cycle is taken from the margin of the deadline rule, and the rule itself is unchanged. A bank at ``ref_postpone_max`` is urgent one cycle later than its debt shows it, and from then it still has the rest of a full round (8 x tREFIpb_eff, 436 cycles at ``TEMP_RATE_4X`` with the default timing set) less that cycle before its next tick would pass the limit. The training-window limit of the specification keeps every bank below the postpone limit when a window ends, so it does not change either.
 
+Channel counters
+~~~~~~~~~~~~~~~~
+
+Each of the nine counters of ``lbn_chan_regs`` keeps its lower bits (4 bits, 10 for the occupancy) in flops with their own adder and its upper 28 bits behind a clock gate. A carry out of the lower bits is held as pending until a service pointer, which visits one counter a cycle, adds it to the upper bits through one shared incrementer. A read takes the incrementer for its cycle to add the pending carry of the counter it reads, so reads are exact. A read access takes at most one cycle in five, so every pending carry is served within 11 cycles, before its lower bits can wrap again (16 cycles at one event or 64 occupancy a cycle).
+
 Settings timing
 ~~~~~~~~~~~~~~~
 
@@ -143,15 +148,15 @@ The channel must fit in 20,000 standard cells after synthesis with every feature
      - 900
      - in the datapath figure
    * - channel registers and counters
-     - 414 flops (seven 32-bit event counters, 32-bit cycle and 38-bit occupancy counters, ECC and protocol logs, interrupt status, read word), counter increments and clears (about 600), read multiplexer of 18 words (about 300), logs and interrupts (about 100)
-     - 1,830
-     - 1,973
+     - 430 flops (upper 28 bits of nine counters behind clock gates, their 4-bit and 10-bit lower parts, carry and service state, ECC and protocol logs, interrupt status, read word), one shared 28-bit incrementer with its 9-way multiplexer (about 180), lower-part adders and clears (about 110), read multiplexer of 18 words (about 250), logs and interrupts (about 100)
+     - 1,490
+     - 1,390
    * - channel total
      -
      - 21,700
      - 39,262
 
-The maintenance and register rows are recounted at two cells per flop. Both units stay over their lines of 1,400 and 1,200 cells: the registers hold 294 counter flops (588 cells) at the widths that the specification needs, and the activation and debt counters of the eight banks alone take about 1,000 cells.
+The maintenance and register rows are recounted at two cells per flop. Both units stay over their lines of 1,400 and 1,200 cells. The registers hold 294 counter flops (588 cells) at the widths that the specification needs, and the activation and debt counters of the eight banks alone take about 1,000 cells.
 
 The first count is over the target. Savings are applied in this order until the count fits with margin: sharing one row comparator per entry between the line compare and the tail-row broadcast on alternate cycles, binary bank codes in every entry, one set of check-bit trees shared by the encoder and the syndrome generator (about 1,100), and 32-bit counters in place of 48-bit ones.
 

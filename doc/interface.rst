@@ -2141,9 +2141,9 @@ at least once per wrap loses no count. A counter counts an event one cycle after
 channel reports it, and ``CLEAR`` acts one cycle after its write. Writing ``ENABLE`` as zero stops
 every counter in the same cycle, so the
 values read afterwards form one snapshot. Software stops the counters, reads them, and writes
-``CLEAR`` and ``ENABLE`` together to start a new interval. A read of a running counter may miss a
-carry into bits 31:24 of ``CHN_CNT_CYCLE`` or bits 37:24 of ``CHN_CNT_OCC`` for one cycle, and a
-read of the running ``CHN_CNT_OCC`` may combine the two words of different cycles.
+``CLEAR`` and ``ENABLE`` together to start a new interval. A read of a running counter returns
+its value in the cycle after the access, but the two words of a running ``CHN_CNT_OCC`` may come
+from different cycles.
 
 The measures of the channel follow from one snapshot:
 

@@ -26,11 +26,8 @@ module lbn_chan_regs
 
   localparam int unsigned IrqW = 5;
   localparam int unsigned EventCountW = 32;
-  localparam int unsigned LowCountW = 24;
-  localparam int unsigned CycleHighW = EventCountW - LowCountW;
   localparam int unsigned OccW = 7;
   localparam int unsigned OccCountW = EventCountW + OccW - 1;
-  localparam int unsigned OccHighW = OccCountW - LowCountW;
   localparam int unsigned LogCountW = 16;
   localparam int unsigned WordW = CREG_ADDR_W - 2;
 
@@ -210,6 +207,15 @@ module lbn_chan_regs
   logic [  OccCountW-1:0] cnt_occ;
 
   if (COUNTERS_EN) begin : gen_counters
+    // counter indices, the occupancy counter last
+    localparam int unsigned NumCounters = 9;
+    localparam int unsigned IndexW = 4;
+    localparam int unsigned CycleIndex = 7;
+    localparam int unsigned OccIndex = 8;
+    localparam int unsigned LowW = 4;
+    localparam int unsigned OccLowW = 10;
+    localparam int unsigned HighW = EventCountW - LowW;
+
     typedef struct packed {
       logic            act;
       logic            rd_line;
@@ -221,30 +227,41 @@ module lbn_chan_regs
       logic [OccW-1:0] occ;
     } count_evt_t;
 
-    count_evt_t                   evt_q;
-    logic                         enable_q;
-    logic                         clear_q;
-    logic                         step;
-    logic       [EventCountW-1:0] act_q;
-    logic       [EventCountW-1:0] rd_line_q;
-    logic       [EventCountW-1:0] wr_line_q;
-    logic       [EventCountW-1:0] rd_beat_q;
-    logic       [EventCountW-1:0] wr_beat_q;
-    logic       [EventCountW-1:0] ref_q;
-    logic       [EventCountW-1:0] rfm_q;
-    logic       [  LowCountW-1:0] cycle_low_q;
-    logic       [ CycleHighW-1:0] cycle_high_q;
-    logic                         cycle_carry_q;
-    logic       [    LowCountW:0] cycle_low_sum;
-    logic       [  LowCountW-1:0] occ_low_q;
-    logic       [   OccHighW-1:0] occ_high_q;
-    logic                         occ_carry_q;
-    logic       [    LowCountW:0] occ_low_sum;
-
-    logic       [EventCountW-1:0] keep;
+    count_evt_t                                  evt_q;
+    logic                                        enable_q;
+    logic                                        clear_q;
+    logic                                        step;
+    logic       [   OccIndex-1:0]                event_bits;
+    logic       [   OccIndex-1:0][     LowW-1:0] low_q;
+    logic       [    OccLowW-1:0]                occ_low_q;
+    logic       [      OccLowW:0]                occ_low_sum;
+    logic       [NumCounters-1:0]                wrap;
+    logic       [NumCounters-1:0]                pending_q;
+    logic       [NumCounters-1:0][    HighW-1:0] high_q;
+    logic       [     IndexW-1:0]                service_q;
+    logic       [     IndexW-1:0]                read_index_q;
+    logic                                        read_cycle_q;
+    logic       [     IndexW-1:0]                shared_index;
+    logic       [      HighW-1:0]                shared_sum;
+    logic                                        serve;
+    logic       [NumCounters-1:0]                high_load;
 
     assign step = enable_q && !clear_q;
-    assign keep = {EventCountW{!clear_q}};
+
+    function automatic logic [IndexW-1:0] counter_index(logic [WordW-1:0] value);
+      case (value)
+        CntActWord:    return IndexW'(0);
+        CntRdLineWord: return IndexW'(1);
+        CntWrLineWord: return IndexW'(2);
+        CntRdBeatWord: return IndexW'(3);
+        CntWrBeatWord: return IndexW'(4);
+        CntRefWord:    return IndexW'(5);
+        CntRfmWord:    return IndexW'(6);
+        CntCycleLoWord: return IndexW'(CycleIndex);
+        CntOccLoWord, CntOccHiWord: return IndexW'(OccIndex);
+        default: return '0;
+      endcase
+    endfunction
 
     // event stage
     always_ff @(posedge clk or negedge rst_n) begin
@@ -273,68 +290,99 @@ module lbn_chan_regs
       end
     end
 
-    // Each counter adds its event bit and is masked by the clear, so no bit needs an enable.
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        act_q     <= '0;
-        rd_line_q <= '0;
-        wr_line_q <= '0;
-        rd_beat_q <= '0;
-        wr_beat_q <= '0;
-        ref_q     <= '0;
-        rfm_q     <= '0;
-      end else begin
-        act_q     <= (act_q + EventCountW'(step && evt_q.act)) & keep;
-        rd_line_q <= (rd_line_q + EventCountW'(step && evt_q.rd_line)) & keep;
-        wr_line_q <= (wr_line_q + EventCountW'(step && evt_q.wr_line)) & keep;
-        rd_beat_q <= (rd_beat_q + EventCountW'(step && evt_q.rd_beat)) & keep;
-        wr_beat_q <= (wr_beat_q + EventCountW'(step && evt_q.wr_beat)) & keep;
-        ref_q     <= (ref_q + EventCountW'(step && evt_q.refresh)) & keep;
-        rfm_q     <= (rfm_q + EventCountW'(step && evt_q.rfm)) & keep;
-      end
-    end
+    // low bits
+    assign event_bits = {
+      1'b1,
+      evt_q.rfm,
+      evt_q.refresh,
+      evt_q.wr_beat,
+      evt_q.rd_beat,
+      evt_q.wr_line,
+      evt_q.rd_line,
+      evt_q.act
+    };
+    assign occ_low_sum = {1'b0, occ_low_q} + (OccLowW + 1)'(step ? evt_q.occ : '0);
 
-    // The cycle and occupancy counters add into their upper bits one cycle after the lower
-    // 24 bits carry, to keep each add short. A stopped counter still takes its last carry.
-    assign cycle_low_sum = cycle_low_q + 1'b1;
-    assign occ_low_sum   = occ_low_q + LowCountW'(evt_q.occ);
+    always_comb begin
+      for (int index = 0; index < OccIndex; index++) begin
+        wrap[index] = step && event_bits[index] && low_q[index] == '1;
+      end
+      wrap[OccIndex] = occ_low_sum[OccLowW];
+    end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        cycle_low_q   <= '0;
-        cycle_high_q  <= '0;
-        cycle_carry_q <= 1'b0;
-        occ_low_q     <= '0;
-        occ_high_q    <= '0;
-        occ_carry_q   <= 1'b0;
-      end else if (clear_q) begin
-        cycle_low_q   <= '0;
-        cycle_high_q  <= '0;
-        cycle_carry_q <= 1'b0;
-        occ_low_q     <= '0;
-        occ_high_q    <= '0;
-        occ_carry_q   <= 1'b0;
+        low_q     <= '0;
+        occ_low_q <= '0;
       end else begin
-        if (step) cycle_low_q <= cycle_low_sum[LowCountW-1:0];
-        if (step || cycle_carry_q) cycle_carry_q <= step && cycle_low_sum[LowCountW];
-        if (cycle_carry_q) cycle_high_q <= cycle_high_q + 1'b1;
-
-        if (step && |evt_q.occ) occ_low_q <= occ_low_sum[LowCountW-1:0];
-        if (step || occ_carry_q) occ_carry_q <= step && occ_low_sum[LowCountW];
-        if (occ_carry_q) occ_high_q <= occ_high_q + 1'b1;
+        for (int index = 0; index < OccIndex; index++) begin
+          low_q[index] <= (low_q[index] + LowW'(step && event_bits[index])) & {LowW{!clear_q}};
+        end
+        occ_low_q <= occ_low_sum[OccLowW-1:0] & {OccLowW{!clear_q}};
       end
     end
 
+    // Upper bits share one incrementer. A carry out of the low bits waits as pending until
+    // the service pointer reaches its counter, at most 11 cycles later because a read takes
+    // the incrementer for one cycle in five at most, and no low part wraps again within 16.
+    // A read adds the pending carry of its counter, so every read is exact.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        read_cycle_q <= 1'b0;
+        read_index_q <= '0;
+        service_q    <= '0;
+        pending_q    <= '0;
+      end else begin
+        read_cycle_q <= read_en;
+        if (read_en) read_index_q <= counter_index(word);
+        if (!read_cycle_q) begin
+          service_q <= (service_q == IndexW'(NumCounters - 1)) ? '0 : service_q + 1'b1;
+        end
+        for (int index = 0; index < NumCounters; index++) begin
+          pending_q[index] <= !clear_q && (wrap[index]
+              || (pending_q[index] && !(serve && service_q == IndexW'(index))));
+        end
+      end
+    end
+
+    assign shared_index = read_cycle_q ? read_index_q : service_q;
+    assign serve = !read_cycle_q && pending_q[service_q];
+    assign shared_sum = high_q[shared_index] + HighW'(read_cycle_q ? pending_q[shared_index] : 1'b1);
+
+    for (genvar index = 0; index < NumCounters; index++) begin : gen_high
+      logic             high_clk;
+      logic [HighW-1:0] value_q;
+
+      assign high_load[index] = clear_q || (serve && service_q == IndexW'(index));
+
+      lbn_clock_gate u_high_gate (
+          .clk      (clk),
+          .enable   (high_load[index]),
+          .gated_clk(high_clk)
+      );
+
+      always_ff @(posedge high_clk or negedge rst_n) begin
+        if (!rst_n) begin
+          value_q <= '0;
+        end else begin
+          value_q <= clear_q ? '0 : shared_sum;
+        end
+      end
+
+      assign high_q[index] = value_q;
+    end
+
+    // the values below are right only in the cycle after a read, when the group takes them
     assign cnt_enable  = enable_q;
-    assign cnt_act     = act_q;
-    assign cnt_rd_line = rd_line_q;
-    assign cnt_wr_line = wr_line_q;
-    assign cnt_rd_beat = rd_beat_q;
-    assign cnt_wr_beat = wr_beat_q;
-    assign cnt_ref     = ref_q;
-    assign cnt_rfm     = rfm_q;
-    assign cnt_cycle   = {cycle_high_q, cycle_low_q};
-    assign cnt_occ     = {occ_high_q, occ_low_q};
+    assign cnt_act     = {shared_sum, low_q[0]};
+    assign cnt_rd_line = {shared_sum, low_q[1]};
+    assign cnt_wr_line = {shared_sum, low_q[2]};
+    assign cnt_rd_beat = {shared_sum, low_q[3]};
+    assign cnt_wr_beat = {shared_sum, low_q[4]};
+    assign cnt_ref     = {shared_sum, low_q[5]};
+    assign cnt_rfm     = {shared_sum, low_q[6]};
+    assign cnt_cycle   = {shared_sum, low_q[CycleIndex]};
+    assign cnt_occ     = {shared_sum, occ_low_q};
   end else begin : gen_no_counters
     assign cnt_enable  = 1'b0;
     assign cnt_act     = '0;

@@ -1212,34 +1212,54 @@ module tb;
 
   // counters, compared with counts kept by the testbench
   longint cycle_count;
+  longint occ_count;
+  int     occ_level;
   bit     cycle_watch = 1'b0;
-  event   carry_request;
-  bit     carry_at_access;
-  event   carry_done;
+  longint cycle_at_read;
+  longint occ_at_read;
+  event   preset_request;
+  event   preset_done;
+  longint preset_cycle;
+  longint preset_occ;
 
   if (COUNTERS_EN) begin : gen_cycle_model
+    // the counts as they stand in the cycle after each read access of channel 0
     always @(posedge clk) begin
       if (cycle_watch) begin
-        if (dut.gen_channel[0].u_channel.u_chan_regs.gen_counters.clear_q) cycle_count = 0;
-        else if (dut.gen_channel[0].u_channel.u_chan_regs.gen_counters.enable_q) cycle_count++;
+        if (dut.gen_channel[0].u_channel.u_chan_regs.gen_counters.clear_q) begin
+          cycle_count = 0;
+          occ_count   = 0;
+        end else if (dut.gen_channel[0].u_channel.u_chan_regs.gen_counters.enable_q) begin
+          cycle_count++;
+          occ_count += occ_level;
+        end
+        if (dut.gen_channel[0].u_channel.u_chan_regs.read_en) begin
+          cycle_at_read = cycle_count;
+          occ_at_read   = occ_count;
+        end
       end
     end
 
-    // one forced carry out of the lower halves of the 48-bit counters, on request
-    always @(carry_request) begin
-      if (carry_at_access) begin
-        do @(negedge clk); while (!dut.brg_grg_valid);
-      end else begin
-        @(negedge clk);
-      end
-      force dut.gen_channel[0].u_channel.u_chan_regs.gen_counters.cycle_low_sum[24] = 1'b1;
-      force dut.gen_channel[0].u_channel.u_chan_regs.gen_counters.occ_low_sum[24] = 1'b1;
+    // upper bits of the stopped cycle and occupancy counters, held for one cycle
+    always @(preset_request) begin
       @(negedge clk);
-      release dut.gen_channel[0].u_channel.u_chan_regs.gen_counters.cycle_low_sum[24];
-      release dut.gen_channel[0].u_channel.u_chan_regs.gen_counters.occ_low_sum[24];
-      ->carry_done;
+      force dut.gen_channel[0].u_channel.u_chan_regs.gen_counters.gen_high[7].value_q =
+          28'(preset_cycle);
+      force dut.gen_channel[0].u_channel.u_chan_regs.gen_counters.gen_high[8].value_q =
+          28'(preset_occ);
+      @(negedge clk);
+      release dut.gen_channel[0].u_channel.u_chan_regs.gen_counters.gen_high[7].value_q;
+      release dut.gen_channel[0].u_channel.u_chan_regs.gen_counters.gen_high[8].value_q;
+      ->preset_done;
     end
   end
+
+  task automatic preset_high(longint cycle_value, longint occ_value);
+    preset_cycle = cycle_value;
+    preset_occ   = occ_value;
+    ->preset_request;
+    @(preset_done);
+  endtask
 
   task automatic read_wide(int addr, output logic [47:0] value);
     logic [31:0] low, high;
@@ -1317,50 +1337,55 @@ module tb;
     read_expect(base + addr_of("LBN_CHN_CNT_ACT"), 0, '1, "cleared");
     read_expect(base + addr_of("LBN_CHN_CNT_CYCLE"), 0, '1, "cleared cycles");
 
-    // carries into the upper halves with a constant occupancy, once in the middle of the
-    // interval and once in the cycle that stops the counters
+    // upper bits preset near the top, then reads of the running counters, which may find a
+    // carry still waiting for the shared incrementer, and a wrap of both counters
     for (int pass = 0; pass < 2 && COUNTERS_EN; pass++) begin
-      int level = $urandom_range(1, 64);
+      longint cycle_top = 64'h0fff_ffff - 64'($urandom_range(0, 3));
+      longint occ_top = 64'h0fff_ffff - 64'($urandom_range(0, 3));
+      longint cycle_mask = (64'(1) << 32) - 1;
+      longint occ_mask = (64'(1) << 38) - 1;
+      logic [31:0] high;
+      occ_level = $urandom_range(1, 64);
       @(negedge clk);
       evt = '0;
-      evt.rq_count = 6'(level / 2);
-      evt.wq_count = 6'(level - level / 2);
+      evt.rq_count = 6'(occ_level / 2);
+      evt.wq_count = 6'(occ_level - occ_level / 2);
       evt_stand_in[channel] = evt;
-      cycle_count = 0;
+      write_ok(base + addr_of("LBN_CHN_CNT_CTRL"), addr_of("LBN_CHN_CNT_CTRL_CLEAR_MASK"));
+      wait_clk(20);
+      preset_high(cycle_top, occ_top);
+      cycle_count = cycle_top << 4;
+      occ_count = occ_top << 10;
       cycle_watch = 1'b1;
       write_ok(base + addr_of("LBN_CHN_CNT_CTRL"), addr_of("LBN_CHN_CNT_CTRL_ENABLE_MASK"));
-      wait_clk($urandom_range(10, 100));
-      carry_at_access = pass == 1;
-      ->carry_request;
-      if (pass == 0) begin
-        @(carry_done);
-        write_ok(base + addr_of("LBN_CHN_CNT_CTRL"), 0);
-      end else begin
-        fork
-          write_ok(base + addr_of("LBN_CHN_CNT_CTRL"), 0);
-          @(carry_done);
-        join
+      for (int sample = 0; sample < 12; sample++) begin
+        wait_clk($urandom_range(0, 40));
+        read_value(base + addr_of("LBN_CHN_CNT_CYCLE"), low);
+        check(64'(low) == (cycle_at_read & cycle_mask), $sformatf(
+              "pass %0d: running cycles %h, expected %h", pass, low, cycle_at_read & cycle_mask));
+        read_value(base + addr_of("LBN_CHN_CNT_OCC_LO"), low);
+        check(64'(low) == (occ_at_read & 64'hffff_ffff), $sformatf(
+              "pass %0d: running occupancy %h, expected %h", pass, low, occ_at_read & 64'hffff_ffff));
+        read_value(base + addr_of("LBN_CHN_CNT_OCC_HI"), high);
+        check(64'(high) == ((occ_at_read & occ_mask) >> 32), $sformatf(
+              "pass %0d: running occupancy upper bits %h, expected %h", pass, high,
+              (occ_at_read & occ_mask) >> 32));
       end
+      write_ok(base + addr_of("LBN_CHN_CNT_CTRL"), 0);
       wait_clk(4);
       cycle_watch = 1'b0;
       @(negedge clk);
       evt_stand_in[channel] = '0;
       read_wide(base + addr_of("LBN_CHN_CNT_CYCLE"), wide);
-      check(wide == 48'h1000000 + 48'(cycle_count), $sformatf(
-            "pass %0d: cycles across a carry %h, expected %h",
-            pass,
-            wide,
-            48'h1000000 + 48'(cycle_count)
-            ));
+      check(64'(wide) == (cycle_count & cycle_mask), $sformatf(
+            "pass %0d: stopped cycles %h, expected %h", pass, wide, cycle_count & cycle_mask));
       read_wide(base + addr_of("LBN_CHN_CNT_OCC_LO"), wide);
-      check(wide == 48'h1000000 + 48'(level) * 48'(cycle_count), $sformatf(
-            "pass %0d: occupancy across a carry %h, expected %h",
-            pass,
-            wide,
-            48'h1000000 + 48'(level) * 48'(cycle_count)
-            ));
+      check(64'(wide) == (occ_count & occ_mask), $sformatf(
+            "pass %0d: stopped occupancy %h, expected %h", pass, wide, occ_count & occ_mask));
+      check(cycle_count >= (64'(1) << 32), $sformatf("pass %0d: cycle counter never wrapped", pass));
       write_ok(base + addr_of("LBN_CHN_CNT_CTRL"), addr_of("LBN_CHN_CNT_CTRL_CLEAR_MASK"));
     end
+    occ_level = 0;
     write_ok(base + addr_of("LBN_CHN_CNT_CTRL"), addr_of("LBN_CHN_CNT_CTRL_ENABLE_MASK"));
     set_forcing(channel, 1'b0);
   endtask
