@@ -14,13 +14,13 @@ Missed targets
      - make target
      - reason
    * - at most 20,000 cells per channel with every feature built in, macros excluded
-     - 39,252 cells
+     - 38,543 cells
      - ``make synth TOP=lbn_channel``
-     - The units are over their budget lines (queues 13,895, datapath 12,050, bank engine 7,495, ingress 2,429 when synthesized alone). The savings listed in ``channel.rst`` are only partly applied.
+     - The units are over their budget lines (queues 13,895, datapath 12,050, bank engine 7,495, ingress 2,429, maintenance 2,037, channel registers 1,390 when synthesized alone). The savings listed in ``channel.rst`` are only partly applied.
    * - 450 MHz on ASAP7 at the slow corner
-     - worst setup slack -27.1 ps
-     - ``make synth TOP=lbn_channel``
-     - The worst paths run inside the transaction queues, from an entry valid flop through the scan to the slot-memory read address. No path from a settings input or a maintenance flop is among them. The ``GUARD_EN`` = 0 build of the queues alone misses by 23.7 ps on the bank-block path. Synthesized whole (``make synth TOP=lbn_group``, 325,202 cells) the group misses by 366.1 ps on the queues' registered grant through the bank mask, eligibility and write scan into the slot-memory read address.
+     - worst setup slack -366.1 ps for the group, +15.1 ps for the channel alone
+     - ``make synth TOP=lbn_group``, ``make synth TOP=lbn_channel``
+     - The channel alone meets the clock, with its worst path inside the transaction queues from an entry valid flop through the scan to the slot-memory read address. The ``GUARD_EN`` = 0 build of the queues alone misses by 23.7 ps on the bank-block path. Synthesized whole (``make synth TOP=lbn_group``, 325,202 cells, before the maintenance requests were registered) the group misses by 366.1 ps on the queues' registered grant through the bank mask, eligibility and write scan into the slot-memory read address.
 
 Failing tests
 -------------
