@@ -83,11 +83,15 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert --x-initial unique --x-assign 
 VERILATOR_SIM_FLAGS += -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O1
 # A mutant only has to simulate, so its warnings do not stop the build.
 VERILATOR_SIM_FLAGS += $(if $(MUTANT),-Wno-fatal)
-VERILATOR_RUN_FLAGS := +verilator+rand+reset+2
-ifdef COVERAGE
-  VERILATOR_SIM_FLAGS += --coverage-line --coverage-user
-  VERILATOR_RUN_FLAGS += +verilator+coverage+file+$(OUT)/coverage.dat
-endif
+VERILATOR_SIM_FLAGS += --coverage-line --coverage-user
+VERILATOR_RUN_FLAGS := +verilator+rand+reset+2 +verilator+coverage+file+$(OUT)/coverage.dat
+
+# Runs of one testbench with the same defines share one build, locked
+# against parallel tests.
+empty :=
+space := $(empty) $(empty)
+SIM_KEY = $(notdir $(TB))$(if $(strip $(DEFINES)),_$(subst $(space),_,$(strip $(DEFINES))))$(if $(MUTANT),_mutant)
+SIM_MDIR = $(BUILD)/sim/verilator/$(SIM_KEY)
 
 sim: sim-$(SIM)
 
@@ -96,11 +100,12 @@ sim-check:
 	@mkdir -p $(OUT)
 
 sim-verilator: sim-check
-	@verilator $(VERILATOR_SIM_FLAGS) --top-module $(TB_TOP) --Mdir $(OUT)/verilator \
+	@mkdir -p $(SIM_MDIR)
+	@flock $(SIM_MDIR).lock verilator $(VERILATOR_SIM_FLAGS) --top-module $(TB_TOP) --Mdir $(SIM_MDIR) \
 		--build-jobs $(SIM_BUILD_JOBS) $(addprefix +define+,$(DEFINES)) $(addprefix -F ,$(SIM_FILELISTS)) \
 		> $(OUT)/build.log 2>&1 || { cat $(OUT)/build.log; exit 1; }
 	@echo "BUILD OK"
-	@$(OUT)/verilator/V$(TB_TOP) $(VERILATOR_RUN_FLAGS) +verilator+seed+$(SEED) +seed=$(SEED) $(PLUSARGS)
+	@$(SIM_MDIR)/V$(TB_TOP) $(VERILATOR_RUN_FLAGS) +verilator+seed+$(SEED) +seed=$(SEED) $(PLUSARGS)
 
 sim-fourstate: sim-check
 	@$(call fourstate_build,$(OUT),$(TB_TOP),$(SIM_FILELISTS),$(DEFINES)) \

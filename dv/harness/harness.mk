@@ -19,7 +19,11 @@ HARNESS_HEADERS := $(wildcard $(HARNESS_TOP)/dv/harness/*.h) \
   $(wildcard $(HARNESS_TOP)/dv/tests/top/*.h) \
   $(wildcard $(HARNESS_TOP)/include/*.h)
 HARNESS_RTL_DEPS := $(wildcard $(HARNESS_TOP)/rtl/*.sv $(HARNESS_TOP)/rtl/*/*.sv $(HARNESS_TOP)/rtl/*.f \
-  $(HARNESS_TOP)/rtl/builds/*.f) $(HARNESS_TOP)/dv/harness/lbn_tb_top.sv
+  $(HARNESS_TOP)/rtl/builds/*.f $(HARNESS_TOP)/dv/builds/*.f) $(HARNESS_TOP)/dv/harness/lbn_tb_top.sv
+
+# shipped builds first, then the test-only ones
+HARNESS_FILELIST := $(firstword $(wildcard $(HARNESS_TOP)/rtl/builds/$(HARNESS_BUILD).f \
+  $(HARNESS_TOP)/dv/builds/$(HARNESS_BUILD).f) $(HARNESS_TOP)/rtl/builds/$(HARNESS_BUILD).f)
 
 # units that the shipped file list does not name yet, packages first
 HARNESS_LISTED := $(addprefix $(HARNESS_TOP)/rtl/,$(shell grep -o '^[A-Za-z0-9_/]*\.sv' $(HARNESS_TOP)/rtl/lbn.f))
@@ -31,7 +35,7 @@ HARNESS_VFLAGS := --cc --exe --build -j $(HARNESS_JOBS) --top-module lbn_tb_top 
   -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1" \
   -CFLAGS "-std=c++17 -O1 -I$(HARNESS_TOP)/dv/harness -I$(HARNESS_TOP)/dv/model -I$(HARNESS_TOP)/dv/tests/top -I$(HARNESS_TOP)/include"
 
-HARNESS_VSOURCES = -F $(HARNESS_TOP)/rtl/builds/$(HARNESS_BUILD).f -F $(HARNESS_TOP)/rtl/lbn_models.f \
+HARNESS_VSOURCES = -F $(HARNESS_FILELIST) -F $(HARNESS_TOP)/rtl/lbn_models.f \
   $(HARNESS_RTL_EXTRA) -F $(HARNESS_TOP)/rtl/lbn_chk.f $(HARNESS_TOP)/dv/harness/lbn_tb_top.sv $(HARNESS_CXX)
 
 # $(1) folder, $(2) extra options
@@ -41,23 +45,25 @@ define harness_verilate
 	  || { tail -40 $(1)/build.log; exit 1; }
 endef
 
+# The test runs and the coverage runs share one Verilator build with coverage
+# counters, because a second build of eight channels costs more than the counters.
+HARNESS_COVERAGE_FLAGS := --coverage-line --coverage-user
 HARNESS_BIN := $(HARNESS_OUT)/$(HARNESS_BUILD)/lbn_harness
-HARNESS_COV_BIN := $(HARNESS_OUT)/cov_$(HARNESS_BUILD)/lbn_harness
 HARNESS_TRACE_BIN := $(HARNESS_OUT)/trace_$(HARNESS_BUILD)/lbn_harness
 HARNESS_FOURSTATE_BIN := $(HARNESS_OUT)/fourstate_$(HARNESS_BUILD)/lbn_harness
 
-.PHONY: harness harness-cov harness-trace harness-fourstate harness-run
+.PHONY: harness harness-cov harness-trace harness-fourstate harness-build harness-run harness-check-build
 
 harness: $(HARNESS_BIN)
-harness-cov: $(HARNESS_COV_BIN)
+harness-cov: harness
 harness-trace: $(HARNESS_TRACE_BIN)
 harness-fourstate: $(HARNESS_FOURSTATE_BIN)
 
-$(HARNESS_BIN): $(HARNESS_CXX) $(HARNESS_HEADERS) $(HARNESS_RTL_DEPS)
-	$(call harness_verilate,$(dir $@),)
+harness-check-build:
+	@test -f $(HARNESS_FILELIST) || { echo "harness: no file list for build $(HARNESS_BUILD) in rtl/builds or dv/builds"; exit 1; }
 
-$(HARNESS_COV_BIN): $(HARNESS_CXX) $(HARNESS_HEADERS) $(HARNESS_RTL_DEPS)
-	$(call harness_verilate,$(dir $@),--coverage-line --coverage-user)
+$(HARNESS_BIN): $(HARNESS_CXX) $(HARNESS_HEADERS) $(HARNESS_RTL_DEPS)
+	$(call harness_verilate,$(dir $@),$(HARNESS_COVERAGE_FLAGS))
 
 $(HARNESS_TRACE_BIN): $(HARNESS_CXX) $(HARNESS_HEADERS) $(HARNESS_RTL_DEPS)
 	$(call harness_verilate,$(dir $@),--trace)
@@ -69,18 +75,22 @@ $(HARNESS_FOURSTATE_BIN): $(HARNESS_CXX) $(HARNESS_HEADERS) $(HARNESS_RTL_DEPS)
 
 # one test, for the test list: make -f dv/harness/harness.mk harness-run HARNESS_TEST=smoke
 # [HARNESS_BUILD=no_ecc] [HARNESS_SIM=fourstate]
-# Parallel runs of one build share its binary, so the build is serialized by a lock.
 HARNESS_TEST ?= smoke
 HARNESS_PLUSARGS ?=
 HARNESS_SIM ?= verilator
-HARNESS_RUN_BIN = $(if $(COVERAGE),$(HARNESS_COV_BIN),$(if $(filter fourstate,$(HARNESS_SIM)),$(HARNESS_FOURSTATE_BIN),$(HARNESS_BIN)))
-HARNESS_RUN_TARGET = $(if $(COVERAGE),harness-cov,$(if $(filter fourstate,$(HARNESS_SIM)),harness-fourstate,harness))
+HARNESS_FOURSTATE_RUN := $(filter fourstate,$(HARNESS_SIM))
+HARNESS_RUN_BIN = $(if $(HARNESS_FOURSTATE_RUN),$(HARNESS_FOURSTATE_BIN),$(HARNESS_BIN))
+HARNESS_RUN_TARGET = $(if $(HARNESS_FOURSTATE_RUN),harness-fourstate,harness)
 HARNESS_COVERAGE_FILE = $(if $(TEST_OUT),$(TEST_OUT),$(HARNESS_OUT)/logs)/coverage.dat
 
-harness-run:
-	@mkdir -p $(HARNESS_OUT) $(dir $(HARNESS_COVERAGE_FILE))
+# Parallel runs of one build share its binary, so the build is locked.
+harness-build: harness-check-build
+	@mkdir -p $(HARNESS_OUT)
 	@flock $(HARNESS_OUT)/.lock_$(HARNESS_SIM)_$(HARNESS_BUILD) $(MAKE) --no-print-directory -s -f $(HARNESS_MK) \
 	  $(HARNESS_RUN_TARGET) HARNESS_BUILD=$(HARNESS_BUILD)
+
+harness-run: harness-build
+	@mkdir -p $(dir $(HARNESS_COVERAGE_FILE))
 	@echo "BUILD OK"
 	@$(HARNESS_RUN_BIN) +test=$(HARNESS_TEST) +seed=$(HARNESS_SEED) +verilator+rand+reset+2 \
-	  $(if $(COVERAGE),+verilator+coverage+file+$(HARNESS_COVERAGE_FILE)) $(HARNESS_PLUSARGS)
+	  $(if $(HARNESS_FOURSTATE_RUN),,+verilator+coverage+file+$(HARNESS_COVERAGE_FILE)) $(HARNESS_PLUSARGS)
