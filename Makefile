@@ -161,10 +161,13 @@ mutant-equiv:
 # line and branch coverage of the Verilator runs
 COVERAGE_MIN ?= 90
 
+# Every Verilator run counts coverage, so a test that passed on the same
+# inputs in `make test` is not run again.
 coverage:
-	@rm -f $(BUILD)/tests/*/coverage.dat
-	@COVERAGE=1 python3 scripts/run_tests --jobs $(JOBS) $(if $(TESTS),--only '$(TESTS)') || true
-	@python3 scripts/coverage_report --min $(COVERAGE_MIN)
+	@status=0; \
+	python3 scripts/run_tests --reuse --jobs $(JOBS) $(if $(TESTS),--only '$(TESTS)') || status=1; \
+	python3 scripts/coverage_report --min $(COVERAGE_MIN) $(if $(TESTS),--only '$(TESTS)') || status=1; \
+	exit $$status
 
 pnr:
 	@echo "pnr: not yet provided"; exit 1

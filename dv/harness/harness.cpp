@@ -4,6 +4,7 @@
 #include <cstdio>
 
 #include "Vlbn_tb_top.h"
+#include "cover_points.h"
 #include "event_log.h"
 #include "regmap.h"
 #include "verilated.h"
@@ -93,6 +94,7 @@ Harness::Harness(const Options& options) : options_(options), rng_(options.seed)
   }
   apply_model_settings();
   shadow_bases();
+  attach_cover_points(*this);
 
   next_clk_edge_ = options_.clk_ps / 2;
   next_pclk_edge_ = options_.pclk_ps / 2 + 137;
