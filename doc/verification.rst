@@ -602,3 +602,95 @@ m016 and m018 set the auto-precharge flag on the first and second atom of a line
 Three rows were dropped. m002 and m003 lost their lines when the queue entries were moved into the slot memory and the scan was changed to start above its pointer, and m019 and m020 replaced them. m021 (an enum state plus one) does not build, and m027 replaced it. m026 completed the maintenance share after the first draw found no data line in those files.
 
 m033 lies in the branch of ``lbn_dfi_data`` that is built without ECC, so its test is the no-ECC run of the datapath testbench. m015 survived ``sched_fourstate``, whose random hold windows never end while an all-bank refresh waits with every bank closed, and is killed by ``sched_mut_fourstate``.
+
+Coverage
+--------
+
+Every Verilator build of the tests counts line and branch points and the ``cover property`` statements (``--coverage-line --coverage-user``), so each run of ``make test`` leaves ``coverage.dat`` in its folder under ``build/tests/``. The C++ harness is built once per build in ``build/harness/<build>/``, before the tests that use it, and the runs of a unit testbench with the same defines share one build in ``build/sim/verilator/``. Test-only builds are read from ``dv/builds/`` when ``rtl/builds/`` has no file of that name. ``make coverage`` runs a test again only when it did not pass on the current inputs (the files under ``rtl/``, ``dv/``, ``include/``, ``scripts/``, ``tools/`` and ``syn/``, and the ``Makefile``), then runs ``scripts/coverage_report``. ``TESTS`` selects tests as for ``make test``.
+
+The report merges the points of the files in ``rtl/lbn.f`` over every test and build, so a branch that only one build elaborates counts once. Bound checkers, testbenches and the macro models are outside it. A file of continuous assignments and instances has no points, and it is listed as such when a Verilator build has read it. The target fails when lines or branches are below 90% (``COVERAGE_MIN``), when a listed file was read by no build, when an exclusion is out of date, or when a required cover point is zero or has no data.
+
+An exclusion in ``dv/coverage_waivers.list`` gives a file with a line or a range of lines, the text found on the first line, and the reason. It is only for code that no build under test can reach, or for checker code. The text is compared with the source, so an exclusion fails once its line moves instead of hiding other code.
+
+Cover points
+~~~~~~~~~~~~
+
+The report lists every ``cov_*`` cover property of ``rtl/chk/`` (summed over instances and builds) and every point that the harness counts, each with its count. ``dv/cover_points.list`` names the required points with their reasons, each marked ``rtl`` or ``harness``. A required ``rtl`` point that no checker declares fails the report like one that was never hit. The harness points are counted at the ports of the group by ``dv/harness/cover_points.cpp``, which every harness test attaches, and written to ``cover_points.txt`` beside the coverage data.
+
+.. list-table::
+   :header-rows: 1
+
+   * - point
+     - counted when
+   * - ``order_forward``
+     - a read returns with no device read of its line since its request, and the newest earlier write to the line had a full mask and had not reached the device when the read was accepted
+   * - ``order_link``
+     - a read returns after a device read of its line, and the newest earlier write to the line had a partial mask and had not reached the device when the read was accepted
+   * - ``order_coalesce``
+     - a write is accepted while an earlier write to its line has not reached the device, and the line takes fewer device writes than upstream writes before every write credit is home
+   * - ``order_waw_dependency``
+     - as above, with two or more device writes of the line
+   * - ``order_war_hold``
+     - a write is accepted while an earlier plain read of its line has neither been read from the device nor returned
+   * - ``read_error_line``
+     - a line is returned with the error flag
+   * - ``read_fault_line``
+     - a line is returned with the error flag while no word with an uncorrectable error has crossed the DFI since its request (any error flag in a build without ECC)
+   * - ``power_down_entry``, ``self_refresh_entry``, ``active_after_low_power``
+     - ``pwr_state`` changes to that state
+   * - ``low_power_ack``
+     - ``pwr_ack`` rises while ``pwr_state`` is not active
+   * - ``training_window``, ``training_window_low_power``
+     - ``dfi_phymstr_ack`` is granted, and in the second point while ``pwr_state`` is not active
+   * - ``core_reset_alone``, ``apb_reset_alone``, ``both_resets``
+     - a reset is released that was asserted with the other domain running, or both together
+
+The ordering points are seen from the ports and do not tell every internal outcome apart. A read that meets a partial write already granted to its bank queue counts as ``order_link``, and two writes to a line that both reach the device count as ``order_waw_dependency`` whether or not the second one held a dependency. The hazard checker's own cover statements count the decisions themselves.
+
+Results
+~~~~~~~
+
+``make coverage`` on a clean clone after ``make test``, with every test of ``dv/tests.list`` but ``top_cov_long_idle``, gave the figures below. A point is a Verilator block or branch, merged over the default, no-ECC and no-guard builds of the harness and over the unit testbenches. The six exclusions are the default arms of two state machines and of four register-index decoders, which no index or state can reach. Every file not listed is at 100% in both.
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - lines
+     - branches
+   * - ``lbn_chan_regs.sv``
+     - 40 of 41 (97.6%)
+     - 56 of 58 (96.6%)
+   * - ``lbn_power.sv``
+     - 37 of 37 (100%)
+     - 29 of 30 (96.7%)
+   * - all files of ``rtl/lbn.f``
+     - 582 of 583 (99.8%)
+     - 687 of 690 (99.6%)
+
+The points left open are the protocol-error log of ``lbn_chan_regs`` (no harness test sends a read on a busy tag, because the upstream driver picks only free tags), the carries into the upper halves of the 48-bit cycle and occupancy counters (2^32 cycles, or 2^32 queue entries summed), and the saturation of the idle count in ``lbn_power``. ``top_cov_long_idle`` was added after that run and covers the saturation in a run of its own, with 70,000 idle cycles and refresh off. With it 688 of the 690 branches are covered, and only the two counter carries stay open. Every harness point of the list was hit: the ordering points thousands of times, ``read_fault_line`` 12 times, ``self_refresh_entry`` 5 times, ``core_reset_alone`` 4 times and ``apb_reset_alone`` 3 times.
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs what the distribution lacks, checks that the tools are present, and runs ``make lint elab test``, ``make coverage``, ``make formal`` and ``make mutants`` on a clean clone with an empty home directory. Every step must pass. The time is spent mostly in the Verilator builds, and the runs of the tests are short.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - time with ``JOBS=2``
+   * - harness build, default (``build/harness/default``)
+     - 624 s
+   * - harness build, no ECC
+     - 512 s
+   * - harness build, no guard
+     - 519 s
+   * - harness build, four-state simulator
+     - 62 s
+   * - ``make test``, clean clone, builds included
+     - 1,810 s
+   * - ``make coverage`` after ``make test``
+     - 14 s
+
+These were measured on the shared eight-core machine under the load of other jobs, with two jobs for the target. With eight jobs the four harness builds run side by side from the start while the unit testbenches use the other workers, so ``make test`` is bound by the longest harness build and the harness tests behind it.
