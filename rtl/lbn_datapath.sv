@@ -70,6 +70,7 @@ module lbn_datapath
   logic                              drain_pending;
   logic                              merge_mask_read_valid;
   logic       [WordAddressWidth-1:0] merge_mask_read_address;
+  logic                              merge_write_reserve;
   logic                              merge_write_valid;
   logic       [WordAddressWidth-1:0] merge_write_address;
   beat_t                             merge_write_data;
@@ -112,6 +113,7 @@ module lbn_datapath
       .ing_dp_wr_data          (ing_dp_wr_data),
       .ing_dp_wr_mask          (ing_dp_wr_mask),
       .ing_dp_wr_merge         (ing_dp_wr_merge),
+      .merge_write_reserve     (merge_write_reserve),
       .merge_write_valid       (merge_write_valid),
       .merge_write_address     (merge_write_address),
       .merge_write_data        (merge_write_data),
@@ -183,6 +185,7 @@ module lbn_datapath
       .dp_ing_unpin_line      (dp_ing_unpin_line),
       .merge_mask_read_valid  (merge_mask_read_valid),
       .merge_mask_read_address(merge_mask_read_address),
+      .merge_write_reserve    (merge_write_reserve),
       .merge_write_valid      (merge_write_valid),
       .merge_write_address    (merge_write_address),
       .merge_write_data       (merge_write_data),

@@ -51,7 +51,7 @@ module lbn_dfi_data
   write_schedule_t write_insert;
   logic [3:0] write_offset;
 
-  assign write_offset = 4'(dfi_t_wrdata - 5'd3);
+  assign write_offset = 4'(dfi_t_wrdata - 5'd2);
   assign write_insert = bke_dp_wr_start_valid ? write_schedule_t'(1) << write_offset : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -110,79 +110,53 @@ module lbn_dfi_data
     end
   end
 
-  assign drain_read_valid = (beat0_read && !drain_head.zero) || (beat1_read_q && !beat1_q.zero);
-  assign drain_read_address = beat0_read ? {drain_head.line, 1'b0} : {beat1_q.line, 1'b1};
+  // A fill line reads the scrub line, which the write buffer clears after reset. Fills only run
+  // during initialization, before the first scrub can use that line.
+  wbidx_t beat0_line;
+  wbidx_t beat1_line;
+
+  assign beat0_line = drain_head.zero ? wbidx_t'(WB_SCRUB_LINE) : drain_head.line;
+  assign beat1_line = beat1_q.zero ? wbidx_t'(WB_SCRUB_LINE) : beat1_q.line;
+
+  assign drain_read_valid = beat0_read || beat1_read_q;
+  assign drain_read_address = beat0_read ? {beat0_line, 1'b0} : {beat1_line, 1'b1};
   assign drain_pending = !drain_empty || beat1_read_q;
 
-  // encode stage on the ram output
-  logic encode_valid_q;
-  logic encode_zero_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      encode_valid_q <= 1'b0;
-      encode_zero_q  <= 1'b0;
-    end else begin
-      encode_valid_q <= beat0_read || beat1_read_q;
-      encode_zero_q  <= beat0_read ? drain_head.zero : beat1_q.zero;
-    end
-  end
-
-  // dfi write lanes
-  logic  wrdata_en_q;
-  beat_t wrdata_q;
+  // dfi write lanes, straight from the ram output
+  logic wrdata_en_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wrdata_en_q <= 1'b0;
     end else begin
-      wrdata_en_q <= encode_valid_q;
+      wrdata_en_q <= drain_read_valid;
     end
   end
 
-  // The lanes load every cycle and are only meaningful with dfi_wrdata_en.
-  always_ff @(posedge clk) begin
-    wrdata_q <= encode_zero_q ? '0 : wbuf_read_data;
-  end
-
   if (ECC_EN) begin : g_ecc
-    ecc_beat_t check;
-    ecc_beat_t wrdata_ecc_q;
-
     for (genvar word = 0; word < WORDS_PER_BEAT; word++) begin : g_word
       lbn_ecc_enc u_enc (
           .data  (wbuf_read_data[WORD_W*word+:WORD_W]),
           .poison(wbuf_read_poison[word]),
-          .check (check[CHECK_W*word+:CHECK_W])
+          .check (dfi_wrdata_ecc[CHECK_W*word+:CHECK_W])
       );
     end
 
-    always_ff @(posedge clk) begin
-      wrdata_ecc_q <= encode_zero_q ? '0 : check;
-    end
-
-    assign dfi_wrdata_ecc  = wrdata_ecc_q;
     assign dfi_wrdata_mask = '0;
 
     logic unused_mask;
     assign unused_mask = ^mask_read_data;
   end else begin : g_no_ecc
-    bmask_t wrdata_mask_q;
-
     // the dfi mask is active high: a set bit leaves the byte unwritten
-    always_ff @(posedge clk) begin
-      wrdata_mask_q <= encode_zero_q ? '0 : ~mask_read_data;
-    end
-
     assign dfi_wrdata_ecc  = '0;
-    assign dfi_wrdata_mask = wrdata_mask_q;
+    assign dfi_wrdata_mask = ~mask_read_data;
 
     logic unused_poison;
     assign unused_poison = ^wbuf_read_poison;
   end
 
   assign dfi_wrdata_en = wrdata_en_q;
-  assign dfi_wrdata = wrdata_q;
+  assign dfi_wrdata = wbuf_read_data;
 
   // drained once beat 1 of a buffered line has been read
   logic   drained_valid_q;

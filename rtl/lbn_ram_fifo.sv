@@ -12,6 +12,8 @@ module lbn_ram_fifo #(
     output logic                  out_valid,
     input  logic                  out_ready,
     output logic [     WIDTH-1:0] out_data,
+    output logic                  next_valid,
+    output logic [     WIDTH-1:0] next_data,
     output logic                  empty,
     output logic [CountWidth-1:0] count
 );
@@ -134,6 +136,8 @@ module lbn_ram_fifo #(
   assign in_ready = in_ready_q;
   assign out_valid = out_valid_q;
   assign out_data = out_q;
+  assign next_valid = out_valid_q && ram_out_valid_q;
+  assign next_data = ram_read_data;
   assign empty = !out_valid_q && !ram_out_valid_q && body_count_q == '0;
   assign count = CountWidth'(body_count_q) + CountWidth'(ram_out_valid_q) + CountWidth'(out_valid_q);
 

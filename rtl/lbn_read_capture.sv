@@ -30,6 +30,7 @@ module lbn_read_capture
     output logic                          merge_mask_read_valid,
     output logic   [WordAddressWidth-1:0] merge_mask_read_address,
     input  bmask_t                        mask_read_data,
+    output logic                          merge_write_reserve,
     output logic                          merge_write_valid,
     output logic   [WordAddressWidth-1:0] merge_write_address,
     output beat_t                         merge_write_data,
@@ -113,6 +114,8 @@ module lbn_read_capture
   logic    issued_in_ready;
   logic    head_valid;
   issued_t head;
+  logic    next_valid;
+  issued_t next;
   logic    head_pop;
   logic    issued_empty;
   logic [$clog2(IssuedDepth+1):0] issued_count;
@@ -140,6 +143,8 @@ module lbn_read_capture
       .out_valid(head_valid),
       .out_ready(head_pop),
       .out_data (head),
+      .next_valid(next_valid),
+      .next_data (next),
       .empty    (issued_empty),
       .count    (issued_count)
   );
@@ -252,25 +257,81 @@ module lbn_read_capture
 
   assign dp_bke_rd_block   = !running;
   assign dp_crg_rd_fault   = rd_fault_q;
-  assign buffer_write_soon = dfi_rddata_valid || state_q == FAULT_FLUSH;
 
-  // rmw mask read ahead of the data register
-  logic head_rmw;
+  // The read buffer and the rmw merge are written in the arrival cycle, so the merge mask is read
+  // a cycle ahead and copies into the read buffer stay clear of that cycle. The target is the
+  // beat that may arrive next: beat 1 after beat 0, the next entry after beat 1, and otherwise
+  // beat 0 of the head once it can no longer be early. During recovery every cycle counts.
+  logic     target_next;
+  logic     target_valid;
+  txn_kind_e target_kind;
+  wbidx_t   target_line;
+  logic     target_beat;
+  logic     target_near;
 
-  assign head_rmw = ECC_EN && head_valid && head.kind == TXN_RMW;
+  assign target_near = !position[TimeWidth-1] || &position;
+  assign target_next = arrive && head_beat_q;
+  assign target_valid = target_next ? next_valid
+      : head_valid && (!running || arrive || head_beat_q || target_near);
+  assign target_kind = target_next ? next.kind : head.kind;
+  assign target_line = target_next ? next.line : head.line;
+  assign target_beat = !target_next && (head_beat_q ^ arrive);
 
-  // The mask read does not wait for the arrival checks, which keeps them off the output's port
-  // arbitration. A read for a dropped beat is harmless.
-  assign merge_mask_read_valid = (dfi_rddata_valid || inject) && head_rmw;
-  assign merge_mask_read_address = {head.line, head_beat_q};
+  assign merge_mask_read_valid = ECC_EN && target_valid && target_kind == TXN_RMW;
+  assign merge_mask_read_address = {target_line, target_beat};
+  assign buffer_write_soon = !running || (target_valid && target_kind == TXN_READ);
 
-  // dfi read data register
+  // write port held for the merge
+  logic merge_reserve_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      merge_reserve_q <= 1'b0;
+    end else begin
+      merge_reserve_q <= merge_mask_read_valid;
+    end
+  end
+
+  assign merge_write_reserve = merge_reserve_q;
+
+  // decode straight from the dfi
+  beat_t                      corrected_data;
+  logic  [WORDS_PER_BEAT-1:0] word_single;
+  logic  [WORDS_PER_BEAT-1:0] word_double;
+
+  if (ECC_EN) begin : g_decode
+    logic [WORDS_PER_BEAT-1:0] decoded_single;
+    logic [WORDS_PER_BEAT-1:0] decoded_double;
+
+    for (genvar word = 0; word < WORDS_PER_BEAT; word++) begin : g_word
+      lbn_ecc_dec u_dec (
+          .data          (dfi_rddata[WORD_W*word+:WORD_W]),
+          .check         (dfi_rddata_ecc[CHECK_W*word+:CHECK_W]),
+          .corrected_data(corrected_data[WORD_W*word+:WORD_W]),
+          .single_error  (decoded_single[word]),
+          .double_error  (decoded_double[word])
+      );
+    end
+
+    // an injected beat counts as uncorrectable in every word
+    assign word_single = inject ? '0 : decoded_single;
+    assign word_double = inject ? '1 : decoded_double;
+  end else begin : g_no_decode
+    logic unused_ecc;
+
+    assign unused_ecc = ^dfi_rddata_ecc;
+    assign corrected_data = dfi_rddata;
+    assign word_single = '0;
+    assign word_double = {WORDS_PER_BEAT{inject}};
+  end
+
+  // beat results, a cycle after arrival
   logic      rx_valid_q;
   logic      rx_beat_q;
   logic      rx_fault_q;
+  logic      rx_single_q;
+  logic      rx_double_q;
   received_t rx_issue_q;
-  beat_t     rx_data_q;
-  ecc_beat_t rx_ecc_q;
   logic      rd_beat_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -285,12 +346,16 @@ module lbn_read_capture
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rx_beat_q  <= 1'b0;
-      rx_fault_q <= 1'b0;
-      rx_issue_q <= '0;
+      rx_beat_q   <= 1'b0;
+      rx_fault_q  <= 1'b0;
+      rx_single_q <= 1'b0;
+      rx_double_q <= 1'b0;
+      rx_issue_q  <= '0;
     end else if (arrive) begin
       rx_beat_q <= head_beat_q;
       rx_fault_q <= inject;
+      rx_single_q <= |word_single;
+      rx_double_q <= |word_double;
       rx_issue_q <= '{
           kind: head.kind,
           tag: head.tag,
@@ -300,44 +365,7 @@ module lbn_read_capture
     end
   end
 
-  // The data register loads every cycle, and only an arrival marks it valid.
-  always_ff @(posedge clk) begin
-    rx_data_q <= dfi_rddata;
-    rx_ecc_q  <= dfi_rddata_ecc;
-  end
-
   assign dp_crg_rd_beat = rd_beat_q;
-
-  // decode
-  beat_t                      corrected_data;
-  logic  [WORDS_PER_BEAT-1:0] word_single;
-  logic  [WORDS_PER_BEAT-1:0] word_double;
-
-  if (ECC_EN) begin : g_decode
-    logic [WORDS_PER_BEAT-1:0] decoded_single;
-    logic [WORDS_PER_BEAT-1:0] decoded_double;
-
-    for (genvar word = 0; word < WORDS_PER_BEAT; word++) begin : g_word
-      lbn_ecc_dec u_dec (
-          .data          (rx_data_q[WORD_W*word+:WORD_W]),
-          .check         (rx_ecc_q[CHECK_W*word+:CHECK_W]),
-          .corrected_data(corrected_data[WORD_W*word+:WORD_W]),
-          .single_error  (decoded_single[word]),
-          .double_error  (decoded_double[word])
-      );
-    end
-
-    // an injected beat counts as uncorrectable in every word
-    assign word_single = rx_fault_q ? '0 : decoded_single;
-    assign word_double = rx_fault_q ? '1 : decoded_double;
-  end else begin : g_no_decode
-    logic unused_ecc;
-
-    assign unused_ecc = ^rx_ecc_q;
-    assign corrected_data = rx_data_q;
-    assign word_single = '0;
-    assign word_double = {WORDS_PER_BEAT{rx_fault_q}};
-  end
 
   // line status over both beats
   logic line_single_q;
@@ -354,31 +382,29 @@ module lbn_read_capture
       line_double_q <= 1'b0;
       line_fault_q  <= 1'b0;
     end else if (rx_valid_q && !rx_beat_q) begin
-      line_single_q <= |word_single;
-      line_double_q <= |word_double;
+      line_single_q <= rx_single_q;
+      line_double_q <= rx_double_q;
       line_fault_q  <= rx_fault_q;
     end
   end
 
   assign line_end = rx_valid_q && rx_beat_q;
-  assign total_single = line_single_q || |word_single;
-  assign total_double = line_double_q || |word_double;
+  assign total_single = line_single_q || rx_single_q;
+  assign total_double = line_double_q || rx_double_q;
   assign total_fault = line_fault_q || rx_fault_q;
 
   // dispatch by kind
-  logic is_read;
   logic is_rmw;
   logic is_scrub;
 
-  assign is_read = rx_issue_q.kind == TXN_READ;
   assign is_rmw = ECC_EN && rx_issue_q.kind == TXN_RMW;
   assign is_scrub = ECC_EN && rx_issue_q.kind == TXN_SCRUB;
 
-  assign buffer_write_valid = rx_valid_q && is_read;
-  assign buffer_write_address = {rx_issue_q.tag, rx_beat_q};
+  assign buffer_write_valid = arrive && head.kind == TXN_READ;
+  assign buffer_write_address = {head.tag, head_beat_q};
   assign buffer_write_data = corrected_data;
 
-  assign done_valid = line_end && is_read;
+  assign done_valid = line_end && rx_issue_q.kind == TXN_READ;
 
   always_comb begin
     done            = '0;
@@ -391,8 +417,8 @@ module lbn_read_capture
 
   // A merged word that the write does not fully cover and that had an uncorrectable error is
   // written back poisoned.
-  assign merge_write_valid = rx_valid_q && is_rmw;
-  assign merge_write_address = {rx_issue_q.line, rx_beat_q};
+  assign merge_write_valid = ECC_EN && arrive && head.kind == TXN_RMW;
+  assign merge_write_address = {head.line, head_beat_q};
   assign merge_write_data = corrected_data;
   assign merge_write_enable = ~mask_read_data;
 
@@ -454,6 +480,6 @@ module lbn_read_capture
   assign capture_busy = !issued_empty || rx_valid_q || !running;
 
   logic unused_capture;
-  assign unused_capture = ^{issued_in_ready, issued_count};
+  assign unused_capture = ^{issued_in_ready, issued_count, next};
 
 endmodule

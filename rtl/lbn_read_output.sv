@@ -64,6 +64,8 @@ module lbn_read_output
   rd_done_t                         head;
   logic                             head_pop;
   logic                             done_empty;
+  logic                             next_valid;
+  rd_done_t                         next;
   logic     [$clog2(DoneDepth+1):0] done_count;
 
   assign dp_ing_fwd_ready = done_in_ready && !done_valid;
@@ -82,6 +84,8 @@ module lbn_read_output
       .out_valid(head_valid),
       .out_ready(head_pop),
       .out_data (head),
+      .next_valid(next_valid),
+      .next_data (next),
       .empty    (done_empty),
       .count    (done_count)
   );
@@ -234,6 +238,6 @@ module lbn_read_output
   assign output_busy = !done_empty || stage_valid_q;
 
   logic unused_output;
-  assign unused_output = ^done_count;
+  assign unused_output = ^{done_count, next_valid, next};
 
 endmodule

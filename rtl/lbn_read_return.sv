@@ -34,6 +34,7 @@ module lbn_read_return
     // write buffer: rmw merge and output reads
     output logic                          merge_mask_read_valid,
     output logic   [WordAddressWidth-1:0] merge_mask_read_address,
+    output logic                          merge_write_reserve,
     output logic                          merge_write_valid,
     output logic   [WordAddressWidth-1:0] merge_write_address,
     output beat_t                         merge_write_data,
@@ -105,6 +106,7 @@ module lbn_read_return
       .merge_mask_read_valid  (merge_mask_read_valid),
       .merge_mask_read_address(merge_mask_read_address),
       .mask_read_data         (mask_read_data),
+      .merge_write_reserve    (merge_write_reserve),
       .merge_write_valid      (merge_write_valid),
       .merge_write_address    (merge_write_address),
       .merge_write_data       (merge_write_data),

@@ -16,7 +16,8 @@ module lbn_wbuf
     input  bmask_t ing_dp_wr_mask,
     input  logic   ing_dp_wr_merge,
 
-    // rmw merge write
+    // rmw merge write, in a cycle reserved the cycle before
+    input logic                          merge_write_reserve,
     input logic                          merge_write_valid,
     input logic   [WordAddressWidth-1:0] merge_write_address,
     input beat_t                         merge_write_data,
@@ -44,13 +45,17 @@ module lbn_wbuf
   localparam int unsigned PoisonWidth = ECC_EN ? WORDS_PER_BEAT : 0;
   localparam int unsigned DataWidth = BEAT_W + PoisonWidth;
 
-  logic active_q;
+  // The scrub line is cleared after reset so that fill lines can be drained from it.
+  logic clear_valid_q;
+  logic clear_beat_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      active_q <= 1'b0;
-    end else begin
-      active_q <= 1'b1;
+      clear_valid_q <= 1'b1;
+      clear_beat_q  <= 1'b0;
+    end else if (clear_valid_q) begin
+      clear_valid_q <= !clear_beat_q;
+      clear_beat_q  <= 1'b1;
     end
   end
 
@@ -62,13 +67,26 @@ module lbn_wbuf
   bmask_t                        write_byte_enable;
   logic   [          BEAT_W-1:0] write_bit_enable;
 
-  assign dp_ing_wr_ready = active_q && !merge_write_valid;
+  assign dp_ing_wr_ready = !clear_valid_q && !merge_write_reserve;
   assign upstream_write = ing_dp_wr_valid && dp_ing_wr_ready;
-  assign data_write_enable = merge_write_valid || upstream_write;
-  assign data_write_address = merge_write_valid ? merge_write_address
-                                                : {ing_dp_wr_line, ing_dp_wr_beat};
-  assign write_beat = merge_write_valid ? merge_write_data : ing_dp_wr_data;
-  assign write_byte_enable = merge_write_valid ? merge_write_enable : ing_dp_wr_mask;
+  assign data_write_enable = merge_write_valid || upstream_write || clear_valid_q;
+
+  // The clear selects neither source, which writes zeros.
+  always_comb begin
+    data_write_address = {ing_dp_wr_line, ing_dp_wr_beat};
+    write_beat = '0;
+    write_byte_enable = '1;
+    if (merge_write_reserve) begin
+      data_write_address = merge_write_address;
+      write_beat = merge_write_data;
+      write_byte_enable = merge_write_enable;
+    end else if (clear_valid_q) begin
+      data_write_address = {wbidx_t'(WB_SCRUB_LINE), clear_beat_q};
+    end else begin
+      write_beat = ing_dp_wr_data;
+      write_byte_enable = ing_dp_wr_mask;
+    end
+  end
 
   always_comb begin
     for (int unsigned byte_index = 0; byte_index < BEAT_BYTES; byte_index++) begin
@@ -94,8 +112,8 @@ module lbn_wbuf
     logic [WORDS_PER_BEAT-1:0] poison_write;
     logic [WORDS_PER_BEAT-1:0] poison_enable;
 
-    assign poison_write = merge_write_valid ? merge_write_poison : '0;
-    assign poison_enable = {WORDS_PER_BEAT{merge_write_valid || !ing_dp_wr_merge}};
+    assign poison_write = merge_write_reserve ? merge_write_poison : '0;
+    assign poison_enable = {WORDS_PER_BEAT{merge_write_reserve || clear_valid_q || !ing_dp_wr_merge}};
     assign data_write_word = {poison_write, write_beat};
     assign data_write_mask = {poison_enable, write_bit_enable};
     assign read_poison = data_read_word[BEAT_W+:WORDS_PER_BEAT];

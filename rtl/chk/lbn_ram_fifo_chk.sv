@@ -11,6 +11,8 @@ module lbn_ram_fifo_chk #(
     input logic                   out_valid,
     input logic                   out_ready,
     input logic [      WIDTH-1:0] out_data,
+    input logic                   next_valid,
+    input logic [      WIDTH-1:0] next_data,
     input logic                   empty,
     input logic [COUNT_WIDTH-1:0] count
 );
@@ -77,6 +79,11 @@ module lbn_ram_fifo_chk #(
   data_order_a :
   assert property (out_valid |-> out_data == expected_data[expected_head]);
 
+  // the entry behind the head, once it has left the ram body
+  next_order_a :
+  assert property (next_valid |-> out_valid && expected_count > 1
+      && next_data == expected_data[(expected_head + 1) % Capacity]);
+
   out_stable_a :
   assert property (out_valid && !out_ready |=> out_valid && $stable(out_data));
 
@@ -95,6 +102,8 @@ bind lbn_ram_fifo lbn_ram_fifo_chk #(
     .out_valid(out_valid),
     .out_ready(out_ready),
     .out_data (out_data),
+    .next_valid(next_valid),
+    .next_data (next_data),
     .empty    (empty),
     .count    (count)
 );

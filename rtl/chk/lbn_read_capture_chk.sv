@@ -16,6 +16,10 @@ module lbn_read_capture_chk
     input logic      done_valid,
     input logic      buffer_write_valid,
     input logic      merge_write_valid,
+    input logic      merge_mask_read_valid,
+    input logic [WB_IDX_W:0] merge_mask_read_address,
+    input logic [WB_IDX_W:0] merge_write_address,
+    input logic      buffer_write_soon,
     input logic      dp_bke_rmw_done_valid,
     input logic      dp_crg_rd_fault,
     input logic      dp_crg_ecc_dbe,
@@ -87,6 +91,17 @@ module lbn_read_capture_chk
   single_write_a :
   assert property (!(buffer_write_valid && merge_write_valid));
 
+  // Both arrival-cycle writes were announced the cycle before, the merge with its mask read.
+  merge_announced_a :
+  assert property (merge_write_valid |-> $past(
+      merge_mask_read_valid
+  ) && $past(
+      merge_mask_read_address
+  ) == merge_write_address);
+
+  buffer_announced_a :
+  assert property (buffer_write_valid |-> $past(buffer_write_soon));
+
   if (!ECC_EN) begin : g_no_ecc
     no_merge_a :
     assert property (!merge_write_valid && !dp_bke_rmw_done_valid);
@@ -146,6 +161,10 @@ bind lbn_read_capture lbn_read_capture_chk #(
     .done_valid           (done_valid),
     .buffer_write_valid   (buffer_write_valid),
     .merge_write_valid    (merge_write_valid),
+    .merge_mask_read_valid(merge_mask_read_valid),
+    .merge_mask_read_address(merge_mask_read_address),
+    .merge_write_address  (merge_write_address),
+    .buffer_write_soon    (buffer_write_soon),
     .dp_bke_rmw_done_valid(dp_bke_rmw_done_valid),
     .dp_crg_rd_fault      (dp_crg_rd_fault),
     .dp_crg_ecc_dbe       (dp_crg_ecc_dbe),

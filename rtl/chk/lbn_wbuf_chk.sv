@@ -7,6 +7,7 @@ module lbn_wbuf_chk
     input logic rst_n,
     input logic ing_dp_wr_valid,
     input logic dp_ing_wr_ready,
+    input logic merge_write_reserve,
     input logic merge_write_valid,
     input logic drain_read_valid,
     input logic output_read_valid,
@@ -35,7 +36,7 @@ module lbn_wbuf_chk
 
   // the rmw merge owns the write port in its cycle
   merge_first_a :
-  assert property (merge_write_valid |-> !dp_ing_wr_ready);
+  assert property (merge_write_valid |-> merge_write_reserve && !dp_ing_wr_ready);
 
   if (!ECC_EN) begin : g_no_ecc
     no_merge_a :
@@ -58,6 +59,7 @@ bind lbn_wbuf lbn_wbuf_chk #(
     .rst_n                 (rst_n),
     .ing_dp_wr_valid       (ing_dp_wr_valid),
     .dp_ing_wr_ready       (dp_ing_wr_ready),
+    .merge_write_reserve   (merge_write_reserve),
     .merge_write_valid     (merge_write_valid),
     .drain_read_valid      (drain_read_valid),
     .output_read_valid     (output_read_valid),
