@@ -61,7 +61,7 @@ The last column command of a bank queue's head line carries auto-precharge when 
 Bank engine to datapath
 -----------------------
 
-``bke_dp_wr_start_valid`` is asserted in the cycle that carries the first WR of a line, with the write-buffer line. The datapath reads both beats from the write-data RAM at a fixed offset and drives them on the DFI write lanes ``dfi_t_wrdata`` and ``dfi_t_wrdata`` + 1 cycles after that cycle. With ``bke_dp_wr_start_zero`` the line is written with zeros and valid check bits (initialization fill) and no RAM is read. After the second beat of a non-zero line is read, ``dp_ing_drained_*`` reports the line.
+``bke_dp_wr_start_valid`` is asserted in the cycle that carries the first WR of a line, with the write-buffer line. The datapath reads both beats from the write-data RAM at a fixed offset and drives them on the DFI write lanes ``dfi_t_wrdata`` and ``dfi_t_wrdata`` + 1 cycles after that cycle. With ``bke_dp_wr_start_zero`` the line is written with zeros and valid check bits (initialization fill), read from line 31, which the write buffer clears after reset. After the second beat of a non-zero line is read, ``dp_ing_drained_*`` reports the line.
 
 ``bke_dp_rd_start_valid`` is asserted in the cycle that carries the first RD of a line, with ``rd_issue_t``, and pushes the issued-read FIFO. ``rd_issue_t.start_p1`` is 1 when that RD went in slot p1, so that the datapath knows the cycle in which the PHY returns the line. ``dfi_rddata_en`` is asserted for two cycles starting ``dfi_t_rddata_en`` cycles after that cycle. For an RMW line the datapath merges the decoded old data into the write buffer under the inverse of the line's mask and then reports ``dp_bke_rmw_done_*`` with the bank, after which the bank engine runs the line's write phase. ``dp_bke_rd_block`` stops new RD commands during a read fault recovery.
 
@@ -131,9 +131,9 @@ The channel must fit in 20,000 standard cells after synthesis with every feature
      - 1,950
      - 2,037
    * - datapath (codec, buffers' control, read return, scrubber, DFI data)
-     - DFI read register and DFI write lanes of 576 bits each at two cells per flop (2,304), zero gating of the lanes for fill lines (576), eight encoders (about 740) and eight decoders with correction (about 2,760), write-buffer write-port mux (576), read-buffer write mux for the copies (576), issued-read and completion FIFO control, window checks, drain and read-enable schedules and scrubber (about 1,300)
-     - 8,800
-     - 8,848
+     - recounted without the DFI registers and the zero gating: eight encoders (about 740) and eight decoders with correction (about 2,760), write-buffer write-port mux (576), read-buffer write mux for the copies (576), issued-read and completion FIFO control, window checks, announcements of arriving beats, drain and read-enable schedules and scrubber (about 1,400)
+     - 6,050
+     - 6,383
    * - channel registers and counters
      - 414 flops (seven 32-bit event counters, 32-bit cycle and 38-bit occupancy counters, ECC and protocol logs, interrupt status, read word), counter increments and clears (about 600), read multiplexer of 18 words (about 300), logs and interrupts (about 100)
      - 1,830
@@ -173,6 +173,49 @@ The queues alone were synthesized for ASAP7 at the slow corner and 450 MHz (``ma
      - -23.7 ps
 
 The ``GUARD_EN`` = 0 build misses by 23.7 ps on the path from ``bke_txq_bank_block`` (about 60 unbuffered loads after synthesis) through eligibility and the write scan. The rest of the area is mostly entry state, the 64 line comparators and the 64 tail-row comparators, and the per-bank summaries behind ``txq_bke_pend_*`` and the admission rules.
+
+Datapath implementation
+-----------------------
+
+No 512-bit register sits between the DFI and the buffer RAMs. The channel constraints (``syn/lbn.sdc``) give every port 30% of the 2,222 ps period outside the block, which leaves 1,555 ps inside it for a path that starts or ends at a port. Read data is decoded straight from ``dfi_rddata`` and ``dfi_rddata_ecc`` into the read buffer, or into the write-data RAM for an RMW merge. The write-data RAM output (218 ps clock to output) drives ``dfi_wrdata`` directly and ``dfi_wrdata_ecc`` through the encoders. The drain reads the RAM one cycle later than it did with the write register, so the PHY sees the same ``dfi_t_wrdata``, ``dfi_t_rddata_en`` and read timing as before.
+
+The longest path of each direction was timed on the netlist of ``make synth TOP=lbn_datapath`` at the slow corner.
+
+.. list-table::
+   :header-rows: 1
+
+   * - path
+     - arrival
+     - required
+     - slack
+   * - ``dfi_rddata`` (input delay 667 ps), decoder, poison bit into the write-data RAM
+     - 1,977 ps
+     - 2,172 ps
+     - +195 ps
+   * - write-data RAM output, encoder, ``dfi_wrdata_ecc`` (output delay 667 ps)
+     - 743 ps
+     - 1,555 ps
+     - +813 ps
+
+Both margins hold only while the neighbours of the block keep to the 30% share, which the channel and group constraints apply to every datapath port. A PHY interface that takes more of the cycle needs the DFI read register back first, because the read direction has the smaller margin.
+
+The merge mask and the write-port reservation are announced a cycle ahead of a beat, so ``dp_ing_wr_ready`` and the write-port select come from a flop and not from ``dfi_rddata_valid``. The reservation needs the FIFO entry behind the issued-read FIFO output, which ``lbn_ram_fifo`` shows from its RAM read register.
+
+Fill lines are read from line 31 instead of gating the 576 lanes to zero. The clear after reset selects neither source of the write-port mux, whose AND-OR form then writes zeros without extra gates.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - cells
+     - macros
+     - worst setup slack
+   * - default (``make synth TOP=lbn_datapath``)
+     - 6,383
+     - 20
+     - +5.4 ps
+
+The worst path runs from the cycle counter through the arrival checks to the issued-read FIFO pop. The datapath stays 1,083 cells over its line of 5,300. The read-buffer write mux and the write-port mux are not shared, because their second sources differ (the write-data RAM output for copies and the upstream beat for the write port), so one 512-bit mux cannot serve both RAMs. Neither can be narrowed, because copies and merges write any byte of the beat.
 
 Bank engine, scheduler and timing engine
 ----------------------------------------

@@ -1490,7 +1490,7 @@ A core reset clears every state, counter, debt and activation count of the unit.
 Datapath
 --------
 
-The datapath (``lbn_datapath``) moves every data beat of the channel. It holds the write buffer (``lbn_wbuf``), drives the DFI write lanes and the read enable (``lbn_dfi_data``), checks and decodes read data and returns it upstream (``lbn_read_return``), and runs the patrol scrubber (``lbn_scrub``). With ECC built in, every 64-bit word on the DFI carries a Hsiao (72,64) check byte. The encoders sit on the write lanes and the decoders on the read data register, eight of each, so one 512-bit beat is coded per cycle in each direction.
+The datapath (``lbn_datapath``) moves every data beat of the channel. It holds the write buffer (``lbn_wbuf``), drives the DFI write lanes and the read enable (``lbn_dfi_data``), checks and decodes read data and returns it upstream (``lbn_read_return``), and runs the patrol scrubber (``lbn_scrub``). With ECC built in, every 64-bit word on the DFI carries a Hsiao (72,64) check byte. The encoders sit between the write-data RAM output and the DFI write lanes, and the decoders on the DFI read data inputs, eight of each, so one 512-bit beat is coded per cycle in each direction. Neither direction has a 512-bit register.
 
 .. list-table:: Modules
    :header-rows: 1
@@ -1500,13 +1500,13 @@ The datapath (``lbn_datapath``) moves every data beat of the channel. It holds t
    * - ``lbn_wbuf``
      - write-data and write-mask RAMs, write-port and read-port arbitration
    * - ``lbn_dfi_data``
-     - drain schedule and started-line FIFO, eight ``lbn_ecc_enc``, DFI write registers, read-enable schedule
+     - drain schedule and started-line FIFO, eight ``lbn_ecc_enc``, read-enable schedule
    * - ``lbn_read_return``
-     - ``lbn_read_capture`` (issued-read FIFO, arrival checks, read fault recovery, DFI read register, eight ``lbn_ecc_dec``, RMW merge), read buffer RAM, ``lbn_read_output`` (completion FIFO, copies from the write buffer, output stage)
+     - ``lbn_read_capture`` (issued-read FIFO, arrival checks, read fault recovery, eight ``lbn_ecc_dec``, RMW merge), read buffer RAM, ``lbn_read_output`` (completion FIFO, copies from the write buffer, output stage)
    * - ``lbn_scrub``
      - patrol timer and address, correction request
    * - ``lbn_ram_fifo``
-     - FIFO with its body in a register-file macro and a one-entry output register
+     - FIFO with its body in a register-file macro and a one-entry output register, which also shows the entry behind the output
 
 RAMs
 ~~~~
@@ -1545,18 +1545,20 @@ RAMs
      - DRAM reads, then forwarded reads
      - output
 
-Write-buffer words are addressed as 2 line + beat. The drain and the RMW merge follow the DFI and never wait, so they win the port they use. Upstream beats and the copies to the read buffer take the remaining cycles: ``dp_ing_wr_ready`` is low in a merge cycle, and a copy is not issued while the drain or the merge holds a port it needs. Every RAM read is registered in the RAM, and its data is held until the next read of that RAM.
+Write-buffer words are addressed as 2 line + beat. The drain and the RMW merge follow the DFI and never wait, so they win the port they use. Upstream beats and the copies to the read buffer take the remaining cycles: ``dp_ing_wr_ready`` is low in every cycle reserved for a merge (see the read return), and a copy is not issued while the drain or the merge holds a port it needs. Every RAM read is registered in the RAM, and its data is held until the next read of that RAM.
+
+After reset the write buffer writes zero data and clear poison bits into both words of line 31, so ``dp_ing_wr_ready`` stays low for the first two cycles. Fill lines are drained from these words.
 
 An upstream beat with ``ing_dp_wr_merge`` low writes its data bytes under its mask, replaces the mask word and clears the beat's eight poison bits. With ``ing_dp_wr_merge`` high it writes its data bytes and ORs its mask into the mask word, and the poison bits are kept.
 
 Write drain
 ~~~~~~~~~~~
 
-``bke_dp_wr_start_valid`` in cycle c pushes the line into the started-line FIFO (eight entries) and sets a bit in a 16-bit schedule shift register, so that beat 0 is read from the write-data RAM in cycle c + ``dfi_t_wrdata`` - 2 and beat 1 in the next cycle. The RAM output feeds the encoders, and the DFI write registers take the beat and its check bytes, so beat k is on the DFI in cycle c + ``dfi_t_wrdata`` + k with ``dfi_wrdata_en``. ``dp_ing_drained_*`` reports the line in the cycle after its beat 1 is read, which is cycle c + ``dfi_t_wrdata``.
+``bke_dp_wr_start_valid`` in cycle c pushes the line into the started-line FIFO (eight entries) and sets a bit in a 16-bit schedule shift register, so that beat 0 is read from the write-data RAM in cycle c + ``dfi_t_wrdata`` - 1 and beat 1 in the next cycle. The RAM output drives ``dfi_wrdata`` and, through the encoders, ``dfi_wrdata_ecc`` without a register, so beat k is on the DFI in cycle c + ``dfi_t_wrdata`` + k with ``dfi_wrdata_en``. The RAM holds its output until the next read, and the drain owns the read port in both cycles, so each beat stays on the lanes for its whole cycle. ``dp_ing_drained_*`` reports the line in the cycle after its beat 1 is read, which is cycle c + ``dfi_t_wrdata`` + 1.
 
-A fill line (``bke_dp_wr_start_zero``) reads no RAM. Its beats are zero data with zero check bytes, which is the valid code word of zero, and no drained report is sent.
+A fill line (``bke_dp_wr_start_zero``) is read from line 31, which holds zeros from the clear after reset. Its beats are zero data with zero check bytes, which is the valid code word of zero, and no drained report is sent. Fills therefore must come before the first scrub correction after reset, which the initialization sequence guarantees because the scrubber starts only after it.
 
-``dfi_t_wrdata`` must be 3 to 17. The lower bound is the RAM read and the encode stage, and the upper bound is the depth of the started-line FIFO at one line per two cycles.
+``dfi_t_wrdata`` must be 3 to 17. The upper bound is the depth of the started-line FIFO at one line per two cycles.
 
 ECC code
 ~~~~~~~~
@@ -1679,7 +1681,7 @@ Read return
 
 The expected cycle of beat 0 is c + 1 + ceil((RL + s + 2) / 2), the PHY read latency of the slot s in which the line's first RD went (``rd_issue_t.start_p1``). The first line after reset or after a read fault recovery is accepted when its beat 0 arrives in that cycle or up to ``rd_timeout`` cycles later. The number of cycles by which it came late is kept as the return offset, and every later line must deliver its beat 0 exactly that many cycles after its expected cycle. Beat 1 must follow in the next cycle. The oldest issued line is the only one that can match a beat, because the PHY returns lines in issue order.
 
-An accepted beat is registered once at the DFI (data, check bytes and the line's FIFO entry). In the next cycle it is decoded and written, depending on its kind.
+An accepted beat is decoded straight from ``dfi_rddata`` and ``dfi_rddata_ecc`` and written in its arrival cycle, depending on its kind. Only its FIFO entry and the OR of its single-bit and double-bit flags are registered, and the line results follow from them.
 
 .. list-table:: Read kinds
    :header-rows: 1
@@ -1692,23 +1694,23 @@ An accepted beat is registered once at the DFI (data, check bytes and the line's
      - completion entry pushed, error flag = uncorrectable word in either beat
    * - ``TXN_RMW``
      - write-data RAM word 2 ``wr_line`` + beat, under the inverse of the line's mask, with the poison bits
-     - ``dp_bke_rmw_done_*`` with the line's bank, one cycle later
+     - ``dp_bke_rmw_done_*`` with the line's bank, two cycles after beat 1 is on the DFI
    * - ``TXN_SCRUB``
      - nothing
      - result to the scrubber
 
-For an RMW the mask word is read in the arrival cycle, so it is at the RAM output with the registered beat. A word whose mask bytes are not all set and that decoded as uncorrectable gets its poison bit set, and every other word gets it cleared. Words that the write covers completely are not changed, because their bytes are masked from the merge. The merge mask of a scrub correction on line 31 is read from the mask RAM like any other. The ingress writes it as zero when it accepts the correction, and a later write that coalesces into line 31 adds its own bytes.
+Because the writes happen in the arrival cycle, both are announced a cycle ahead. In every cycle the datapath takes the beat that can arrive next: beat 1 after an accepted beat 0, the entry behind the FIFO output after an accepted beat 1, and otherwise beat 0 of the oldest line once its due position is at most one cycle away. During a recovery every cycle counts. For an RMW line the mask word of that beat is read, so it is at the RAM output in the arrival cycle, and the write-data RAM port is reserved for the next cycle. For a read line no copy into the read buffer is issued. Until the return offset is known, the first line after reset or a recovery can keep these reservations for up to ``rd_timeout`` cycles. A word whose mask bytes are not all set and that decoded as uncorrectable gets its poison bit set, and every other word gets it cleared. Words that the write covers completely are not changed, because their bytes are masked from the merge. The merge mask of a scrub correction on line 31 is read from the mask RAM like any other. The ingress writes it as zero when it accepts the correction, and a later write that coalesces into line 31 adds its own bytes.
 
 The completion FIFO takes one entry per cycle. A DRAM completion wins, and ``dp_ing_fwd_ready`` is low in its cycle. It holds 64 entries, one per tag, so it cannot overflow. A push into an empty FIFO reaches its output register in the next cycle.
 
-The output stage works on the FIFO's output entry and reads beat 0, then beat 1, from the read buffer. A plain read is read out at once. A forwarded read (``from_wbuf``) is first copied beat by beat from the write-data RAM into the read buffer at its tag, and a linked read has the write line's bytes copied over its decoded data under the line's mask. A copy is issued when the write-buffer ports it needs are free and no decoded beat is due at the read buffer in its write cycle. The read-buffer output drives ``up_rdata`` directly. No other read of that RAM is issued while a beat waits, so the beat stays stable under a stall without a hold register.
+The output stage works on the FIFO's output entry and reads beat 0, then beat 1, from the read buffer. A plain read is read out at once. A forwarded read (``from_wbuf``) is first copied beat by beat from the write-data RAM into the read buffer at its tag, and a linked read has the write line's bytes copied over its decoded data under the line's mask. A copy is issued when the write-buffer ports it needs are free and no decoded beat is announced for its write cycle. The read-buffer output drives ``up_rdata`` directly. No other read of that RAM is issued while a beat waits, so the beat stays stable under a stall without a hold register.
 
 .. list-table:: Output timing
    :header-rows: 1
 
    * - event
      - cycle
-   * - beat 1 of a DRAM read written to the read buffer, completion pushed
+   * - completion of a DRAM read pushed, one cycle after its beat 1 is on the DFI and written to the read buffer
      - t
    * - beat 0 read from the read buffer, if nothing is ahead in the completion FIFO
      - t + 1
@@ -1724,7 +1726,7 @@ Beat 1 of a line always follows beat 0 of the same line with no other beat betwe
 Error logging
 ~~~~~~~~~~~~~
 
-Errors are logged once per line, one cycle after the line's beat 1 is decoded, with the line address on ``dp_crg_ecc_addr``. The channel registers raise the interrupt.
+Errors are logged once per line, two cycles after the line's beat 1 is on the DFI, with the line address on ``dp_crg_ecc_addr``. The channel registers raise the interrupt.
 
 .. list-table::
    :header-rows: 1
