@@ -279,7 +279,12 @@ module lbn_read_capture
 
   assign merge_mask_read_valid = ECC_EN && target_valid && target_kind == TXN_RMW;
   assign merge_mask_read_address = {target_line, target_beat};
-  assign buffer_write_soon = !running || (target_valid && target_kind == TXN_READ);
+
+  // Copies take the wider test without the arrival itself, which keeps the arrival checks off
+  // the write-buffer read enable.
+  assign buffer_write_soon = !running
+      || (head_valid && head.kind == TXN_READ && (head_beat_q || target_near))
+      || (head_beat_q && next_valid && next.kind == TXN_READ);
 
   // write port held for the merge
   logic merge_reserve_q;

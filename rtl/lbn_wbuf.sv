@@ -42,9 +42,6 @@ module lbn_wbuf
     output bmask_t                        mask_read_data
 );
 
-  localparam int unsigned PoisonWidth = ECC_EN ? WORDS_PER_BEAT : 0;
-  localparam int unsigned DataWidth = BEAT_W + PoisonWidth;
-
   // The scrub line is cleared after reset so that fill lines can be drained from it.
   logic clear_valid_q;
   logic clear_beat_q;
@@ -102,45 +99,81 @@ module lbn_wbuf
   assign data_read_enable  = drain_read_valid || output_read_valid;
   assign data_read_address = drain_read_valid ? drain_read_address : output_read_address;
 
-  // write data ram
-  logic [DataWidth-1:0] data_write_word;
-  logic [DataWidth-1:0] data_write_mask;
-  logic [DataWidth-1:0] data_read_word;
+  // Poison bits and mask words are written a cycle after the data. This keeps the ingress line
+  // compare behind ing_dp_wr_merge off the macro pins. Their readers come later than that.
+  logic                        late_write_q;
+  logic                        late_upstream_q;
+  logic                        late_merge_q;
+  logic [WordAddressWidth-1:0] late_address_q;
+  bmask_t                      late_mask_q;
 
-  if (ECC_EN) begin : g_poison
-    // A new line clears the poison bits of both beats, and a merge writes its own.
-    logic [WORDS_PER_BEAT-1:0] poison_write;
-    logic [WORDS_PER_BEAT-1:0] poison_enable;
-
-    assign poison_write = merge_write_reserve ? merge_write_poison : '0;
-    assign poison_enable = {WORDS_PER_BEAT{merge_write_reserve || clear_valid_q || !ing_dp_wr_merge}};
-    assign data_write_word = {poison_write, write_beat};
-    assign data_write_mask = {poison_enable, write_bit_enable};
-    assign read_poison = data_read_word[BEAT_W+:WORDS_PER_BEAT];
-  end else begin : g_no_poison
-    logic unused_poison;
-
-    assign unused_poison = ^merge_write_poison;
-    assign data_write_word = write_beat;
-    assign data_write_mask = write_bit_enable;
-    assign read_poison = '0;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      late_write_q    <= 1'b0;
+      late_upstream_q <= 1'b0;
+    end else begin
+      late_write_q    <= data_write_enable;
+      late_upstream_q <= upstream_write;
+    end
   end
+
+  always_ff @(posedge clk) begin
+    late_merge_q   <= ing_dp_wr_merge;
+    late_address_q <= data_write_address;
+    late_mask_q    <= ing_dp_wr_mask;
+  end
+
+  // write data ram
+  beat_t data_read_word;
 
   lbn_ram_1r1w #(
       .DEPTH(2 * WB_LINES),
-      .WIDTH(DataWidth)
+      .WIDTH(BEAT_W)
   ) u_data_ram (
       .clk          (clk),
       .write_enable (data_write_enable),
       .write_address(data_write_address),
-      .write_data   (data_write_word),
-      .write_mask   (data_write_mask),
+      .write_data   (write_beat),
+      .write_mask   (write_bit_enable),
       .read_enable  (data_read_enable),
       .read_address (data_read_address),
       .read_data    (data_read_word)
   );
 
-  assign read_data = data_read_word[BEAT_W-1:0];
+  assign read_data = data_read_word;
+
+  // A new line clears the poison bits of its beat, a merging beat keeps them, and a merge writes
+  // its own.
+  if (ECC_EN) begin : g_poison
+    logic [WORDS_PER_BEAT-1:0] poison_q;
+    logic                      poison_keep;
+
+    always_ff @(posedge clk) begin
+      poison_q <= merge_write_reserve ? merge_write_poison : '0;
+    end
+
+    assign poison_keep = late_upstream_q && late_merge_q;
+
+    lbn_ram_1r1w #(
+        .DEPTH    (2 * WB_LINES),
+        .WIDTH    (WORDS_PER_BEAT),
+        .USE_MACRO(1'b1)
+    ) u_poison_ram (
+        .clk          (clk),
+        .write_enable (late_write_q),
+        .write_address(late_address_q),
+        .write_data   (poison_q),
+        .write_mask   ({WORDS_PER_BEAT{!poison_keep}}),
+        .read_enable  (data_read_enable),
+        .read_address (data_read_address),
+        .read_data    (read_poison)
+    );
+  end else begin : g_no_poison
+    logic unused_poison;
+
+    assign unused_poison = ^{merge_write_poison, late_write_q};
+    assign read_poison = '0;
+  end
 
   // write mask ram: a merging beat ORs its mask in, any other beat replaces the word
   logic                        mask_read_enable;
@@ -157,10 +190,10 @@ module lbn_wbuf
       .USE_MACRO(1'b1)
   ) u_mask_ram (
       .clk          (clk),
-      .write_enable (upstream_write),
-      .write_address({ing_dp_wr_line, ing_dp_wr_beat}),
-      .write_data   (ing_dp_wr_merge ? {BEAT_BYTES{1'b1}} : ing_dp_wr_mask),
-      .write_mask   (ing_dp_wr_merge ? ing_dp_wr_mask : {BEAT_BYTES{1'b1}}),
+      .write_enable (late_upstream_q),
+      .write_address(late_address_q),
+      .write_data   (late_merge_q ? {BEAT_BYTES{1'b1}} : late_mask_q),
+      .write_mask   (late_merge_q ? late_mask_q : {BEAT_BYTES{1'b1}}),
       .read_enable  (mask_read_enable),
       .read_address (mask_read_address),
       .read_data    (mask_read_data)
