@@ -131,9 +131,9 @@ The channel must fit in 20,000 standard cells after synthesis with every feature
      - 1,950
      - 2,037
    * - datapath (codec, buffers' control, read return, scrubber, DFI data)
-     - recounted without the DFI registers and the zero gating: eight encoders (about 740) and eight decoders with correction (about 2,760), write-buffer write-port mux (576), read-buffer write mux for the copies (576), issued-read and completion FIFO control, window checks, announcements of arriving beats, drain and read-enable schedules and scrubber (about 1,400)
-     - 6,050
-     - 6,383
+     - recounted without the DFI registers and the zero gating: eight encoders (about 740) and eight decoders with correction (about 2,760), write-buffer write-port mux (576), read-buffer write mux for the copies (576), mask and poison write registers (160), issued-read and completion FIFO control, window checks, announcements of arriving beats, drain and read-enable schedules and scrubber (about 1,400)
+     - 6,210
+     - 6,517
    * - channel registers and counters
      - 414 flops (seven 32-bit event counters, 32-bit cycle and 38-bit occupancy counters, ECC and protocol logs, interrupt status, read word), counter increments and clears (about 600), read multiplexer of 18 words (about 300), logs and interrupts (about 100)
      - 1,830
@@ -188,7 +188,7 @@ The longest path of each direction was timed on the netlist of ``make synth TOP=
      - arrival
      - required
      - slack
-   * - ``dfi_rddata`` (input delay 667 ps), decoder, poison bit into the write-data RAM
+   * - ``dfi_rddata`` (input delay 667 ps), decoder, data bit into the write-data RAM
      - 1,977 ps
      - 2,172 ps
      - +195 ps
@@ -201,6 +201,8 @@ Both margins hold only while the neighbours of the block keep to the 30% share, 
 
 The merge mask and the write-port reservation are announced a cycle ahead of a beat, so ``dp_ing_wr_ready`` and the write-port select come from a flop and not from ``dfi_rddata_valid``. The reservation needs the FIFO entry behind the issued-read FIFO output, which ``lbn_ram_fifo`` shows from its RAM read register.
 
+In the channel, the ingress line compare drives ``ing_dp_wr_merge`` and ``ing_dp_wr_line``. The merge flag used to reach the mask and poison write pins in the same cycle, which made it the worst path of ``make synth TOP=lbn_channel`` (-342.8 ps once the DFI registers were gone). The poison bits now sit in a macro of their own, and both they and the mask words are written a cycle later from about 80 flops. The line still reaches the write-data RAM address in the cycle of the beat, with +186 ps of slack on the netlist of ``make synth TOP=lbn_channel``, and the channel's worst paths (-55.0 ps) lie inside the ingress.
+
 Fill lines are read from line 31 instead of gating the 576 lanes to zero. The clear after reset selects neither source of the write-port mux, whose AND-OR form then writes zeros without extra gates.
 
 .. list-table::
@@ -211,11 +213,11 @@ Fill lines are read from line 31 instead of gating the 576 lanes to zero. The cl
      - macros
      - worst setup slack
    * - default (``make synth TOP=lbn_datapath``)
-     - 6,383
+     - 6,517
      - 20
-     - +5.4 ps
+     - +14.8 ps
 
-The worst path runs from the cycle counter through the arrival checks to the issued-read FIFO pop. The datapath stays 1,083 cells over its line of 5,300. The read-buffer write mux and the write-port mux are not shared, because their second sources differ (the write-data RAM output for copies and the upstream beat for the write port), so one 512-bit mux cannot serve both RAMs. Neither can be narrowed, because copies and merges write any byte of the beat.
+The worst path runs from the cycle counter through the arrival checks to the issued-read FIFO pop. The datapath stays 1,217 cells over its line of 5,300. The read-buffer write mux and the write-port mux are not shared, because their second sources differ (the write-data RAM output for copies and the upstream beat for the write port), so one 512-bit mux cannot serve both RAMs. Neither can be narrowed, because copies and merges write any byte of the beat.
 
 Bank engine, scheduler and timing engine
 ----------------------------------------

@@ -1520,14 +1520,19 @@ RAMs
      - write port
      - read port, in priority order
    * - write data
-     - 64 x 520 (512 data, 8 poison); 64 x 512 without ECC
-     - 9 (8 without ECC) fakeregfile_64x64
+     - 64 x 512
+     - 8 fakeregfile_64x64
      - RMW merge, then upstream beats
      - drain, then copies to the read buffer
+   * - poison (ECC only)
+     - 64 x 8, one bit per word
+     - 1 fakeregfile_64x64
+     - as the write data, one cycle later
+     - with the write data
    * - write mask
      - 64 x 64 byte enables
      - 1 fakeregfile_64x64
-     - upstream beats
+     - upstream beats, one cycle later
      - RMW merge (ECC) or drain (no ECC), then copies to the read buffer
    * - read buffer
      - 128 x 512, word = 2 tag + beat
@@ -1549,7 +1554,7 @@ Write-buffer words are addressed as 2 line + beat. The drain and the RMW merge f
 
 After reset the write buffer writes zero data and clear poison bits into both words of line 31, so ``dp_ing_wr_ready`` stays low for the first two cycles. Fill lines are drained from these words.
 
-An upstream beat with ``ing_dp_wr_merge`` low writes its data bytes under its mask, replaces the mask word and clears the beat's eight poison bits. With ``ing_dp_wr_merge`` high it writes its data bytes and ORs its mask into the mask word, and the poison bits are kept.
+An upstream beat with ``ing_dp_wr_merge`` low writes its data bytes under its mask, replaces the mask word and clears the beat's eight poison bits. With ``ing_dp_wr_merge`` high it writes its data bytes and ORs its mask into the mask word, and the poison bits are kept. The mask word and the poison bits are written in the cycle after the data, from registers, so the ingress line compare behind ``ing_dp_wr_merge`` ends at a flop. Every reader of these words comes later: the RMW read and the drain of a line follow its fill-done, and a linked read copies only after its own DRAM data has returned.
 
 Write drain
 ~~~~~~~~~~~
