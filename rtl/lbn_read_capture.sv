@@ -135,18 +135,18 @@ module lbn_read_capture
       .WIDTH($bits(issued_t)),
       .DEPTH(IssuedDepth)
   ) u_issued_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (bke_dp_rd_start_valid),
-      .in_ready (issued_in_ready),
-      .in_data  (issued_entry),
-      .out_valid(head_valid),
-      .out_ready(head_pop),
-      .out_data (head),
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  (bke_dp_rd_start_valid),
+      .in_ready  (issued_in_ready),
+      .in_data   (issued_entry),
+      .out_valid (head_valid),
+      .out_ready (head_pop),
+      .out_data  (head),
       .next_valid(next_valid),
       .next_data (next),
-      .empty    (issued_empty),
-      .count    (issued_count)
+      .empty     (issued_empty),
+      .count     (issued_count)
   );
 
   // The first line after reset or a fault may come back up to rd_timeout cycles after its
@@ -255,19 +255,19 @@ module lbn_read_capture
     end
   end
 
-  assign dp_bke_rd_block   = !running;
-  assign dp_crg_rd_fault   = rd_fault_q;
+  assign dp_bke_rd_block = !running;
+  assign dp_crg_rd_fault = rd_fault_q;
 
   // The read buffer and the rmw merge are written in the arrival cycle, so the merge mask is read
   // a cycle ahead and copies into the read buffer stay clear of that cycle. The target is the
   // beat that may arrive next: beat 1 after beat 0, the next entry after beat 1, and otherwise
   // beat 0 of the head once it can no longer be early. During recovery every cycle counts.
-  logic     target_next;
-  logic     target_valid;
+  logic      target_next;
+  logic      target_valid;
   txn_kind_e target_kind;
-  wbidx_t   target_line;
-  logic     target_beat;
-  logic     target_near;
+  wbidx_t    target_line;
+  logic      target_beat;
+  logic      target_near;
 
   assign target_near = !position[TimeWidth-1] || &position;
   assign target_next = arrive && head_beat_q;

@@ -76,18 +76,18 @@ module lbn_read_output
       .WIDTH($bits(rd_done_t)),
       .DEPTH(DoneDepth)
   ) u_done_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (push_valid),
-      .in_ready (done_in_ready),
-      .in_data  (push_entry),
-      .out_valid(head_valid),
-      .out_ready(head_pop),
-      .out_data (head),
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  (push_valid),
+      .in_ready  (done_in_ready),
+      .in_data   (push_entry),
+      .out_valid (head_valid),
+      .out_ready (head_pop),
+      .out_data  (head),
       .next_valid(next_valid),
       .next_data (next),
-      .empty    (done_empty),
-      .count    (done_count)
+      .empty     (done_empty),
+      .count     (done_count)
   );
 
   // Forwarded and linked lines are first copied into the read buffer under the line's mask, so

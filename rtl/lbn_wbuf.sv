@@ -101,11 +101,11 @@ module lbn_wbuf
 
   // Poison bits and mask words are written a cycle after the data. This keeps the ingress line
   // compare behind ing_dp_wr_merge off the macro pins. Their readers come later than that.
-  logic                        late_write_q;
-  logic                        late_upstream_q;
-  logic                        late_merge_q;
-  logic [WordAddressWidth-1:0] late_address_q;
-  bmask_t                      late_mask_q;
+  logic                          late_write_q;
+  logic                          late_upstream_q;
+  logic                          late_merge_q;
+  logic   [WordAddressWidth-1:0] late_address_q;
+  bmask_t                        late_mask_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -172,7 +172,7 @@ module lbn_wbuf
     logic unused_poison;
 
     assign unused_poison = ^{merge_write_poison, late_write_q};
-    assign read_poison = '0;
+    assign read_poison   = '0;
   end
 
   // write mask ram: a merging beat ORs its mask in, any other beat replaces the word

@@ -94,16 +94,16 @@ bind lbn_ram_fifo lbn_ram_fifo_chk #(
     .DEPTH      (DEPTH),
     .COUNT_WIDTH(CountWidth)
 ) ram_fifo_chk (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .in_valid (in_valid),
-    .in_ready (in_ready),
-    .in_data  (in_data),
-    .out_valid(out_valid),
-    .out_ready(out_ready),
-    .out_data (out_data),
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .in_valid  (in_valid),
+    .in_ready  (in_ready),
+    .in_data   (in_data),
+    .out_valid (out_valid),
+    .out_ready (out_ready),
+    .out_data  (out_data),
     .next_valid(next_valid),
     .next_data (next_data),
-    .empty    (empty),
-    .count    (count)
+    .empty     (empty),
+    .count     (count)
 );
