@@ -61,7 +61,7 @@ The last column command of a bank queue's head line carries auto-precharge when 
 Bank engine to datapath
 -----------------------
 
-``bke_dp_wr_start_valid`` is asserted in the cycle that carries the first WR of a line, with the write-buffer line. The datapath reads both beats from the write-data RAM at a fixed offset and drives them on the DFI write lanes ``dfi_t_wrdata`` and ``dfi_t_wrdata`` + 1 cycles after that cycle. With ``bke_dp_wr_start_zero`` the line is written with zeros and valid check bits (initialization fill) and no RAM is read. After the second beat of a non-zero line is read, ``dp_ing_drained_*`` reports the line.
+``bke_dp_wr_start_valid`` is asserted in the cycle that carries the first WR of a line, with the write-buffer line. The datapath reads both beats from the write-data RAM at a fixed offset and drives them on the DFI write lanes ``dfi_t_wrdata`` and ``dfi_t_wrdata`` + 1 cycles after that cycle. With ``bke_dp_wr_start_zero`` the line is written with zeros and valid check bits (initialization fill), read from line 31, which the write buffer clears after reset. After the second beat of a non-zero line is read, ``dp_ing_drained_*`` reports the line.
 
 ``bke_dp_rd_start_valid`` is asserted in the cycle that carries the first RD of a line, with ``rd_issue_t``, and pushes the issued-read FIFO. ``rd_issue_t.start_p1`` is 1 when that RD went in slot p1, so that the datapath knows the cycle in which the PHY returns the line. ``dfi_rddata_en`` is asserted for two cycles starting ``dfi_t_rddata_en`` cycles after that cycle. For an RMW line the datapath merges the decoded old data into the write buffer under the inverse of the line's mask and then reports ``dp_bke_rmw_done_*`` with the bank, after which the bank engine runs the line's write phase. ``dp_bke_rd_block`` stops new RD commands during a read fault recovery.
 
@@ -136,9 +136,9 @@ The channel must fit in 20,000 standard cells after synthesis with every feature
      - 1,950
      - 2,037
    * - datapath (codec, buffers' control, read return, scrubber, DFI data)
-     - DFI read register and DFI write lanes of 576 bits each at two cells per flop (2,304), zero gating of the lanes for fill lines (576), eight encoders (about 740) and eight decoders with correction (about 2,760), write-buffer write-port mux (576), read-buffer write mux for the copies (576), issued-read and completion FIFO control, window checks, drain and read-enable schedules and scrubber (about 1,300)
-     - 8,800
-     - 8,848
+     - recounted without the DFI registers and the zero gating: eight encoders (about 740) and eight decoders with correction (about 2,760), write-buffer write-port mux (576), read-buffer write mux for the copies (576), mask and poison write registers (160), issued-read and completion FIFO control, window checks, announcements of arriving beats, drain and read-enable schedules and scrubber (about 1,400)
+     - 6,210
+     - 6,517
    * - channel registers and counters
      - 430 flops (upper 28 bits of nine counters behind clock gates, their 4-bit and 10-bit lower parts, carry and service state, ECC and protocol logs, interrupt status, read word), one shared 28-bit incrementer with its 9-way multiplexer (about 180), lower-part adders and clears (about 110), read multiplexer of 18 words (about 250), logs and interrupts (about 100)
      - 1,490
@@ -219,6 +219,51 @@ The queues alone were synthesized for ASAP7 at the slow corner and 450 MHz (``ma
 Synthesized whole (``make synth TOP=lbn_group``, 303,248 cells), the group misses by 320.6 ps. The scan path to the slot-memory read address no longer leads. The worst path now runs from the registered grant bank through the tail-row select and the guard compare into the bank engine, which starts the ACT of an idle bank from the push in the same cycle and loads its tRCD timer from it. Comparing the pushed row with all eight tail rows and selecting the result by bank shortens this path for about the same area, but moved the ``GUARD_EN`` = 0 build of the queues alone to a small negative slack on the drain-count path, so it is not built in.
 
 The queues miss their line of 5,000 cells by about 6,000. The flops that the entries must keep come to 1,632 (about 3,300 cells at two cells a flop), and with the tail rows, counters and grant registers the queues hold about 1,900 flops. The rest is the logic that each of the 64 entries needs every cycle: the lookup compares, the bank-indexed eligibility, broadcast and tail-clear selects, the per-bank summaries and the dependency clear. The write line addresses and read signatures with their compares (about 2,500 cells) were counted with the ingress in the budget, but the port interface between the units keeps them in the queues, and the ingress line of 2,900 would not hold them beside its own 2,429 cells either. The front end (queues and ingress) therefore comes to about 13,500 cells against 7,900.
+
+Datapath implementation
+-----------------------
+
+No 512-bit register sits between the DFI and the buffer RAMs. The channel constraints (``syn/lbn.sdc``) give every port 30% of the 2,222 ps period outside the block, which leaves 1,555 ps inside it for a path that starts or ends at a port. Read data is decoded straight from ``dfi_rddata`` and ``dfi_rddata_ecc`` into the read buffer, or into the write-data RAM for an RMW merge. The write-data RAM output (218 ps clock to output) drives ``dfi_wrdata`` directly and ``dfi_wrdata_ecc`` through the encoders. The drain reads the RAM one cycle later than it did with the write register, so the PHY sees the same ``dfi_t_wrdata``, ``dfi_t_rddata_en`` and read timing as before.
+
+The longest path of each direction was timed on the netlist of ``make synth TOP=lbn_datapath`` at the slow corner.
+
+.. list-table::
+   :header-rows: 1
+
+   * - path
+     - arrival
+     - required
+     - slack
+   * - ``dfi_rddata`` (input delay 667 ps), decoder, data bit into the write-data RAM
+     - 1,977 ps
+     - 2,172 ps
+     - +195 ps
+   * - write-data RAM output, encoder, ``dfi_wrdata_ecc`` (output delay 667 ps)
+     - 743 ps
+     - 1,555 ps
+     - +813 ps
+
+Both margins hold only while the neighbours of the block keep to the 30% share, which the channel and group constraints apply to every datapath port. A PHY interface that takes more of the cycle needs the DFI read register back first, because the read direction has the smaller margin.
+
+The merge mask and the write-port reservation are announced a cycle ahead of a beat, so ``dp_ing_wr_ready`` and the write-port select come from a flop and not from ``dfi_rddata_valid``. The reservation needs the FIFO entry behind the issued-read FIFO output, which ``lbn_ram_fifo`` shows from its RAM read register.
+
+In the channel, the ingress line compare drives ``ing_dp_wr_merge`` and ``ing_dp_wr_line``. The merge flag used to reach the mask and poison write pins in the same cycle, which made it the worst path of ``make synth TOP=lbn_channel`` (-342.8 ps once the DFI registers were gone). The poison bits now sit in a macro of their own, and both they and the mask words are written a cycle later from about 80 flops. The line still reaches the write-data RAM address in the cycle of the beat, with +186 ps of slack on the netlist of ``make synth TOP=lbn_channel``, and the channel's worst paths (-55.0 ps) lie inside the ingress.
+
+Fill lines are read from line 31 instead of gating the 576 lanes to zero. The clear after reset selects neither source of the write-port mux, whose AND-OR form then writes zeros without extra gates.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - cells
+     - macros
+     - worst setup slack
+   * - default (``make synth TOP=lbn_datapath``)
+     - 6,517
+     - 20
+     - +14.8 ps
+
+The worst path runs from the cycle counter through the arrival checks to the issued-read FIFO pop. The datapath stays 1,217 cells over its line of 5,300. The read-buffer write mux and the write-port mux are not shared, because their second sources differ (the write-data RAM output for copies and the upstream beat for the write port), so one 512-bit mux cannot serve both RAMs. Neither can be narrowed, because copies and merges write any byte of the beat.
 
 Bank engine, scheduler and timing engine
 ----------------------------------------

@@ -3,29 +3,33 @@ module lbn_read_capture_chk
 #(
     parameter bit ECC_EN = 1'b1
 ) (
-    input logic      clk,
-    input logic      rst_n,
-    input logic      bke_dp_rd_start_valid,
-    input rd_issue_t bke_dp_rd_start,
-    input logic      dfi_rddata_valid,
-    input logic      issued_in_ready,
-    input logic      head_valid,
-    input logic      head_pop,
-    input logic      issued_empty,
-    input logic      dp_bke_rd_block,
-    input logic      done_valid,
-    input logic      buffer_write_valid,
-    input logic      merge_write_valid,
-    input logic      dp_bke_rmw_done_valid,
-    input logic      dp_crg_rd_fault,
-    input logic      dp_crg_ecc_dbe,
-    input logic      capture_busy,
-    input logic      running,
-    input logic      stray_idle,
-    input logic      stray_early,
-    input logic      overdue,
-    input logic      missing,
-    input logic      merge_write_poisoned
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   bke_dp_rd_start_valid,
+    input rd_issue_t              bke_dp_rd_start,
+    input logic                   dfi_rddata_valid,
+    input logic                   issued_in_ready,
+    input logic                   head_valid,
+    input logic                   head_pop,
+    input logic                   issued_empty,
+    input logic                   dp_bke_rd_block,
+    input logic                   done_valid,
+    input logic                   buffer_write_valid,
+    input logic                   merge_write_valid,
+    input logic                   merge_mask_read_valid,
+    input logic      [WB_IDX_W:0] merge_mask_read_address,
+    input logic      [WB_IDX_W:0] merge_write_address,
+    input logic                   buffer_write_soon,
+    input logic                   dp_bke_rmw_done_valid,
+    input logic                   dp_crg_rd_fault,
+    input logic                   dp_crg_ecc_dbe,
+    input logic                   capture_busy,
+    input logic                   running,
+    input logic                   stray_idle,
+    input logic                   stray_early,
+    input logic                   overdue,
+    input logic                   missing,
+    input logic                   merge_write_poisoned
 );
 
   logic [1:0] block_history_q;
@@ -87,6 +91,17 @@ module lbn_read_capture_chk
   single_write_a :
   assert property (!(buffer_write_valid && merge_write_valid));
 
+  // Both arrival-cycle writes were announced the cycle before, the merge with its mask read.
+  merge_announced_a :
+  assert property (merge_write_valid |-> $past(
+      merge_mask_read_valid
+  ) && $past(
+      merge_mask_read_address
+  ) == merge_write_address);
+
+  buffer_announced_a :
+  assert property (buffer_write_valid |-> $past(buffer_write_soon));
+
   if (!ECC_EN) begin : g_no_ecc
     no_merge_a :
     assert property (!merge_write_valid && !dp_bke_rmw_done_valid);
@@ -133,27 +148,31 @@ endmodule
 bind lbn_read_capture lbn_read_capture_chk #(
     .ECC_EN(ECC_EN)
 ) read_capture_chk (
-    .clk                  (clk),
-    .rst_n                (rst_n),
-    .bke_dp_rd_start_valid(bke_dp_rd_start_valid),
-    .bke_dp_rd_start      (bke_dp_rd_start),
-    .dfi_rddata_valid     (dfi_rddata_valid),
-    .issued_in_ready      (issued_in_ready),
-    .head_valid           (head_valid),
-    .head_pop             (head_pop),
-    .issued_empty         (issued_empty),
-    .dp_bke_rd_block      (dp_bke_rd_block),
-    .done_valid           (done_valid),
-    .buffer_write_valid   (buffer_write_valid),
-    .merge_write_valid    (merge_write_valid),
-    .dp_bke_rmw_done_valid(dp_bke_rmw_done_valid),
-    .dp_crg_rd_fault      (dp_crg_rd_fault),
-    .dp_crg_ecc_dbe       (dp_crg_ecc_dbe),
-    .capture_busy         (capture_busy),
-    .running              (running),
-    .stray_idle           (stray_idle),
-    .stray_early          (stray_early),
-    .overdue              (overdue),
-    .missing              (missing),
-    .merge_write_poisoned (merge_write_valid && |merge_write_poison)
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .bke_dp_rd_start_valid  (bke_dp_rd_start_valid),
+    .bke_dp_rd_start        (bke_dp_rd_start),
+    .dfi_rddata_valid       (dfi_rddata_valid),
+    .issued_in_ready        (issued_in_ready),
+    .head_valid             (head_valid),
+    .head_pop               (head_pop),
+    .issued_empty           (issued_empty),
+    .dp_bke_rd_block        (dp_bke_rd_block),
+    .done_valid             (done_valid),
+    .buffer_write_valid     (buffer_write_valid),
+    .merge_write_valid      (merge_write_valid),
+    .merge_mask_read_valid  (merge_mask_read_valid),
+    .merge_mask_read_address(merge_mask_read_address),
+    .merge_write_address    (merge_write_address),
+    .buffer_write_soon      (buffer_write_soon),
+    .dp_bke_rmw_done_valid  (dp_bke_rmw_done_valid),
+    .dp_crg_rd_fault        (dp_crg_rd_fault),
+    .dp_crg_ecc_dbe         (dp_crg_ecc_dbe),
+    .capture_busy           (capture_busy),
+    .running                (running),
+    .stray_idle             (stray_idle),
+    .stray_early            (stray_early),
+    .overdue                (overdue),
+    .missing                (missing),
+    .merge_write_poisoned   (merge_write_valid && |merge_write_poison)
 );
