@@ -1303,7 +1303,7 @@ Initialization runs after every core reset. ``up_init_busy`` and ``mnt_ing_busy`
      - when MR_REF is issued
    * - 5
      - fill, with ECC built in and a fill of at least one row
-     - when the last fill line is admitted
+     - when the last fill line is admitted and then ``bke_mnt_idle`` is seen, so every fill line has gone out
    * - 6
      - ``up_init_busy`` and ``mnt_ing_busy`` fall
      -
@@ -1630,7 +1630,7 @@ Write drain
 
 ``bke_dp_wr_start_valid`` in cycle c pushes the line into the started-line FIFO (eight entries) and sets a bit in a 16-bit schedule shift register, so that beat 0 is read from the write-data RAM in cycle c + ``dfi_t_wrdata`` - 1 and beat 1 in the next cycle. The RAM output drives ``dfi_wrdata`` and, through the encoders, ``dfi_wrdata_ecc`` without a register, so beat k is on the DFI in cycle c + ``dfi_t_wrdata`` + k with ``dfi_wrdata_en``. The RAM holds its output until the next read, and the drain owns the read port in both cycles, so each beat stays on the lanes for its whole cycle. ``dp_ing_drained_*`` reports the line in the cycle after its beat 1 is read, which is cycle c + ``dfi_t_wrdata`` + 1.
 
-A fill line (``bke_dp_wr_start_zero``) is read from line 31, which holds zeros from the clear after reset. Its beats are zero data with zero check bytes, which is the valid code word of zero, and no drained report is sent. Fills therefore must come before the first scrub correction after reset, which the initialization sequence guarantees because the scrubber starts only after it.
+A fill line (``bke_dp_wr_start_zero``) is read from line 31, which holds zeros from the clear after reset. Its beats are zero data with zero check bytes, which is the valid code word of zero, and no drained report is sent. Fills therefore must come before the first scrub correction after reset. The initialization sequence guarantees this, because it ends only once the bank engine is idle after the last fill line, and the scrubber starts only after it.
 
 ``dfi_t_wrdata`` must be 3 to 17. The upper bound is the depth of the started-line FIFO at one line per two cycles.
 

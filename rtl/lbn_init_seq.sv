@@ -23,6 +23,7 @@ module lbn_init_seq
     output logic      ini_bke_adm_valid,
     input  logic      bke_ini_adm_ready,
     output bq_entry_t ini_bke_adm,
+    input  logic      bke_mnt_idle,
 
     // progress
     output logic ini_mnt_mrw_done,
@@ -41,7 +42,8 @@ module lbn_init_seq
     INIT_WAIT  = 3'd2,
     INIT_MRW   = 3'd3,
     INIT_FILL  = 3'd4,
-    INIT_DONE  = 3'd5
+    INIT_DRAIN = 3'd5,
+    INIT_DONE  = 3'd6
   } init_state_e;
 
   init_state_e state_q;
@@ -162,6 +164,14 @@ module lbn_init_seq
 
       INIT_FILL: begin
         if (fill_step && fill_last) begin
+          state_d = INIT_DRAIN;
+        end
+      end
+
+      // Fill lines are read from write-buffer line 31, which a scrub correction may
+      // overwrite once the channel runs, so every fill line must have gone out first.
+      INIT_DRAIN: begin
+        if (bke_mnt_idle) begin
           state_d = INIT_DONE;
         end
       end
@@ -209,7 +219,7 @@ module lbn_init_seq
 
   assign dfi_reset_n      = reset_n_q;
   assign dfi_init_start   = (state_q == INIT_PHY);
-  assign ini_mnt_mrw_done = (state_q == INIT_FILL) || (state_q == INIT_DONE);
+  assign ini_mnt_mrw_done = (state_q == INIT_FILL) || (state_q == INIT_DRAIN) || (state_q == INIT_DONE);
   assign ini_mnt_done     = (state_q == INIT_DONE);
 
 endmodule

@@ -104,6 +104,7 @@ module lbn_maint
       .ini_bke_adm_valid(ini_bke_adm_valid),
       .bke_ini_adm_ready(bke_mnt_adm_ready),
       .ini_bke_adm      (ini_bke_adm),
+      .bke_mnt_idle     (bke_mnt_idle),
       .ini_mnt_mrw_done (ini_mnt_mrw_done),
       .ini_mnt_done     (ini_mnt_done)
   );

@@ -19,6 +19,7 @@ module lbn_init_seq_chk
     input logic      ini_bke_adm_valid,
     input logic      bke_ini_adm_ready,
     input bq_entry_t ini_bke_adm,
+    input logic      bke_mnt_idle,
 
     input logic ini_mnt_mrw_done,
     input logic ini_mnt_done
@@ -111,6 +112,10 @@ module lbn_init_seq_chk
   done_stays_a :
   assert property (ini_mnt_done |=> ini_mnt_done && ini_mnt_mrw_done);
 
+  // every fill line has gone out before the channel runs
+  done_after_idle_a :
+  assert property ($rose(ini_mnt_done) |-> $past(bke_mnt_idle) || !ECC_EN);
+
 endmodule
 
 bind lbn_init_seq lbn_init_seq_chk #(
@@ -128,6 +133,7 @@ bind lbn_init_seq lbn_init_seq_chk #(
     .ini_bke_adm_valid(ini_bke_adm_valid),
     .bke_ini_adm_ready(bke_ini_adm_ready),
     .ini_bke_adm      (ini_bke_adm),
+    .bke_mnt_idle     (bke_mnt_idle),
     .ini_mnt_mrw_done (ini_mnt_mrw_done),
     .ini_mnt_done     (ini_mnt_done)
 );
