@@ -38,9 +38,7 @@ Weaknesses
 
 - At an ``rd_timeout`` above 0, the first read line after reset or after a read fault recovery is measured against the whole return window. If beat 0 of that line is lost while another line follows directly, the stream is taken as one cycle late and its lines return with wrong data and no error flag until the stream ends. Every later line must keep the measured offset exactly, so a beat lost there is found at once. With ``rd_timeout`` at 0 no line is exposed.
 - The datapath synthesizes to 6,517 cells against its line of 5,300 (``make synth TOP=lbn_datapath``). The eight encoders and decoders count about 3,500 cells and the write-port and read-buffer write muxes about 1,150. Sharing the check-bit trees between the encoder and the syndrome generator needs the drain's RAM read and a read beat's arrival never to fall in the same cycle, which the column scheduler does not guarantee (a WR started 7 to 9 cycles after a RD at the default timing does it).
-- Fill lines are drained from line 31, which holds zeros from the clear after reset. The initialization ends when the last fill line is admitted, and the patrol scrubber can start in that cycle. If a scrub correction merges into line 31 while a fill line still waits in a bank queue (behind a refresh, for example), that fill writes the scrubbed line's data instead of zeros. Ending the initialization only once the bank engine is idle after the last fill would close this.
 - A PHY whose read latency changes, for example after a training window, takes one read fault, and the reads outstanding at that moment return with the error flag.
-- A maintenance admission (patrol-scrub read or initialization fill) can enter a bank queue in the cycle in which the queues grant a row miss to that bank, so the miss is pushed behind it. The queues' tail rows do not see maintenance admissions either. Both cost performance only.
 - ``top_queue_scrub_meets_miss`` checks data only. The DFI does not show whether a row miss entered the bank queue behind a patrol-scrub line, so the test reports the ACTs per meeting and does not hold them to a limit.
 - The signature hash of the queues is not visible to the testbench, so the narrow-signature tests sweep every ordered choice of three or four rows and rely on two of any three rows sharing a one-bit signature. They do not know which of their sequences produced a refused push.
 - After a timing-set load every command waits for the longest of the new intervals once, which is safe but slower than restarting each interval on its own.
