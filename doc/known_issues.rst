@@ -25,13 +25,7 @@ Missed targets
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-
-   * - test
-     - reason
-   * - ``top_queue_dr16_cancel_narrow_sig``, ``top_queue_dr17_pick_coalesce_narrow_sig``, ``top_queue_sig_collision_narrow_sig``
-     - These tests run in the ``narrow_sig`` test build, which sets the queues' row-signature width to one bit so that rows collide. The build file ``dv/builds/narrow_sig.f`` and the ``ROW_SIG_W`` parameter of ``lbn_group`` come with the reworked transaction queues, so the harness cannot be built for them yet. The same tests pass in the default build, where no collision is forced.
+No test of ``dv/tests.list`` is known to fail.
 
 Weaknesses
 ----------
