@@ -584,9 +584,11 @@ module lbn_txq_core #(
   end
 
   // The grant settles late, so the limit is compared for each possible next
-  // count ahead of it.
-  assign drain_clear = !write_mode_q || read_grant;
-  assign drain_step = write_grant && write_turn && read_any_ready;
+  // count ahead of it. Clear and step are decoded from the scan results
+  // rather than from the grants, which carry the load of the grant registers.
+  assign drain_clear = !write_mode_q ||
+      (read_found && !mnt_txq_stop && !(write_turn && write_found));
+  assign drain_step = write_turn && write_found && !mnt_txq_stop && read_any_ready;
   assign drain_count_step = drain_count_q + DrainWidth'(1);
 
   always_comb begin

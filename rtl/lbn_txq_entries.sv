@@ -81,28 +81,39 @@ module lbn_txq_entries #(
 
   // entry flops, of which only valid is reset because it qualifies the rest
   logic    [    DEPTH-1:0] valid_q;
-  logic    [ KeyWidth-1:0] key_q         [DEPTH];
-  logic    [BankWidth-1:0] bank_q        [DEPTH];
-  logic    [    COL_W-1:0] col_q         [DEPTH];
+  logic    [ KeyWidth-1:0] key_q            [DEPTH];
+  logic    [BankWidth-1:0] bank_q           [DEPTH];
+  logic    [    COL_W-1:0] col_q            [DEPTH];
   logic    [    DEPTH-1:0] hit_q;
   logic    [    DEPTH-1:0] dep_valid_q;
-  logic    [    DEP_W-1:0] dep_index_q   [DEPTH];
+  logic    [    DEP_W-1:0] dep_index_q      [DEPTH];
   logic    [    DEPTH-1:0] fill_q;
   logic    [    DEPTH-1:0] full_q;
   logic    [    DEPTH-1:0] newest_q;
   logic    [    DEPTH-1:0] old_q;
   logic    [ AgeWidth-1:0] age_q;
   logic    [ AgeWidth-1:0] age_next;
+  logic                    age_reached_next;
   logic                    age_reached_q;
+  logic    [    DEPTH-1:0] ready_q;
 
   fields_t                 insert_fields;
   logic    [    DEPTH-1:0] insert_here;
   logic    [    DEPTH-1:0] pushing;
   logic    [    DEPTH-1:0] live;
   logic    [    DEPTH-1:0] waiting;
-  logic    [    DEPTH-1:0] ready;
-  logic    [NUM_BANKS-1:0] bank_onehot   [DEPTH];
+  logic    [    DEPTH-1:0] valid_next;
+  logic    [    DEPTH-1:0] fill_next;
+  logic    [    DEPTH-1:0] dep_valid_next;
+  logic    [    DEPTH-1:0] fill_kept;
+  logic    [    DEPTH-1:0] dep_valid_kept;
+  logic    [    DEPTH-1:0] waiting_next;
+  logic    [    DEPTH-1:0] old_next;
+  logic    [    DEPTH-1:0] ready_next;
+  logic    [NUM_BANKS-1:0] bank_onehot      [DEPTH];
   logic                    old_any;
+  logic                    old_any_next;
+  logic                    urgent_next;
 
   always_comb begin
     for (int unsigned index = 0; index < DEPTH; index++) begin
@@ -127,7 +138,10 @@ module lbn_txq_entries #(
     fields_t fields_q;
     logic    hit_enable;
     logic    hit_next;
+    logic    dep_clear_here;
     logic    dep_enable;
+
+    assign valid_next[entry] = insert_here[entry] || (valid_q[entry] && !pushing[entry]);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -175,11 +189,13 @@ module lbn_txq_entries #(
     end
 
     // dependency on a write entry
-    assign dep_enable = insert_here[entry] ||
-        (dep_clear_valid && dep_index_q[entry] == dep_clear_index);
+    assign dep_clear_here = dep_clear_valid && dep_index_q[entry] == dep_clear_index;
+    assign dep_enable = insert_here[entry] || dep_clear_here;
+    assign dep_valid_kept[entry] = dep_valid_q[entry] && !dep_clear_here;
+    assign dep_valid_next[entry] = insert_here[entry] ? insert_dep_valid : dep_valid_kept[entry];
 
     always_ff @(posedge clk) begin
-      if (dep_enable) dep_valid_q[entry] <= insert_here[entry] && insert_dep_valid;
+      if (dep_enable) dep_valid_q[entry] <= dep_valid_next[entry];
     end
   end
 
@@ -188,6 +204,7 @@ module lbn_txq_entries #(
     for (genvar entry = 0; entry < DEPTH; entry++) begin : g_write_entry
       logic fill_set_here;
       logic fill_done_here;
+      logic fill_enable;
       logic newest_clear_here;
 
       assign fill_set_here = fill_set_valid && fill_set_index == IndexWidth'(entry);
@@ -195,10 +212,12 @@ module lbn_txq_entries #(
       assign newest_clear_here = newest_clear_valid && newest_clear_index == IndexWidth'(entry);
 
       // a coalescing write wins over a fill finishing in the same cycle
+      assign fill_enable = insert_here[entry] || fill_set_here || fill_done_here;
+      assign fill_kept[entry] = fill_set_here || (fill_q[entry] && !fill_done_here);
+      assign fill_next[entry] = insert_here[entry] || fill_kept[entry];
+
       always_ff @(posedge clk) begin
-        if (insert_here[entry] || fill_set_here || fill_done_here) begin
-          fill_q[entry] <= insert_here[entry] || fill_set_here;
-        end
+        if (fill_enable) fill_q[entry] <= fill_next[entry];
       end
 
       always_ff @(posedge clk) begin
@@ -215,6 +234,8 @@ module lbn_txq_entries #(
     logic inputs_unused;
 
     assign fill_q = '0;
+    assign fill_next = '0;
+    assign fill_kept = '0;
     assign full_q = '0;
     assign newest_q = '1;
     assign inputs_unused = ^{
@@ -230,15 +251,18 @@ module lbn_txq_entries #(
 
   // age epoch: the entries waiting unblocked when it starts are old, and once
   // the epoch is older than age_max only old entries stay eligible
-  assign waiting = valid_q & ~fill_q & ~dep_valid_q;
-  assign old_any = |(old_q & waiting);
+  assign waiting  = valid_q & ~fill_q & ~dep_valid_q;
+  assign old_any  = |(old_q & waiting);
+
+  assign old_next = (old_any ? old_q : waiting) & valid_q & ~pushing;
 
   always_ff @(posedge clk) begin
-    old_q <= (old_any ? old_q : waiting) & ~pushing;
+    old_q <= old_next;
   end
 
   // the limit compare is registered from the next age, off the scan path
   assign age_next = !old_any ? '0 : age_q == AgeLast ? age_q : age_q + AgeWidth'(1);
+  assign age_reached_next = age_next >= age_max;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -246,19 +270,38 @@ module lbn_txq_entries #(
       age_reached_q <= 1'b0;
     end else begin
       age_q <= age_next;
-      age_reached_q <= age_next >= age_max;
+      age_reached_q <= age_reached_next;
     end
   end
 
   assign urgent = old_any && age_reached_q;
 
+  // The entry part of eligibility is registered from the next entry state,
+  // so the scan starts from flops. It matches the ready term of the current
+  // state in every cycle, and only the bank masks are applied after it.
+  assign waiting_next = valid_next & ~fill_next & ~dep_valid_next;
+
+  // An insert always lands on a free entry, which is not old, so the next
+  // epoch flag is taken from the entries already held. This keeps the late
+  // insert from the ingress off the epoch and urgency terms.
+  assign old_any_next = |(old_next & valid_q & ~fill_kept & ~dep_valid_kept);
+  assign urgent_next = old_any_next && age_reached_next;
+  assign ready_next = waiting_next & (old_next | {DEPTH{!urgent_next}});
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q <= '0;
+    end else begin
+      ready_q <= ready_next;
+    end
+  end
+
   // eligibility
-  assign ready = waiting & (old_q | {DEPTH{!urgent}});
-  assign any_ready = |ready;
+  assign any_ready = |ready_q;
 
   always_comb begin
     for (int unsigned index = 0; index < DEPTH; index++) begin
-      eligible[index] = ready[index] &&
+      eligible[index] = ready_q[index] &&
           (hit_q[index] ? hit_admit[bank_q[index]] : miss_admit[bank_q[index]]);
     end
   end
@@ -270,9 +313,9 @@ module lbn_txq_entries #(
     miss_ready = '0;
     for (int unsigned index = 0; index < DEPTH; index++) begin
       hit_ready = hit_ready |
-          (bank_onehot[index] & {NUM_BANKS{ready[index] && !grant_q[index] && hit_q[index]}});
+          (bank_onehot[index] & {NUM_BANKS{ready_q[index] && !grant_q[index] && hit_q[index]}});
       miss_ready = miss_ready |
-          (bank_onehot[index] & {NUM_BANKS{ready[index] && !grant_q[index] && !hit_q[index]}});
+          (bank_onehot[index] & {NUM_BANKS{ready_q[index] && !grant_q[index] && !hit_q[index]}});
     end
   end
 

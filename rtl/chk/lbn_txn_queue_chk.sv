@@ -38,6 +38,14 @@ module lbn_txn_queue_chk #(
     input logic [RqCountWidth-1:0] read_count,
     input logic [WqCountWidth-1:0] write_count,
 
+    input logic [    RQ_DEPTH-1:0] read_ready,
+    input logic [    WQ_DEPTH-1:0] write_ready,
+    input logic [    RQ_DEPTH-1:0] read_waiting,
+    input logic [    WQ_DEPTH-1:0] write_waiting,
+    input logic [    RQ_DEPTH-1:0] read_old,
+    input logic [    WQ_DEPTH-1:0] write_old,
+    input logic                    read_urgent,
+    input logic                    write_urgent,
     input logic [    RQ_DEPTH-1:0] read_pick_onehot,
     input logic [    WQ_DEPTH-1:0] write_pick_onehot,
     input logic                    read_grant,
@@ -268,6 +276,13 @@ module lbn_txn_queue_chk #(
   cov_write_queue_empty :
   cover property (write_valid == '0 && $past(write_valid != '0));
 
+  // registered entry readiness against the current entry state
+  a_read_ready_current :
+  assert property (read_ready == (read_waiting & (read_old | {RQ_DEPTH{!read_urgent}})));
+
+  a_write_ready_current :
+  assert property (write_ready == (write_waiting & (write_old | {WQ_DEPTH{!write_urgent}})));
+
   cov_drain_entry :
   cover property (!$past(write_mode) && write_mode);
 
@@ -317,6 +332,14 @@ bind lbn_txq_core lbn_txn_queue_chk #(
     .write_bank          (u_write_entries.bank_q),
     .read_count          (read_count_q),
     .write_count         (write_count_q),
+    .read_ready          (u_read_entries.ready_q),
+    .write_ready         (u_write_entries.ready_q),
+    .read_waiting        (u_read_entries.waiting),
+    .write_waiting       (u_write_entries.waiting),
+    .read_old            (u_read_entries.old_q),
+    .write_old           (u_write_entries.old_q),
+    .read_urgent         (u_read_entries.urgent),
+    .write_urgent        (u_write_entries.urgent),
     .read_pick_onehot    (read_pick_onehot),
     .write_pick_onehot   (write_pick_onehot),
     .read_grant          (read_grant),
