@@ -126,7 +126,7 @@ The channel must fit in 20,000 standard cells after synthesis with every feature
    * - transaction queues
      - recounted at two cells a flop: entry flops of bank, hit, age, dependency and status bits, read columns and signatures and write line addresses (about 3,300), tail rows, counters and grant registers (about 500), 64 lookup compares (about 1,250), per-entry eligibility, broadcast and per-bank summaries (about 2,200), dependency clear (about 550), two 32-entry scans (about 500), three row comparators (about 150), state updates and control (about 1,000), row, column and payload in the slot macro
      - 9,500
-     - 11,041
+     - 11,136
    * - bank engine, scheduler and timing
      - recounted at two cells per flop: 16 bank-queue entries of 32 bits (1,024), 24 bank timers of 8 or 10 bits and 8 channel timers, each with a slot bit, and the bank tRCD flags (700), bank state, request flops, age order, datapath starts and DFI command registers (540), about three gates per timer bit (900), queue reads and the row compare (500), picks, slot packing and control (1,300)
      - 5,000
@@ -163,11 +163,12 @@ The 64-slot memory (read entries in slots 0 to 31, write entries in 32 to 63) ho
 
 The queues have three row comparators of 16 bits: the guard at the push (the macro output against the granted bank's tail row) and two on the insert path (the new row against the tail row and against the row being pushed, selected by the push, which settles late). Per entry there are only the signature compare of the broadcast and the lookup compares: 21 bits for a write entry and 7 bits (bank, column and a 2-bit signature) for a read entry.
 
-Three choices keep the scan path, from the entry flops through eligibility and the scan to the slot-memory read address, short of the push decision and the macro:
+Four choices keep the scan path, from the entry flops through eligibility and the scan to the slot-memory read address, short of the push decision and the macro:
 
+* The entry part of eligibility (valid, no fill pending, no open dependency and the age rule) is registered in a ready vector of each queue, computed from the next entry state. The scan starts from these flops, and only the bank masks of the same cycle (the bank granted in the previous cycle, bank full, bank block and the row-hit admission) are applied after them. The vector equals the ready term of the current entry state in every cycle, which ``lbn_txn_queue_chk`` asserts. An insert always lands on a free entry, which is not old, so the next age epoch is taken from the entries already held and the insert from the ingress stays off the epoch and urgency terms.
 * The granted bank is registered one-hot at the grant, so the bank mask of the next scan comes from a flop. The binary bank pushed to the bank engine is encoded from it.
 * The per-bank summaries behind the admission rules and ``txq_bke_pend_*`` leave out the entry granted in the previous cycle, whatever the push decides, so they do not wait for the guard.
-* The comparisons of the age, drain and streak counters with their limits are registered, computed for each possible next count, so the settings and the late grant stay off the scan path without changing any decision.
+* The comparisons of the age, drain and streak counters with their limits are registered, computed for each possible next count, so the settings and the late grant stay off the scan path without changing any decision. The clear and the step of the drain count are decoded from the scan results rather than from the grants, which drive the grant registers.
 
 The signature width ``ROW_SIG_W`` trades entry flops and compare gates against false hits. A false hit costs one grant and leaves the entry to the miss rule, and it never admits a miss. The width was chosen by measurement of the two targets that depend on it. A width of 2 keeps both with margin and costs 0.7 points of random-read utilization against a width of 4, which is about 390 cells larger, so 2 is the default. The cell counts come from ``make synth TOP=lbn_txn_queue PARAMS="ROW_SIG_W=n"`` and the rest from a harness build with ``-GROW_SIG_W=n``, refresh on and seed 1.
 
@@ -206,17 +207,17 @@ The queues alone were synthesized for ASAP7 at the slow corner and 450 MHz (``ma
      - macros
      - worst setup slack
    * - default
-     - 11,041
-     - 1,892
+     - 11,136
+     - 1,955
      - 1
-     - +89.5 ps
+     - +39.6 ps
    * - ``GUARD_EN`` = 0 (``PARAMS="GUARD_EN=0"``)
-     - 10,063
-     - 1,852
+     - 9,755
+     - 1,915
      - 1
-     - +39.4 ps
+     - +78.9 ps
 
-Synthesized whole (``make synth TOP=lbn_group``, 303,248 cells), the group misses by 320.6 ps. The scan path to the slot-memory read address no longer leads. The worst path now runs from the registered grant bank through the tail-row select and the guard compare into the bank engine, which starts the ACT of an idle bank from the push in the same cycle and loads its tRCD timer from it. Comparing the pushed row with all eight tail rows and selecting the result by bank shortens this path for about the same area, but moved the ``GUARD_EN`` = 0 build of the queues alone to a small negative slack on the drain-count path, so it is not built in.
+The channel alone (``make synth TOP=lbn_channel``, 30,210 cells) meets the clock with 85.5 ps to spare, and its worst path runs from an entry's bank field through the bank masks and the scan to the slot-memory read address. Synthesized whole (``make synth TOP=lbn_group``, 248,553 cells), the group misses by 196.1 ps, and no scan path is among its worst paths. The worst path runs from the registered grant bank through the tail-row select and the guard compare to the push, which drives about 125 loads, into the bank engine, which starts the ACT of an idle bank from the push in the same cycle and loads its tRCD timer from it. The group result varies by well over 100 ps between runs of the same RTL, so a single run does not rank small changes. Comparing the pushed row with all eight tail rows and selecting the result by bank shortens this path for about the same area, but moved the ``GUARD_EN`` = 0 build of the queues alone to a small negative slack on the drain-count path, so it is not built in.
 
 The queues miss their line of 5,000 cells by about 6,000. The flops that the entries must keep come to 1,632 (about 3,300 cells at two cells a flop), and with the tail rows, counters and grant registers the queues hold about 1,900 flops. The rest is the logic that each of the 64 entries needs every cycle: the lookup compares, the bank-indexed eligibility, broadcast and tail-clear selects, the per-bank summaries and the dependency clear. The write line addresses and read signatures with their compares (about 2,500 cells) were counted with the ingress in the budget, but the port interface between the units keeps them in the queues, and the ingress line of 2,900 would not hold them beside its own 2,429 cells either. The front end (queues and ingress) therefore comes to about 13,500 cells against 7,900.
 
