@@ -110,49 +110,57 @@ The group broadcasts ``grp_chn_cfg`` and ``grp_chn_timing`` from its own flops, 
 Cell budget
 -----------
 
-The channel must fit in 20,000 standard cells after synthesis with every feature built in, RAM macros excluded. The count below is made bottom-up before the RTL, at about one cell per flop and one per two-input gate, and is followed by the synthesized figures (``make synth TOP=<unit>``, and ``make synth TOP=lbn_channel`` for the total). The channel misses the target by about a factor of two, see ``known_issues.rst``.
+The channel must fit in 20,000 standard cells after synthesis with every feature built in, RAM macros excluded. Each unit has a budget line, and each was recounted bottom-up at two cells per flop before its RTL was changed. The synthesized figures come from ``make synth TOP=<unit>`` and, for the total, ``make synth TOP=lbn_channel``, which optimizes across the unit borders. The channel misses the target (see ``known_issues.rst``).
 
 .. list-table::
    :header-rows: 1
 
    * - unit
      - contents counted
-     - estimate
+     - budget
+     - count
      - synthesized
    * - ingress and hazard
      - request register, 32-line free list, 64-bit tag vector, two-bit pin counts (a fourth linked read waits at the ingress), write-response FIFO, credits, decision
-     - 900
+     - 2,900
+     - 900 (first count, one cell a flop)
      - 2,429
    * - transaction queues
      - recounted at two cells a flop: entry flops of bank, hit, age, dependency and status bits, read columns and signatures and write line addresses (about 3,300), tail rows, counters and grant registers (about 500), 64 lookup compares (about 1,250), per-entry eligibility, broadcast and per-bank summaries (about 2,200), dependency clear (about 550), two 32-entry scans (about 500), three row comparators (about 150), state updates and control (about 1,000), row, column and payload in the slot macro
+     - 5,000
      - 9,500
      - 11,136
    * - bank engine, scheduler and timing
      - recounted at two cells per flop: 16 bank-queue entries of 32 bits (1,024), 24 bank timers of 8 or 10 bits and 8 channel timers, each with a slot bit, and the bank tRCD flags (700), bank state, request flops, age order, datapath starts and DFI command registers (540), about three gates per timer bit (900), queue reads and the row compare (500), picks, slot packing and control (1,300)
+     - 4,000
      - 5,000
-     - 5,276
+     - 5,289
    * - refresh, RFM, power, init
      - 250 flops (eight 5-bit debts, eight 8-bit activation counts, 13-bit interval counter, 25 request flops, idle and residency timers, fill address), eight saturating subtractors and 16 threshold compares (about 550), debt steps and compares (about 300), interval scaling (about 150), power and init state machines (about 450)
+     - 1,400
      - 1,950
-     - 2,037
+     - 2,076
    * - datapath (codec, buffers' control, read return, scrubber, DFI data)
      - recounted without the DFI registers and the zero gating: eight encoders (about 740) and eight decoders with correction (about 2,760), write-buffer write-port mux (576), read-buffer write mux for the copies (576), mask and poison write registers (160), issued-read and completion FIFO control, window checks, announcements of arriving beats, drain and read-enable schedules and scrubber (about 1,400)
+     - 5,300
      - 6,210
-     - 6,517
+     - 6,528
    * - channel registers and counters
      - 430 flops (upper 28 bits of nine counters behind clock gates, their 4-bit and 10-bit lower parts, carry and service state, ECC and protocol logs, interrupt status, read word), one shared 28-bit incrementer with its 9-way multiplexer (about 180), lower-part adders and clears (about 110), read multiplexer of 18 words (about 250), logs and interrupts (about 100)
+     - 1,200
      - 1,490
-     - 1,390
+     - 1,396
    * - channel total
      -
-     - 21,700
-     - 39,262
+     - 20,000
+     - 25,050
+     - 28,202
 
 The maintenance and register rows are recounted at two cells per flop. Both units stay over their lines of 1,400 and 1,200 cells. The registers hold 294 counter flops (588 cells) at the widths that the specification needs, and the activation and debt counters of the eight banks alone take about 1,000 cells.
 
-The bank engine, scheduler and timing engine miss their line of 4,000 cells. ``make synth TOP=lbn_bank_engine`` gives 5,276 cells, 1,120 of them registers, with 130 ps of setup slack at 450 MHz. The timers are down to three a bank, and most of the remaining cells are in the bank-queue entries, their reads and the picks. A narrower entry needs its row, tag and link to come from the transaction queues' slot memory at the line start.
+The bank engine, scheduler and timing engine miss their line of 4,000 cells (``make synth TOP=lbn_bank_engine``, about 1,120 registers). The timers are down to three a bank, and most of the remaining cells are in the bank-queue entries, their reads and the picks. A narrower entry needs its row, tag and link to come from the transaction queues' slot memory at the line start.
 
-The first count is over the target. Savings are applied in this order until the count fits with margin: sharing one row comparator per entry between the line compare and the tail-row broadcast on alternate cycles, binary bank codes in every entry, one set of check-bit trees shared by the encoder and the syndrome generator (about 1,100), and 32-bit counters in place of 48-bit ones.
+The transaction queues take the largest share. Their entry flops alone (bank, hit, age, dependency and status bits, the read columns and signatures, and the write line addresses that the exact lookup needs) come to about 3,300 cells, so the queue budget of 5,000 cannot hold them together with the 64 lookup compares and the per-entry eligibility. The datapath is over its line by its eight encoders and eight decoders (about 3,500 cells) and the two 512-bit write multiplexers. Savings not taken: one set of check-bit trees shared by the encoder and the syndrome generator (about 700 cells), which needs the drain's RAM read and a read beat's arrival never to fall in the same cycle, and bank-queue entries without row, tag and link, which needs the line start to read them from the queues' slot memory.
 
 Transaction queue implementation
 --------------------------------
