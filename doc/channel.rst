@@ -225,7 +225,7 @@ The queues alone were synthesized for ASAP7 at the slow corner and 450 MHz (``ma
      - 1
      - +78.9 ps
 
-The channel alone (``make synth TOP=lbn_channel``, 30,210 cells) meets the clock with 85.5 ps to spare, and its worst path runs from an entry's bank field through the bank masks and the scan to the slot-memory read address. Synthesized whole (``make synth TOP=lbn_group``, 248,553 cells), the group misses by 196.1 ps, and no scan path is among its worst paths. The worst path runs from the registered grant bank through the tail-row select and the guard compare to the push, which drives about 125 loads, into the bank engine, which starts the ACT of an idle bank from the push in the same cycle and loads its tRCD timer from it. The group result varies by well over 100 ps between runs of the same RTL, so a single run does not rank small changes. Comparing the pushed row with all eight tail rows and selecting the result by bank shortens this path for about the same area, but moved the ``GUARD_EN`` = 0 build of the queues alone to a small negative slack on the drain-count path, so it is not built in.
+The channel alone (``make synth TOP=lbn_channel``, 28,202 cells) meets the clock with 68.4 ps to spare. Synthesized whole (``make synth TOP=lbn_group``, 228,813 cells), the group misses by 163.5 ps, and no scan path is among its worst paths. The worst paths run from the registered grant bank through the tail-row select and the guard compare to the push, which drives about 125 loads, into the ingress credit count and into the bank engine, which starts the ACT of an idle bank from the push in the same cycle and loads its tRCD timer from it. The synthesis tool's own layout estimate, which counts the buffer trees that placement builds, calls the clock met with 44 ps to spare, but the reported path slack is the figure of record until the layout is run. The group result varies by well over 100 ps between runs of the same RTL, so a single run does not rank small changes. Comparing the pushed row with all eight tail rows and selecting the result by bank shortens this path for about the same area, but moved the ``GUARD_EN`` = 0 build of the queues alone to a small negative slack on the drain-count path, so it is not built in.
 
 The queues miss their line of 5,000 cells by about 6,000. The flops that the entries must keep come to 1,632 (about 3,300 cells at two cells a flop), and with the tail rows, counters and grant registers the queues hold about 1,900 flops. The rest is the logic that each of the 64 entries needs every cycle: the lookup compares, the bank-indexed eligibility, broadcast and tail-clear selects, the per-bank summaries and the dependency clear. The write line addresses and read signatures with their compares (about 2,500 cells) were counted with the ingress in the budget, but the port interface between the units keeps them in the queues, and the ingress line of 2,900 would not hold them beside its own 2,429 cells either. The front end (queues and ingress) therefore comes to about 13,500 cells against 7,900.
 
