@@ -14,13 +14,13 @@ Missed targets
      - make target
      - reason
    * - at most 20,000 cells per channel with every feature built in, macros excluded
-     - 38,543 cells
+     - 28,202 cells
      - ``make synth TOP=lbn_channel``
-     - The units are over their budget lines (queues 13,895, datapath 12,050, bank engine 7,495, ingress 2,429, maintenance 2,037, channel registers 1,390 when synthesized alone). The savings listed in ``channel.rst`` are only partly applied.
-   * - 450 MHz on ASAP7 at the slow corner
-     - worst setup slack -366.1 ps for the group, +15.1 ps for the channel alone
-     - ``make synth TOP=lbn_group``, ``make synth TOP=lbn_channel``
-     - The channel alone meets the clock, with its worst path inside the transaction queues from an entry valid flop through the scan to the slot-memory read address. The ``GUARD_EN`` = 0 build of the queues alone misses by 23.7 ps on the bank-block path. Synthesized whole (``make synth TOP=lbn_group``, 325,202 cells, before the maintenance requests were registered) the group misses by 366.1 ps on the queues' registered grant through the bank mask, eligibility and write scan into the slot-memory read address.
+     - Every unit but the ingress is over its budget line when synthesized alone: transaction queues 11,136 against 5,000, datapath 6,528 against 5,300, bank engine 5,289 against 4,000, maintenance 2,076 against 1,400, channel registers 1,396 against 1,200. The queues' entry flops alone need about 3,300 cells. Two area passes were made on each unit, and the savings not taken are listed in ``channel.rst``.
+   * - 450 MHz on ASAP7 at the slow corner, for the group
+     - worst setup slack -163.5 ps (228,813 cells)
+     - ``make synth TOP=lbn_group``
+     - The channel alone meets the clock with 68.4 ps to spare (``make synth TOP=lbn_channel``), and so do the queues alone in both guard builds. In the group the worst paths run from the queues' registered grant bank through the guard compare to the push, which steers the ingress credit count and the bank engine's same-cycle ACT of an idle bank. The group figure moves by over 100 ps between runs of the same RTL.
 
 Failing tests
 -------------
@@ -31,10 +31,12 @@ Weaknesses
 ----------
 
 - At an ``rd_timeout`` above 0, the first read line after reset or after a read fault recovery is measured against the whole return window. If beat 0 of that line is lost while another line follows directly, the stream is taken as one cycle late and its lines return with wrong data and no error flag until the stream ends. Every later line must keep the measured offset exactly, so a beat lost there is found at once. With ``rd_timeout`` at 0 no line is exposed.
-- The datapath synthesizes to 6,517 cells against its line of 5,300 (``make synth TOP=lbn_datapath``). The eight encoders and decoders count about 3,500 cells and the write-port and read-buffer write muxes about 1,150. Sharing the check-bit trees between the encoder and the syndrome generator needs the drain's RAM read and a read beat's arrival never to fall in the same cycle, which the column scheduler does not guarantee (a WR started 7 to 9 cycles after a RD at the default timing does it).
 - A PHY whose read latency changes, for example after a training window, takes one read fault, and the reads outstanding at that moment return with the error flag.
 - ``top_queue_scrub_meets_miss`` checks data only. The DFI does not show whether a row miss entered the bank queue behind a patrol-scrub line, so the test reports the ACTs per meeting and does not hold them to a limit.
 - The signature hash of the queues is not visible to the testbench, so the narrow-signature tests sweep every ordered choice of three or four rows and rely on two of any three rows sharing a one-bit signature. They do not know which of their sequences produced a refused push.
+- A maintenance admission into an empty bank queue drops that bank's tail row in the queues, because its row is not known there. A push right after a patrol-scrub or fill line is then treated as a miss even where it hits the open row. This costs performance only.
+- ``txq_bke_pend_hit`` and ``txq_bke_pend_miss`` are taken from the ready entries of both queues and leave out the entry granted in the previous cycle, so the auto-precharge hint can lag the queues by one cycle. It changes performance only.
+- The ``GUARD_EN`` = 0 build of the queues alone meets the clock with under 80 ps to spare, and the group result varies by more than that between runs.
 - After a timing-set load every command waits for the longest of the new intervals once, which is safe but slower than restarting each interval on its own.
 - A bank's refresh is pulled in (marked urgent) once its activation count reaches ``rfm_ref_decrement``, so that the random-read load issues no RFMpb. The bound checker allows this, and the specification states it.
 - The closed-bank latency test leaves out samples in which a refresh or RFM falls between the request and the data. A read to a bank in the middle of a pulled-in refresh waits up to 148 cycles.
