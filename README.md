@@ -1,6 +1,6 @@
 # Leoben-MC
 
-Leoben-MC is an eight-channel DRAM memory-controller group for fine-grained 3D-stacked DRAM, written in SystemVerilog. Each channel drives one DRAM channel of 32 DQ plus ECC, eight banks and 512 B rows at 28.8 GB/s through a DFI-style PHY interface at a 1:2 clock ratio. The channel follows the minimally sorting controller of *PARE: A Power and Area-Efficient Memory Controller for High-Bandwidth DRAM* (sections V and VI): shallow read and write queues that compare only bank and line addresses, a round-robin scan that advances on a grant, eight two-entry bank queues and a row-hit guard.
+Leoben-MC is an eight-channel DRAM memory-controller group for fine-grained 3D-stacked DRAM, written in SystemVerilog. Each channel drives one DRAM channel of 32 DQ plus ECC, eight banks and 512 B rows at 28.8 GB/s through a DFI-style PHY interface at a 1:2 clock ratio. The channel follows the minimally sorting controller of *PARE: A Power and Area-Efficient Memory Controller for High-Bandwidth DRAM* (sections V and VI): 32-entry read and write queues whose entries hold only the bank ID and status bits, a round-robin scan that advances on a grant, eight two-entry bank queues and a row-hit guard decided exactly at the push into a bank queue.
 
 ```
             APB (pclk)                     pwr_req, pwr_state, irq
@@ -31,13 +31,13 @@ Leoben-MC is an eight-channel DRAM memory-controller group for fine-grained 3D-s
 - Eight channels with shared, broadcast control and two shadowed timing sets applied through a quiesce.
 - Upstream port per channel: valid-ready requests with credits (32 read, 31 write), 128 B lines, 6-bit tags, 512-bit write beats with byte masks, out-of-order read return by tag, write responses.
 - Read-after-write forwarding and merge under the byte mask, write coalescing, write-after-write and write-after-read ordering (model-checked in Murphi).
-- Grant-advanced round-robin scan, row-hit guard with a streak limit, write drain between watermarks with an age timer and a drain-length limit.
+- Grant-advanced round-robin scan, predicted row-hit bits from a short row signature, row-hit guard decided by one row compare at the push, a streak limit, write drain between watermarks with an age timer and a drain-length limit.
 - Bank engine with open-page policy, idle-close timer and auto-precharge, lines split into four column commands, two command slots per cycle on each bus.
 - Per-bank refresh with postpone and pull-in, all-bank fallback, temperature rate, refresh management (RFM).
-- Hsiao (72,64) SEC-DED with read-modify-write for partial writes, poison, patrol scrubber, read-fault recovery.
+- Hsiao (72,64) SEC-DED with read-modify-write for partial writes, poison, patrol scrubber with a software-set patrol address, read-fault recovery with an exact read-data window.
 - Power-down, self-refresh, PHY training windows and timing-set updates through one quiesce sequence.
 - Initialization sequencer with mode-register writes and an ECC fill of the array.
-- Build options `ECC_EN`, `GUARD_EN`, `RFM_EN`, `COUNTERS_EN` (parameters of `lbn_group`).
+- Build options `ECC_EN`, `GUARD_EN`, `RFM_EN`, `COUNTERS_EN` (parameters of `lbn_group`), and `ROW_SIG_W`, the width of the queues' row signature (default 2).
 
 ## Layout
 
@@ -59,7 +59,7 @@ The test command:
 make lint elab test
 ```
 
-`make lint` runs Verilator `-Wall` and slang on the five builds, `make elab` runs the synthesis tool's elaboration check on them, and `make test` runs every test in `dv/tests.list` and ends with a line `N passed, N failed`. Tests listed in `dv/known_fail.list` are reported but do not fail the target. CI (`.ci/run`) runs the test command, then `make formal` and `make mutants`. Further targets: `make formal` (SymbiYosys), `make model` (Murphi, outside CI), `make synth TOP=<module>`, `make coverage`, `make mutants`. The tools and their versions are listed in `tools/README.rst`.
+`make lint` runs Verilator `-Wall` and slang on the five builds, `make elab` runs the synthesis tool's elaboration check on them, and `make test` runs every test in `dv/tests.list` and ends with a line `N passed, N failed`. Tests listed in `dv/known_fail.list` are reported but do not fail the target. CI (`.ci/run`) runs the test command, then `make coverage`, `make formal` and `make mutants`. Further targets: `make coverage` (line and branch coverage of the test runs and the test plan's cover points), `make formal` (SymbiYosys), `make model` (Murphi, outside CI), `make synth TOP=<module>`, `make mutants`. The tools and their versions are listed in `tools/README.rst`.
 
 ## Measured results
 
@@ -67,13 +67,15 @@ Measured in this tree with refresh on at the default rate and the default timing
 
 | target | required | measured | measured by |
 | --- | --- | --- | --- |
-| data-bus utilization, full-row streaming reads over all banks | at least 88% | 96.0% | `top_perf_streaming` |
-| data-bus utilization, uniform random 128 B reads | at least 60% | 69.5% | `top_perf_gups` |
-| SPMV-like bytes per activate against full-window FR-FCFS | at least 95% | 100.1% | `top_perf_spmv` |
+| data-bus utilization, full-row streaming reads over all banks | at least 88% | 96.2% | `top_perf_streaming` |
+| data-bus utilization, uniform random 128 B reads | at least 60% | 67.9% | `top_perf_gups` |
+| SPMV-like bytes per activate against full-window FR-FCFS | at least 95% | 99.6% | `top_perf_spmv` |
 | unloaded closed-bank read, first data beat after tRCD + RL | at most 10 cycles | 10 cycles (25 from the request) | `top_perf_latency` |
-| cells per channel, every feature built in, macros excluded | at most 20,000 | 39,262 (missed) | `make synth TOP=lbn_channel` |
-| controller clock on ASAP7, slow corner | 450 MHz | worst setup slack -227.8 ps (missed) | `make synth TOP=lbn_channel` |
+| cells per channel, every feature built in, macros excluded | at most 20,000 | 28,202 (missed) | `make synth TOP=lbn_channel` |
+| controller clock on ASAP7, slow corner, one channel | 450 MHz | worst setup slack +68.4 ps | `make synth TOP=lbn_channel` |
+| controller clock on ASAP7, slow corner, whole group | 450 MHz | worst setup slack -163.5 ps (missed) | `make synth TOP=lbn_group` |
+| line and branch coverage of the RTL over the test runs | at least 90% each | LINES | `make coverage` |
 
-Formal proofs of the transaction queues at four entries and two banks pass unbounded (`make formal`), and both Murphi models of the ordering rules finish without error (`make model`). Place and route (`make pnr`) is not provided yet.
+Formal proofs of the transaction queues at four entries and two banks pass unbounded (`make formal`), both Murphi models of the ordering rules finish without error (`make model`), and the 30 mutants of `dv/mutants/table.tsv` are killed, proved equivalent or waived with a reason (`make mutants`). Place and route (`make pnr`) is not provided yet.
 
 Known issues, missed targets and features not yet complete are listed in `doc/known_issues.rst`.
