@@ -84,11 +84,11 @@ module lbn_bank_engine
     result.col = entry.addr.col;
     result.same_row = same_row;
     case (entry.kind)
-      TXN_READ: result.info = {entry.tag, entry.link_valid, entry.link_idx};
+      TXN_READ:  result.info = {entry.tag, entry.link_valid, entry.link_idx};
       TXN_WRITE: result.info = InfoWidth'({OTHER_WRITE, entry.wr_line});
-      TXN_RMW: result.info = InfoWidth'({OTHER_RMW, entry.wr_line});
+      TXN_RMW:   result.info = InfoWidth'({OTHER_RMW, entry.wr_line});
       TXN_SCRUB: result.info = InfoWidth'({OTHER_SCRUB, wbidx_t'(0)});
-      default: result.info = InfoWidth'({OTHER_FILL, wbidx_t'(0)});
+      default:   result.info = InfoWidth'({OTHER_FILL, wbidx_t'(0)});
     endcase
     return result;
   endfunction

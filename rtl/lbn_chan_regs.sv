@@ -4,24 +4,24 @@ module lbn_chan_regs
     parameter bit ECC_EN = 1'b1,
     parameter bit COUNTERS_EN = 1'b1
 ) (
-    input  logic                        clk,
-    input  logic                        rst_n,
+    input  logic                         clk,
+    input  logic                         rst_n,
     // some event fields are left unread in builds without ECC or counters
     /* verilator lint_off UNUSEDSIGNAL */
-    input  chan_evt_t                   chn_crg_evt,
+    input  chan_evt_t                    chn_crg_evt,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                        grp_chn_reg_valid,
-    input  logic                        grp_chn_reg_write,
+    input  logic                         grp_chn_reg_valid,
+    input  logic                         grp_chn_reg_write,
     // byte-offset bits and unused write-data bits are ignored
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic      [CREG_ADDR_W-1:0] grp_chn_reg_addr,
-    input  logic      [ APB_DATA_W-1:0] grp_chn_reg_wdata,
+    input  logic       [CREG_ADDR_W-1:0] grp_chn_reg_addr,
+    input  logic       [ APB_DATA_W-1:0] grp_chn_reg_wdata,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic      [ APB_DATA_W-1:0] chn_grp_reg_rdata,
-    output logic                        chn_grp_irq,
-    output logic                        crg_dp_scrub_load,
-    output line_addr_t                  crg_dp_scrub_addr,
-    input  line_addr_t                  dp_crg_scrub_next
+    output logic       [ APB_DATA_W-1:0] chn_grp_reg_rdata,
+    output logic                         chn_grp_irq,
+    output logic                         crg_dp_scrub_load,
+    output line_addr_t                   crg_dp_scrub_addr,
+    input  line_addr_t                   dp_crg_scrub_next
 );
 
   localparam int unsigned IrqW = 5;
@@ -227,24 +227,24 @@ module lbn_chan_regs
       logic [OccW-1:0] occ;
     } count_evt_t;
 
-    count_evt_t                                  evt_q;
-    logic                                        enable_q;
-    logic                                        clear_q;
-    logic                                        step;
-    logic       [   OccIndex-1:0]                event_bits;
-    logic       [   OccIndex-1:0][     LowW-1:0] low_q;
-    logic       [    OccLowW-1:0]                occ_low_q;
-    logic       [      OccLowW:0]                occ_low_sum;
-    logic       [NumCounters-1:0]                wrap;
-    logic       [NumCounters-1:0]                pending_q;
-    logic       [NumCounters-1:0][    HighW-1:0] high_q;
-    logic       [     IndexW-1:0]                service_q;
-    logic       [     IndexW-1:0]                read_index_q;
-    logic                                        read_cycle_q;
-    logic       [     IndexW-1:0]                shared_index;
-    logic       [      HighW-1:0]                shared_sum;
-    logic                                        serve;
-    logic       [NumCounters-1:0]                high_load;
+    count_evt_t                              evt_q;
+    logic                                    enable_q;
+    logic                                    clear_q;
+    logic                                    step;
+    logic       [   OccIndex-1:0]            event_bits;
+    logic       [   OccIndex-1:0][ LowW-1:0] low_q;
+    logic       [    OccLowW-1:0]            occ_low_q;
+    logic       [      OccLowW:0]            occ_low_sum;
+    logic       [NumCounters-1:0]            wrap;
+    logic       [NumCounters-1:0]            pending_q;
+    logic       [NumCounters-1:0][HighW-1:0] high_q;
+    logic       [     IndexW-1:0]            service_q;
+    logic       [     IndexW-1:0]            read_index_q;
+    logic                                    read_cycle_q;
+    logic       [     IndexW-1:0]            shared_index;
+    logic       [      HighW-1:0]            shared_sum;
+    logic                                    serve;
+    logic       [NumCounters-1:0]            high_load;
 
     assign step = enable_q && !clear_q;
 

@@ -56,135 +56,135 @@ module lbn_channel
     input  temp_rate_e dfi_temp_rate,
 
     // group settings and handshakes
-    input  timing_t    grp_chn_timing,
-    input  ctrl_cfg_t  grp_chn_cfg,
-    input  logic [16:0] grp_chn_fill_rows,
-    input  logic       grp_chn_tset_req,
-    output logic       chn_grp_tset_ack,
-    input  logic       grp_chn_tset_load,
-    input  pwr_state_e grp_chn_pwr_req,
-    output pwr_state_e chn_grp_pwr_state,
+    input  timing_t           grp_chn_timing,
+    input  ctrl_cfg_t         grp_chn_cfg,
+    input  logic       [16:0] grp_chn_fill_rows,
+    input  logic              grp_chn_tset_req,
+    output logic              chn_grp_tset_ack,
+    input  logic              grp_chn_tset_load,
+    input  pwr_state_e        grp_chn_pwr_req,
+    output pwr_state_e        chn_grp_pwr_state,
 
     // channel register window
     input  logic                   grp_chn_reg_valid,
     input  logic                   grp_chn_reg_write,
     input  logic [CREG_ADDR_W-1:0] grp_chn_reg_addr,
-    input  logic [APB_DATA_W-1:0]  grp_chn_reg_wdata,
-    output logic [APB_DATA_W-1:0]  chn_grp_reg_rdata,
+    input  logic [ APB_DATA_W-1:0] grp_chn_reg_wdata,
+    output logic [ APB_DATA_W-1:0] chn_grp_reg_rdata,
     output logic                   chn_grp_irq
 );
 
   // ingress outputs
-  line_addr_t ing_txq_lookup_s1;
-  logic       ing_txq_ins_valid_s1;
-  txq_ins_t   ing_txq_ins_s1;
-  logic       ing_txq_fill_set_valid;
-  wbidx_t     ing_txq_fill_set_idx;
-  logic       ing_txq_fill_done_valid;
-  wbidx_t     ing_txq_fill_done_idx;
-  logic       ing_txq_fill_done_full;
-  logic       ing_dp_wr_valid;
-  wbidx_t     ing_dp_wr_line;
-  logic       ing_dp_wr_beat;
-  beat_t      ing_dp_wr_data;
-  bmask_t     ing_dp_wr_mask;
-  logic       ing_dp_wr_merge;
-  logic       ing_dp_fwd_valid;
-  rd_done_t   ing_dp_fwd;
-  logic       ing_dp_scrub_ready;
-  logic       ing_mnt_busy;
-  logic       ing_crg_proto_err;
-  tag_t       ing_crg_proto_tag;
+  line_addr_t                 ing_txq_lookup_s1;
+  logic                       ing_txq_ins_valid_s1;
+  txq_ins_t                   ing_txq_ins_s1;
+  logic                       ing_txq_fill_set_valid;
+  wbidx_t                     ing_txq_fill_set_idx;
+  logic                       ing_txq_fill_done_valid;
+  wbidx_t                     ing_txq_fill_done_idx;
+  logic                       ing_txq_fill_done_full;
+  logic                       ing_dp_wr_valid;
+  wbidx_t                     ing_dp_wr_line;
+  logic                       ing_dp_wr_beat;
+  beat_t                      ing_dp_wr_data;
+  bmask_t                     ing_dp_wr_mask;
+  logic                       ing_dp_wr_merge;
+  logic                       ing_dp_fwd_valid;
+  rd_done_t                   ing_dp_fwd;
+  logic                       ing_dp_scrub_ready;
+  logic                       ing_mnt_busy;
+  logic                       ing_crg_proto_err;
+  tag_t                       ing_crg_proto_tag;
 
   // transaction queue outputs
-  logic [RQ_DEPTH-1:0] txq_ing_rd_match_s1;
-  logic [WQ_DEPTH-1:0] txq_ing_wr_match_s1;
-  logic                txq_ing_wr_dep_valid_s1;
-  wbidx_t              txq_ing_wr_dep_idx_s1;
-  logic                txq_ing_wr_full_s1;
-  logic                txq_ing_rd_space;
-  logic                txq_ing_rd_free;
-  logic                txq_bke_push_valid;
-  bq_entry_t           txq_bke_push;
-  logic [NUM_BANKS-1:0] txq_bke_pend_hit;
-  logic [NUM_BANKS-1:0] txq_bke_pend_miss;
-  logic [5:0]          txq_crg_rq_count;
-  logic [5:0]          txq_crg_wq_count;
-  logic                txq_mnt_empty;
+  logic       [ RQ_DEPTH-1:0] txq_ing_rd_match_s1;
+  logic       [ WQ_DEPTH-1:0] txq_ing_wr_match_s1;
+  logic                       txq_ing_wr_dep_valid_s1;
+  wbidx_t                     txq_ing_wr_dep_idx_s1;
+  logic                       txq_ing_wr_full_s1;
+  logic                       txq_ing_rd_space;
+  logic                       txq_ing_rd_free;
+  logic                       txq_bke_push_valid;
+  bq_entry_t                  txq_bke_push;
+  logic       [NUM_BANKS-1:0] txq_bke_pend_hit;
+  logic       [NUM_BANKS-1:0] txq_bke_pend_miss;
+  logic       [          5:0] txq_crg_rq_count;
+  logic       [          5:0] txq_crg_wq_count;
+  logic                       txq_mnt_empty;
 
   // bank engine outputs
-  logic [NUM_BANKS-1:0] bke_txq_bank_empty;
-  logic [NUM_BANKS-1:0] bke_txq_bank_full;
-  logic [NUM_BANKS-1:0] bke_txq_tail_clear;
-  logic [NUM_BANKS-1:0] bke_txq_bank_block;
-  logic                 bke_dp_wr_start_valid;
-  wbidx_t               bke_dp_wr_start_line;
-  logic                 bke_dp_wr_start_zero;
-  logic                 bke_dp_rd_start_valid;
-  rd_issue_t            bke_dp_rd_start;
-  logic                 bke_mnt_adm_ready;
-  logic                 bke_mnt_cmd_ready;
-  logic                 bke_mnt_refpb_done;
-  bank_t                bke_mnt_refpb_bank;
-  logic                 bke_mnt_refab_done;
-  logic                 bke_mnt_rfm_done;
-  bank_t                bke_mnt_rfm_bank;
-  logic                 bke_mnt_act;
-  bank_t                bke_mnt_act_bank;
-  logic                 bke_mnt_idle;
-  logic [NUM_BANKS-1:0] bke_mnt_bank_qempty;
-  logic [NUM_BANKS-1:0] bke_mnt_bank_open;
-  logic                 bke_crg_act;
-  logic                 bke_crg_rd_line;
-  logic                 bke_crg_wr_line;
+  logic       [NUM_BANKS-1:0] bke_txq_bank_empty;
+  logic       [NUM_BANKS-1:0] bke_txq_bank_full;
+  logic       [NUM_BANKS-1:0] bke_txq_tail_clear;
+  logic       [NUM_BANKS-1:0] bke_txq_bank_block;
+  logic                       bke_dp_wr_start_valid;
+  wbidx_t                     bke_dp_wr_start_line;
+  logic                       bke_dp_wr_start_zero;
+  logic                       bke_dp_rd_start_valid;
+  rd_issue_t                  bke_dp_rd_start;
+  logic                       bke_mnt_adm_ready;
+  logic                       bke_mnt_cmd_ready;
+  logic                       bke_mnt_refpb_done;
+  bank_t                      bke_mnt_refpb_bank;
+  logic                       bke_mnt_refab_done;
+  logic                       bke_mnt_rfm_done;
+  bank_t                      bke_mnt_rfm_bank;
+  logic                       bke_mnt_act;
+  bank_t                      bke_mnt_act_bank;
+  logic                       bke_mnt_idle;
+  logic       [NUM_BANKS-1:0] bke_mnt_bank_qempty;
+  logic       [NUM_BANKS-1:0] bke_mnt_bank_open;
+  logic                       bke_crg_act;
+  logic                       bke_crg_rd_line;
+  logic                       bke_crg_wr_line;
 
   // datapath outputs
-  logic       dp_ing_wr_ready;
-  logic       dp_ing_fwd_ready;
-  logic       dp_ing_tag_free_valid;
-  tag_t       dp_ing_tag_free;
-  logic       dp_ing_unpin_valid;
-  wbidx_t     dp_ing_unpin_line;
-  logic       dp_ing_drained_valid;
-  wbidx_t     dp_ing_drained_line;
-  logic       dp_ing_scrub_valid;
-  line_addr_t dp_ing_scrub_addr;
-  logic       dp_bke_rmw_done_valid;
-  bank_t      dp_bke_rmw_done_bank;
-  logic       dp_bke_rd_block;
-  logic       dp_mnt_scrub_valid;
-  line_addr_t dp_mnt_scrub_addr;
-  logic       dp_mnt_busy;
-  logic       dp_crg_ecc_sbe;
-  logic       dp_crg_ecc_dbe;
-  line_addr_t dp_crg_ecc_addr;
-  logic       dp_crg_scrub_fix;
-  logic       dp_crg_rd_fault;
-  logic       dp_crg_rd_beat;
-  logic       dp_crg_wr_beat;
-  line_addr_t dp_crg_scrub_next;
+  logic                       dp_ing_wr_ready;
+  logic                       dp_ing_fwd_ready;
+  logic                       dp_ing_tag_free_valid;
+  tag_t                       dp_ing_tag_free;
+  logic                       dp_ing_unpin_valid;
+  wbidx_t                     dp_ing_unpin_line;
+  logic                       dp_ing_drained_valid;
+  wbidx_t                     dp_ing_drained_line;
+  logic                       dp_ing_scrub_valid;
+  line_addr_t                 dp_ing_scrub_addr;
+  logic                       dp_bke_rmw_done_valid;
+  bank_t                      dp_bke_rmw_done_bank;
+  logic                       dp_bke_rd_block;
+  logic                       dp_mnt_scrub_valid;
+  line_addr_t                 dp_mnt_scrub_addr;
+  logic                       dp_mnt_busy;
+  logic                       dp_crg_ecc_sbe;
+  logic                       dp_crg_ecc_dbe;
+  line_addr_t                 dp_crg_ecc_addr;
+  logic                       dp_crg_scrub_fix;
+  logic                       dp_crg_rd_fault;
+  logic                       dp_crg_rd_beat;
+  logic                       dp_crg_wr_beat;
+  line_addr_t                 dp_crg_scrub_next;
 
   // channel register outputs
-  logic       crg_dp_scrub_load;
-  line_addr_t crg_dp_scrub_addr;
+  logic                       crg_dp_scrub_load;
+  line_addr_t                 crg_dp_scrub_addr;
 
   // maintenance outputs
-  logic                 mnt_ing_busy;
-  logic                 mnt_txq_stop;
-  logic                 mnt_dp_scrub_ready;
-  logic                 mnt_dp_scrub_hold;
-  logic                 mnt_bke_adm_valid;
-  bq_entry_t            mnt_bke_adm;
-  logic                 mnt_bke_cmd_valid;
-  mnt_cmd_t             mnt_bke_cmd;
-  logic [NUM_BANKS-1:0] mnt_bke_ref_req;
-  logic [NUM_BANKS-1:0] mnt_bke_ref_urgent;
-  logic [NUM_BANKS-1:0] mnt_bke_rfm_req;
-  logic                 mnt_bke_refab_req;
-  logic                 mnt_bke_close_all;
-  logic                 mnt_bke_hold;
+  logic                       mnt_ing_busy;
+  logic                       mnt_txq_stop;
+  logic                       mnt_dp_scrub_ready;
+  logic                       mnt_dp_scrub_hold;
+  logic                       mnt_bke_adm_valid;
+  bq_entry_t                  mnt_bke_adm;
+  logic                       mnt_bke_cmd_valid;
+  mnt_cmd_t                   mnt_bke_cmd;
+  logic       [NUM_BANKS-1:0] mnt_bke_ref_req;
+  logic       [NUM_BANKS-1:0] mnt_bke_ref_urgent;
+  logic       [NUM_BANKS-1:0] mnt_bke_rfm_req;
+  logic                       mnt_bke_refab_req;
+  logic                       mnt_bke_close_all;
+  logic                       mnt_bke_hold;
 
-  chan_evt_t chn_crg_evt;
+  chan_evt_t                  chn_crg_evt;
 
   lbn_ingress #(
       .ECC_EN(ECC_EN)

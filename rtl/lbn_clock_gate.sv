@@ -7,7 +7,7 @@ module lbn_clock_gate (
   // the cell is used in synthesis, the latch model in simulation and formal proofs
 `ifndef FORMAL
 `ifdef SYNTHESIS
-`define LBN_CLOCK_GATE_CELL
+  `define LBN_CLOCK_GATE_CELL
 `endif
 `endif
 
@@ -18,7 +18,7 @@ module lbn_clock_gate (
       .SE  (1'b0),
       .GCLK(gated_clk)
   );
-`undef LBN_CLOCK_GATE_CELL
+  `undef LBN_CLOCK_GATE_CELL
 `else
   logic enable_latched;
 

@@ -217,9 +217,9 @@ module lbn_init_seq
     end
   end
 
-  assign dfi_reset_n      = reset_n_q;
-  assign dfi_init_start   = (state_q == INIT_PHY);
+  assign dfi_reset_n = reset_n_q;
+  assign dfi_init_start = (state_q == INIT_PHY);
   assign ini_mnt_mrw_done = (state_q == INIT_FILL) || (state_q == INIT_DRAIN) || (state_q == INIT_DONE);
-  assign ini_mnt_done     = (state_q == INIT_DONE);
+  assign ini_mnt_done = (state_q == INIT_DONE);
 
 endmodule

@@ -52,13 +52,13 @@ module lbn_ram_1r1w #(
     end else begin : g_one_row
       if (TileAddressWidth > AddressWidth) begin : g_pad_address
         assign tile_write_address = {{(TileAddressWidth - AddressWidth) {1'b0}}, write_address};
-        assign tile_read_address = {{(TileAddressWidth - AddressWidth) {1'b0}}, read_address};
+        assign tile_read_address  = {{(TileAddressWidth - AddressWidth) {1'b0}}, read_address};
       end else begin : g_same_address
         assign tile_write_address = write_address;
-        assign tile_read_address = read_address;
+        assign tile_read_address  = read_address;
       end
       assign write_row = '0;
-      assign read_row = '0;
+      assign read_row  = '0;
     end
 
     if (PaddedWidth > WIDTH) begin : g_pad_write

@@ -199,7 +199,7 @@ module lbn_refresh
       logic                 act_here;
       logic                 rfm_here;
       logic [RFM_CNT_W-1:0] lower;
-      logic [RFM_CNT_W:0]   difference;
+      logic [  RFM_CNT_W:0] difference;
       logic [RFM_CNT_W-1:0] remain;
       logic [RFM_CNT_W-1:0] count_next;
 
@@ -237,7 +237,7 @@ module lbn_refresh
 
     assign unused_rfm = ^{bke_ref_rfm_done, bke_ref_rfm_bank, bke_ref_act, bke_ref_act_bank};
     assign rfm_wanted = '0;
-    assign act_high = '0;
+    assign act_high   = '0;
   end
 
   // bank conditions

@@ -387,13 +387,13 @@ module lbn_timing
   lbn_slot_timer #(
       .WIDTH(HoldWidth)
   ) u_cmd (
-      .clk       (clk),
-      .rst_n     (rst_n),
+      .clk(clk),
+      .rst_n(rst_n),
       .load      (grp_chn_tset_load || sch_tim_refab || sch_tim_mrw || sch_tim_pdx || sch_tim_sre
           || sch_tim_srx),
       .load_count(grp_chn_tset_load ? load_hold : HoldWidth'(maint_cmd)),
-      .load_slot (!grp_chn_tset_load && sch_tim_maint_slot),
-      .ready     (cmd_ready)
+      .load_slot(!grp_chn_tset_load && sch_tim_maint_slot),
+      .ready(cmd_ready)
   );
 
   // combined flags

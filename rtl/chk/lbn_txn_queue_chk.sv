@@ -99,7 +99,7 @@ module lbn_txn_queue_chk #(
   end
 
   // shadow rows of the entries
-  logic [ROW_W-1:0] read_row[RQ_DEPTH];
+  logic [ROW_W-1:0] read_row [RQ_DEPTH];
   logic [ROW_W-1:0] write_row[WQ_DEPTH];
 
   always_ff @(posedge clk) begin
