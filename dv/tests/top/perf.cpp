@@ -175,6 +175,10 @@ LBN_TEST(perf_latency) {
   env.bring_up();
   h.cfg().pd_en = 0;
   env.write_ctrl();
+
+  // An idle channel pulls refreshes in until every bank is at the pull-in limit, and
+  // samples taken in that burst mostly meet a refresh, so the burst is let pass first.
+  h.step(static_cast<uint64_t>(h.options().get("settle", 3000)));
   MaintenanceLog maintenance(0);
   h.add_observer(&maintenance);
 
