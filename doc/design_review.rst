@@ -71,7 +71,7 @@ The plan of the channel was reviewed before any RTL by reviewers who had no part
      - The budget omitted the 512-bit register stages and the scrubber and undercounted the queues.
      - serious
      - Register stages cut to the DFI registers, macro outputs used as stages, bottom-up count in the specification.
-     - ``make synth TOP=lbn_channel``: 39,262 cells, over the target, see ``known_issues.rst``
+     - ``make synth TOP=lbn_channel``: 28,202 cells, over the target, see ``known_issues.rst``
    * - DR13
      - Rounded timings and refresh lower the random-read ceiling to about 70%, and RFM at a low threshold to about 62%.
      - moderate
