@@ -74,7 +74,7 @@ Measured in this tree with refresh on at the default rate and the default timing
 | cells per channel, every feature built in, macros excluded | at most 20,000 | 28,202 (missed) | `make synth TOP=lbn_channel` |
 | controller clock on ASAP7, slow corner, one channel | 450 MHz | worst setup slack +68.4 ps | `make synth TOP=lbn_channel` |
 | controller clock on ASAP7, slow corner, whole group | 450 MHz | worst setup slack -163.5 ps (missed) | `make synth TOP=lbn_group` |
-| line and branch coverage of the RTL over the test runs | at least 90% each | LINES | `make coverage` |
+| line and branch coverage of the RTL over the test runs | at least 90% each | lines 97.6%, branches 99.9% | `make coverage` |
 
 Formal proofs of the transaction queues at four entries and two banks pass unbounded (`make formal`), both Murphi models of the ordering rules finish without error (`make model`), and the 30 mutants of `dv/mutants/table.tsv` are killed, proved equivalent or waived with a reason (`make mutants`). Place and route (`make pnr`) is not provided yet.
 
