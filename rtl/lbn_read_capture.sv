@@ -179,30 +179,45 @@ module lbn_read_capture
   logic         accept;
   logic         inject;
   logic         arrive;
+  logic         probe_q;
+  logic         settle_q;
+  logic         stray_settle;
+  logic         settle_fault;
 
   // The position stays within half the counter range while a line is outstanding.
   assign early = position[TimeWidth-1];
   assign late = !position[TimeWidth-1] && position > time_t'(window_width);
   assign running = state_q == FAULT_RUN;
 
+  // The first line after reset or a fault stays at the head for one cycle after its beat 1, and a
+  // beat in that cycle is a fault at that line. A stray beat just ahead of the line would
+  // otherwise pass for its beat 0 inside the window.
   assign stray_idle = dfi_rddata_valid && !head_valid;
-  assign stray_early = dfi_rddata_valid && head_valid && !head_beat_q && early;
-  assign stray = stray_idle || stray_early;
+  assign stray_early = dfi_rddata_valid && head_valid && !head_beat_q && !settle_q && early;
+  assign stray_settle = dfi_rddata_valid && settle_q;
+  assign stray = stray_idle || stray_early || stray_settle;
   assign missing = head_beat_q && !dfi_rddata_valid;
-  assign overdue = head_valid && !head_beat_q && late;
+  assign overdue = head_valid && !head_beat_q && !settle_q && late;
   assign fault = running && (stray || missing || overdue);
+  assign settle_fault = running && stray_settle;
   assign accept = running && dfi_rddata_valid && !fault;
   assign inject = state_q == FAULT_FLUSH && head_valid;
   assign arrive = accept || inject;
-  assign head_pop = arrive && head_beat_q;
+  assign head_pop = (arrive && head_beat_q && !probe_q) || (settle_q && !fault);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       head_beat_q <= 1'b0;
     end else if (arrive) begin
       head_beat_q <= !head_beat_q;
+    end else if (fault && probe_q) begin
+      head_beat_q <= 1'b0;
     end
   end
+
+  logic offset_learn;
+
+  assign offset_learn = accept && !head_beat_q && !offset_valid_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -210,13 +225,61 @@ module lbn_read_capture
       offset_q <= '0;
     end else if (fault) begin
       offset_valid_q <= 1'b0;
-    end else if (accept && !head_beat_q && !offset_valid_q) begin
+    end else if (offset_learn) begin
       offset_valid_q <= 1'b1;
       offset_q <= since_earliest[7:0];
     end
   end
 
+  // The first line is the only one out until it has settled. A line right behind it would make a
+  // lost beat 0 look like a line that came one cycle late.
+  logic probe_block;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      probe_q <= 1'b0;
+    end else if (fault || settle_q) begin
+      probe_q <= 1'b0;
+    end else if (running && bke_dp_rd_start_valid && !offset_valid_q) begin
+      probe_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settle_q <= 1'b0;
+    end else begin
+      settle_q <= accept && head_beat_q && probe_q;
+    end
+  end
+
+  assign probe_block = probe_q || (!offset_valid_q && bke_dp_rd_start_valid);
+
+  // cycles until no beat of an issued line can still arrive
+  localparam int unsigned QuietWidth = 9;
+
+  logic [QuietWidth-1:0] quiet_count_q;
+  logic [QuietWidth-1:0] quiet_load;
+  logic [QuietWidth-1:0] quiet_left;
+
+  assign quiet_load = QuietWidth'(bke_dp_rd_start.start_p1 ? latency_p1_q : latency_p0_q)
+      + QuietWidth'(window_start)
+      + QuietWidth'(window_width) + QuietWidth'(2);
+  assign quiet_left = quiet_count_q - QuietWidth'(quiet_count_q != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quiet_count_q <= '0;
+    end else if (bke_dp_rd_start_valid && quiet_load > quiet_left) begin
+      quiet_count_q <= quiet_load;
+    end else begin
+      quiet_count_q <= quiet_left;
+    end
+  end
+
   // fault recovery
+  // Every line of the fault is completed only once none of its beats can still come, so a late
+  // beat is dropped in the wait and never taken for a line issued after the recovery.
   logic [4:0] wait_count_q;
   logic       fault_done;
   logic       rd_fault_q;
@@ -229,7 +292,10 @@ module lbn_read_capture
     end else begin
       case (state_q)
         FAULT_RUN:   if (fault) state_q <= FAULT_WAIT;
-        FAULT_WAIT:  if (wait_count_q == '0 && !bke_dp_rd_start_valid) state_q <= FAULT_FLUSH;
+        FAULT_WAIT:
+        if (wait_count_q == '0 && quiet_count_q == '0 && !bke_dp_rd_start_valid) begin
+          state_q <= FAULT_FLUSH;
+        end
         FAULT_FLUSH: if (issued_empty) state_q <= FAULT_RUN;
         default:     state_q <= FAULT_RUN;
       endcase
@@ -255,7 +321,7 @@ module lbn_read_capture
     end
   end
 
-  assign dp_bke_rd_block = !running;
+  assign dp_bke_rd_block = !running || probe_block;
   assign dp_crg_rd_fault = rd_fault_q;
 
   // The read buffer and the rmw merge are written in the arrival cycle, so the merge mask is read
@@ -409,7 +475,7 @@ module lbn_read_capture
   assign buffer_write_address = {head.tag, head_beat_q};
   assign buffer_write_data = corrected_data;
 
-  assign done_valid = line_end && rx_issue_q.kind == TXN_READ;
+  assign done_valid = line_end && rx_issue_q.kind == TXN_READ && !settle_fault;
 
   always_comb begin
     done            = '0;
@@ -450,10 +516,10 @@ module lbn_read_capture
       log_single_q   <= 1'b0;
       log_double_q   <= 1'b0;
     end else begin
-      rmw_done_q     <= line_end && is_rmw;
-      scrub_result_q <= line_end && is_scrub && !total_fault;
-      log_single_q   <= line_end && !total_fault && total_single;
-      log_double_q   <= line_end && !total_fault && total_double;
+      rmw_done_q     <= line_end && is_rmw && !settle_fault;
+      scrub_result_q <= line_end && is_scrub && !total_fault && !settle_fault;
+      log_single_q   <= line_end && !total_fault && !settle_fault && total_single;
+      log_double_q   <= line_end && !total_fault && !settle_fault && total_double;
     end
   end
 
@@ -482,7 +548,7 @@ module lbn_read_capture
   assign dp_crg_ecc_dbe = log_double_q;
   assign dp_crg_ecc_addr = result_addr_q;
 
-  assign capture_busy = !issued_empty || rx_valid_q || !running;
+  assign capture_busy = !issued_empty || rx_valid_q || dp_bke_rd_block;
 
   logic unused_capture;
   assign unused_capture = ^{issued_in_ready, issued_count, next};

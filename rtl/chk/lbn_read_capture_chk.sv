@@ -25,6 +25,9 @@ module lbn_read_capture_chk
     input logic                   dp_crg_ecc_dbe,
     input logic                   capture_busy,
     input logic                   running,
+    input logic                   offset_valid,
+    input logic                   probe,
+    input logic                   settle,
     input logic                   stray_idle,
     input logic                   stray_early,
     input logic                   overdue,
@@ -32,13 +35,18 @@ module lbn_read_capture_chk
     input logic                   merge_write_poisoned
 );
 
-  logic [1:0] block_history_q;
+  // The block without its same-cycle term, which a line start raises by itself while the
+  // return offset is unknown.
+  logic block_state;
+  logic block_seen_q;
+
+  assign block_state = !running || probe;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      block_history_q <= '0;
+      block_seen_q <= 1'b0;
     end else begin
-      block_history_q <= {block_history_q[0], dp_bke_rd_block};
+      block_seen_q <= block_state;
     end
   end
 
@@ -83,9 +91,22 @@ module lbn_read_capture_chk
   assert property (bke_dp_rd_start_valid |-> bke_dp_rd_start.kind == TXN_READ
       || (ECC_EN && bke_dp_rd_start.kind inside {TXN_RMW, TXN_SCRUB}));
 
-  // The bank engine sees the block a cycle late and may still start the line it picked meanwhile.
+  // A line decided in the cycle before the block rose still starts in its first cycle.
   blocked_start_a :
-  assert property (dp_bke_rd_block && &block_history_q |-> !bke_dp_rd_start_valid);
+  assert property (block_state && block_seen_q |-> !bke_dp_rd_start_valid);
+
+  // Until the return offset is known a line starts only with nothing else outstanding.
+  probe_alone_a :
+  assert property (running && !offset_valid && bke_dp_rd_start_valid |-> issued_empty && !probe);
+
+  settle_head_a :
+  assert property (settle |-> head_valid && probe);
+
+  cov_probe_beat :
+  cover property (running && probe && dfi_rddata_valid);
+
+  cov_settle_stray :
+  cover property (running && settle && dfi_rddata_valid);
 
   // one write per cycle from the read data register
   single_write_a :
@@ -109,11 +130,7 @@ module lbn_read_capture_chk
 
   // recovery ends with the fifo empty and is logged once
   fault_log_a :
-  assert property (dp_crg_rd_fault |-> !dp_bke_rd_block && $past(
-      dp_bke_rd_block
-  ) && $past(
-      issued_empty
-  ));
+  assert property (dp_crg_rd_fault |-> !block_state && $past(!running) && $past(issued_empty));
 
   busy_a :
   assert property (!issued_empty || dp_bke_rd_block |-> capture_busy);
@@ -170,6 +187,9 @@ bind lbn_read_capture lbn_read_capture_chk #(
     .dp_crg_ecc_dbe         (dp_crg_ecc_dbe),
     .capture_busy           (capture_busy),
     .running                (running),
+    .offset_valid           (offset_valid_q),
+    .probe                  (probe_q),
+    .settle                 (settle_q),
     .stray_idle             (stray_idle),
     .stray_early            (stray_early),
     .overdue                (overdue),
