@@ -35,6 +35,7 @@ module tb;
     int                fault_from;
     int                slot_wanted;
     bit                after_fault;
+    int                stray_at;
     beat_t             decoded     [2];
     bit                word_double [2] [8];
     bit                single_any;
@@ -48,6 +49,7 @@ module tb;
       this.fault_from = 2;
       this.slot_wanted = -1;
       this.after_fault = 1'b0;
+      this.stray_at = -100;
       this.single_any = 1'b0;
       this.double_any = 1'b0;
       for (int beat = 0; beat < 2; beat++) begin
@@ -541,6 +543,7 @@ module tb;
       end
       if (op.drop[beat]) continue;
       when = cycle + latency + beat + op.delay[beat];
+      if (beat == 0 && op.stray_at > -100) stray_atom(cycle + latency + op.stray_at);
       if (phy_data.exists(when)) fail($sformatf("phy beat collision at %0d", when));
       phy_data[when] = data;
       phy_ecc[when]  = ecc;
@@ -1072,28 +1075,167 @@ module tb;
 
   // The lines ahead of the lost beat return clean, and every line behind it that started before
   // the recovery ended returns with the error flag.
-  task automatic stream_fault(string name, int timeout, int lost_line, int lost_beat);
+  task automatic stream_fault(string name, int timeout, int lost_line, int lost_beat,
+                              int late = 0, int lines = StreamLines);
     Op ops[$];
     Op op;
     logic [7:0] timeout_saved;
     timeout_saved = grp_chn_cfg.rd_timeout;
     grp_chn_cfg.rd_timeout = 8'(timeout);
 
+    // a slow phy is measured again after a recovery
+    if (late > 0) begin
+      ops = {};
+      op = directed_read(OpRead, 0);
+      op.drop[0] = 1'b1;
+      op.drop[1] = 1'b1;
+      op.fault_from = 0;
+      ops.push_back(op);
+      fault_case({name, ", lost line"}, ops, 1);
+    end
+
     // a clean line first, so the return offset is known
     ops = {};
     op = directed_read(OpRead, 0);
+    op.delay[0] = late;
+    op.delay[1] = late;
     ops.push_back(op);
     fault_case({name, ", lead line"}, ops, 0);
 
     ops = {};
-    for (int index = 0; index < StreamLines; index++) begin
+    for (int index = 0; index < lines; index++) begin
       op = directed_read(OpRead, 0);
+      op.delay[0] = late;
+      op.delay[1] = late;
       if (index == lost_line) begin
         op.drop[lost_beat] = 1'b1;
         op.fault_from = lost_beat;
       end else if (index > lost_line) begin
         op.after_fault = 1'b1;
       end
+      ops.push_back(op);
+    end
+    stream_fault_mark = fault_logs;
+    fault_case(name, ops, 1);
+    grp_chn_cfg.rd_timeout = timeout_saved;
+  endtask
+
+  // The first line after a recovery, with a stream right behind it. The lines behind it wait
+  // until its beat 0 is in, so a lost beat is a fault at that line.
+  task automatic first_line_fault(string name, int timeout, bit [1:0] lost, int kind = OpRead);
+    Op ops[$];
+    Op op;
+    int line;
+    logic [7:0] timeout_saved;
+    timeout_saved = grp_chn_cfg.rd_timeout;
+    grp_chn_cfg.rd_timeout = 8'(timeout);
+
+    // a lost line first, so the return offset is unknown again
+    ops = {};
+    op = directed_read(OpRead, 0);
+    op.drop[0] = 1'b1;
+    op.drop[1] = 1'b1;
+    op.fault_from = 0;
+    ops.push_back(op);
+    fault_case({name, ", lost lead line"}, ops, 1);
+
+    line = 0;
+    if (kind == OpRmw) begin
+      line = pick_line(1'b0, 1'b1, 1'b1);
+      if (line < 0) begin
+        fail({name, ": no partial line"});
+        return;
+      end
+    end
+    ops = {};
+    for (int index = 0; index < StreamLines; index++) begin
+      op = directed_read(index == 0 ? kind : OpRead, index == 0 ? line : 0);
+      if (index == 0) begin
+        op.drop[0] = lost[0];
+        op.drop[1] = lost[1];
+        op.fault_from = lost[0] ? 0 : 1;
+      end else begin
+        op.after_fault = 1'b1;
+      end
+      ops.push_back(op);
+    end
+    stream_fault_mark = fault_logs;
+    fault_case(name, ops, 1);
+    grp_chn_cfg.rd_timeout = timeout_saved;
+  endtask
+
+  // A stray beat right ahead of the first line, which comes late inside the window, would pass
+  // for its beat 0. The line completes with the error flag, or poisoned for an rmw.
+  task automatic first_line_stray(string name, int kind);
+    Op ops[$];
+    Op op;
+    int line;
+    logic [7:0] timeout_saved;
+    timeout_saved = grp_chn_cfg.rd_timeout;
+    grp_chn_cfg.rd_timeout = 8'd64;
+
+    ops = {};
+    op = directed_read(OpRead, 0);
+    op.drop[0] = 1'b1;
+    op.drop[1] = 1'b1;
+    op.fault_from = 0;
+    ops.push_back(op);
+    fault_case({name, ", lost lead line"}, ops, 1);
+
+    line = 0;
+    if (kind == OpRmw) begin
+      line = pick_line(1'b0, 1'b1, 1'b1);
+      if (line < 0) begin
+        fail({name, ": no partial line"});
+        return;
+      end
+    end
+    ops = {};
+    op = directed_read(kind, line);
+    op.delay[0] = 3;
+    op.delay[1] = 3;
+    op.stray_at = 2;
+    op.fault_from = 0;
+    ops.push_back(op);
+    for (int index = 1; index < StreamLines; index++) begin
+      op = directed_read(OpRead, 0);
+      op.after_fault = 1'b1;
+      ops.push_back(op);
+    end
+    stream_fault_mark = fault_logs;
+    fault_case(name, ops, 1);
+    grp_chn_cfg.rd_timeout = timeout_saved;
+  endtask
+
+  // A slow phy's first line is caught by an early stray beat. Its own beats come after the
+  // shortest wait and must be dropped, not taken for the next line's.
+  task automatic slow_first_line_fault(string name);
+    Op ops[$];
+    Op op;
+    logic [7:0] timeout_saved;
+    timeout_saved = grp_chn_cfg.rd_timeout;
+    grp_chn_cfg.rd_timeout = 8'd64;
+
+    ops = {};
+    op = directed_read(OpRead, 0);
+    op.drop[0] = 1'b1;
+    op.drop[1] = 1'b1;
+    op.fault_from = 0;
+    ops.push_back(op);
+    fault_case({name, ", lost lead line"}, ops, 1);
+
+    ops = {};
+    op = directed_read(OpRead, 0);
+    op.delay[0] = 30;
+    op.delay[1] = 30;
+    op.stray_at = -2;
+    op.fault_from = 0;
+    ops.push_back(op);
+    for (int index = 1; index < 4; index++) begin
+      op = directed_read(OpRead, 0);
+      op.delay[0] = 30;
+      op.delay[1] = 30;
+      op.after_fault = 1'b1;
       ops.push_back(op);
     end
     stream_fault_mark = fault_logs;
@@ -1179,6 +1321,21 @@ module tb;
     stream_fault("stream, beat 0 lost, wide window", 64, 6, 0);
     stream_fault("stream, beat 1 lost, wide window", 64, 3, 1);
 
+    // a phy that returns every line 30 cycles late, so lines issued just before the fault still
+    // return after the shortest wait
+    stream_fault("stream, beat 0 lost, slow phy", 64, 2, 0, 30, 40);
+    stream_fault("stream, beat 1 lost, slow phy", 64, 5, 1, 30, 40);
+
+    slow_first_line_fault("slow first line, early stray beat");
+
+    // the same at the first line after a recovery
+    first_line_fault("first line, beat 0 lost, wide window", 64, 2'b01);
+    first_line_fault("first line, beat 1 lost, wide window", 64, 2'b10);
+    first_line_fault("first line, both beats lost, wide window", 64, 2'b11);
+    first_line_fault("first line, beat 0 lost, narrow window", 8, 2'b01);
+    first_line_fault("first line, beat 0 lost, tight window", 0, 2'b01);
+    first_line_stray("first line, stray beat ahead", OpRead);
+
     if (!ECC_EN) return;
 
     // rmw and scrub caught by a fault: the rmw poisons beat 1, the scrub read is dropped
@@ -1200,6 +1357,11 @@ module tb;
     op.fault_from = 0;
     ops.push_back(op);
     fault_case("rmw fault", ops, 1);
+
+    if (ECC_EN) begin
+      first_line_stray("first rmw line, stray beat ahead", OpRmw);
+      first_line_fault("first rmw line, beat 0 lost, wide window", 64, 2'b01, OpRmw);
+    end
   endtask
 
   // rmw with a double-bit error in a word the write does not cover
@@ -1236,6 +1398,9 @@ module tb;
     @(negedge clk);
     running = 1'b0;
     rst_n   = 1'b0;
+    // the bank engine is reset with the datapath
+    bke_dp_rd_start_valid = 1'b0;
+    bke_dp_wr_start_valid = 1'b0;
     #1ns;
     check(
         !dp_ing_wr_ready && !dp_ing_fwd_ready && !up_rdata_valid && !dfi_wrdata_en
