@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan of the channel was reviewed before any RTL by reviewers who had no part in it and were given only the requirements and the plan. They worked concrete cases through it and reported faults shown with a failing case. A second round on the revised plan added the R rows, a review of the queue and area redesign added DR16 to DR19, and the Murphi models of the ordering rules added the M rows. Each row gives the failing case, its severity, the fix taken and the test or run that covers it.
+The plan of the channel was reviewed before any RTL by reviewers who had no part in it and were given only the requirements and the plan. They worked concrete cases through it and reported faults shown with a failing case. A second round on the revised plan added the R rows, a review of the queue and area redesign added DR16 to DR19, a review of the rule that the first read line after reset or a recovery returns alone added DR20 to DR25, and the Murphi models of the ordering rules added the M rows. Each row gives the failing case, its severity, the fix taken and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -147,3 +147,33 @@ The plan of the channel was reviewed before any RTL by reviewers who had no part
      - serious
      - Per-unit budget recounted with its measures, and the slot memory listed as a macro.
      - ``make synth TOP=<unit>`` of each unit and ``make synth TOP=lbn_channel`` (the channel still misses the budget, see the known issues)
+   * - DR20
+     - The first line after reset is an RMW and its beat 0 is lost. Beat 1 is accepted as beat 0 and merged with clean poison bits, the missing second beat is a fault, and the recovery completes only beat 1, so the wrong words go to DRAM with valid check bytes.
+     - serious
+     - A fault taken while the first line is out, up to its settle cycle, completes both of its beats through the recovery.
+     - ``rr_*`` case ``first rmw line, beat 0 lost, wide window``
+   * - DR21
+     - A PHY 30 cycles late (inside ``rd_timeout``) returns the lines of a fault after the recovery's wait of ``dfi_t_rdlat_max`` cycles, and the first line issued after the recovery takes them as its own.
+     - serious
+     - The wait also lasts until the latest cycle in which a beat of any issued line may still arrive.
+     - ``rr_*`` cases ``stream, beat 0 lost, slow phy`` and ``stream, beat 1 lost, slow phy``
+   * - DR22
+     - A PHY one DRAM clock slower than RL returns lines of one start slot a cycle later than those of the other, which one return offset cannot describe, so every change of slot is a fault.
+     - serious
+     - The specification requires the PHY's extra read latency to be a whole number of controller cycles for both slots. The PHY model keeps the table exactly.
+     - none, a requirement on the PHY
+   * - DR23
+     - A fault in the settle cycle of the first line left its ECC log undefined.
+     - minor
+     - The log is given only with a clean settle cycle, like the completion.
+     - ``rr_*`` case ``first line, stray beat ahead``
+   * - DR24
+     - Step 1 of the recovery allowed a line start in the first two cycles of the block, while the bank engine sees the block in the cycle in which it decides.
+     - minor
+     - The text and ``blocked_start_a`` allow one start, in the first cycle of the block.
+     - ``lbn_read_capture_chk`` in every test
+   * - DR25
+     - The fault rule named the first line's window end as the cycle its beat 0 is due, so a beat on time would be early.
+     - minor
+     - The early bound is the expected cycle plus the return offset.
+     - text only

@@ -217,7 +217,7 @@ A line is four 32 B atoms, each one column command of BL8 on 32 DQ, which takes 
    * - read beat k delivered with ``dfi_rddata_valid``
      - c + 1 + ceil((RL + s + 2) / 2) + k, which is c + 10 + k at RL = 15
 
-The check byte of 64-bit word w of a beat is ``dfi_wrdata_ecc[8 w + 7 : 8 w]`` (likewise for read data). The PHY model of the testbench keeps exactly these latencies. A PHY with other latencies is supported as long as ``dfi_t_wrdata`` and ``dfi_t_rddata_en`` are programmed to match. Read data must arrive no earlier than the cycle given above and within ``rd_timeout`` cycles after it, or the channel takes a read fault.
+The check byte of 64-bit word w of a beat is ``dfi_wrdata_ecc[8 w + 7 : 8 w]`` (likewise for read data). The PHY model of the testbench keeps exactly these latencies. A PHY with other latencies is supported as long as ``dfi_t_wrdata`` and ``dfi_t_rddata_en`` are programmed to match. Read data must arrive no earlier than the cycle given above and within ``rd_timeout`` cycles after it, or the channel takes a read fault. The extra latency must be a whole number of controller cycles, the same for lines started in either slot, because the channel keeps one return offset for both.
 
 Device
 ------
@@ -1755,6 +1755,8 @@ Read return
 
 The expected cycle of beat 0 is c + 1 + ceil((RL + s + 2) / 2), the PHY read latency of the slot s in which the line's first RD went (``rd_issue_t.start_p1``). The first line after reset or after a read fault recovery is accepted when its beat 0 arrives in that cycle or up to ``rd_timeout`` cycles later. The number of cycles by which it came late is kept as the return offset, and every later line must deliver its beat 0 exactly that many cycles after its expected cycle. Beat 1 must follow in the next cycle. The oldest issued line is the only one that can match a beat, because the PHY returns lines in issue order.
 
+The first line returns alone. ``dp_bke_rd_block`` is high from the cycle of its ``bke_dp_rd_start_valid`` up to and including its settle cycle, the cycle after its beat 1 has arrived, so no other read line starts behind it. Writes are not held. The line stays at the head of the issued-read FIFO through the settle cycle, and its completion, its ``dp_bke_rmw_done_*``, its scrub result and its ECC log are given only if no beat arrives in that cycle. The bank engine sees the block in the cycle in which it decides a line start, so the next ``bke_dp_rd_start_valid`` comes two cycles after the settle cycle at the earliest.
+
 An accepted beat is decoded straight from ``dfi_rddata`` and ``dfi_rddata_ecc`` and written in its arrival cycle, depending on its kind. Only its FIFO entry and the OR of its single-bit and double-bit flags are registered, and the line results follow from them.
 
 .. list-table:: Read kinds
@@ -1773,7 +1775,7 @@ An accepted beat is decoded straight from ``dfi_rddata`` and ``dfi_rddata_ecc`` 
      - nothing
      - result to the scrubber
 
-Because the writes happen in the arrival cycle, both are announced a cycle ahead. In every cycle the datapath takes the beat that can arrive next: beat 1 after an accepted beat 0, the entry behind the FIFO output after an accepted beat 1, and otherwise beat 0 of the oldest line once its due position is at most one cycle away. During a recovery every cycle counts. For an RMW line the mask word of that beat is read, so it is at the RAM output in the arrival cycle, and the write-data RAM port is reserved for the next cycle. For a read line no copy into the read buffer is issued. Until the return offset is known, the first line after reset or a recovery can keep these reservations for up to ``rd_timeout`` cycles. A word whose mask bytes are not all set and that decoded as uncorrectable gets its poison bit set, and every other word gets it cleared. Words that the write covers completely are not changed, because their bytes are masked from the merge. The merge mask of a scrub correction on line 31 is read from the mask RAM like any other. The ingress writes it as zero when it accepts the correction, and a later write that coalesces into line 31 adds its own bytes.
+Because the writes happen in the arrival cycle, both are announced a cycle ahead. In every cycle the datapath takes the beat that can arrive next: beat 1 after an accepted beat 0, the entry behind the FIFO output after an accepted beat 1, and otherwise beat 0 of the oldest line once its due position is at most one cycle away. During a recovery every cycle counts. For an RMW line the mask word of that beat is read, so it is at the RAM output in the arrival cycle, and the write-data RAM port is reserved for the next cycle. For a read line no copy into the read buffer is issued. Until the return offset is known, the first line after reset or a recovery can keep these reservations for up to ``rd_timeout`` cycles, and it keeps them through its settle cycle. A word whose mask bytes are not all set and that decoded as uncorrectable gets its poison bit set, and every other word gets it cleared. Words that the write covers completely are not changed, because their bytes are masked from the merge. The merge mask of a scrub correction on line 31 is read from the mask RAM like any other. The ingress writes it as zero when it accepts the correction, and a later write that coalesces into line 31 adds its own bytes.
 
 The completion FIFO takes one entry per cycle. A DRAM completion wins, and ``dp_ing_fwd_ready`` is low in its cycle. It holds 64 entries, one per tag, so it cannot overflow. A push into an empty FIFO reaches its output register in the next cycle.
 
@@ -1823,21 +1825,22 @@ Read fault
 
 The channel has a read fault when, while no recovery runs:
 
-- a beat arrives with no read outstanding, or before the oldest read's beat 0 is due;
+- a beat arrives with no read outstanding, or before the oldest read's expected beat 0 cycle plus the return offset (its expected cycle for the first line after reset or a recovery);
 - the oldest read's beat 0 has not arrived when due, which is its expected cycle plus the return offset, or for the first line after reset or a recovery, ``rd_timeout`` cycles after its expected cycle;
-- beat 1 does not arrive in the cycle after beat 0.
+- beat 1 does not arrive in the cycle after beat 0;
+- a beat arrives in the settle cycle of the first line after reset or a recovery.
 
 The beat that shows the fault is dropped. Recovery then runs in three steps.
 
-1. ``dp_bke_rd_block`` is asserted in the next cycle and stays high until recovery ends. The bank engine may still start a line in the first two cycles of the block, and no later. The datapath waits ``dfi_t_rdlat_max`` cycles, restarting the count at every RD start that still arrives, and drops every beat.
-2. Every line still in the issued-read FIFO is completed in order, one beat per cycle, through the normal write path with every word marked uncorrectable. A read completes upstream with the error flag set and its tag is released as usual. An RMW writes its merge with the poison bit set in every word that its mask does not fully cover and reports ``dp_bke_rmw_done_*``. A scrub read is dropped. A line whose beat 0 had already been accepted completes only its beat 1 this way.
+1. ``dp_bke_rd_block`` is asserted in the next cycle and stays high until recovery ends. A line that the bank engine decided in the fault cycle still starts in the first cycle of the block, and none starts later. The datapath drops every beat while it waits. The wait lasts ``dfi_t_rdlat_max`` cycles, restarting the count at a line start that still arrives, and at least until the last cycle in which a beat of an issued line may arrive has passed. That cycle is the line's expected beat 0 cycle plus the return offset plus 1, or plus ``rd_timeout`` + 1 for a line issued while the offset was not known, so a late beat of a faulted line is never taken for a line issued after the recovery.
+2. Every line still in the issued-read FIFO is completed in order, one beat per cycle, through the normal write path with every word marked uncorrectable. A read completes upstream with the error flag set and its tag is released as usual. An RMW writes its merge with the poison bit set in every word that its mask does not fully cover and reports ``dp_bke_rmw_done_*``. A scrub read is dropped. A line whose beat 0 had already been accepted completes only its beat 1 this way. A fault taken while the first line after reset or a recovery is out, up to and including its settle cycle, completes both beats of that line this way, because a beat accepted as its beat 0 may have been its beat 1 or a stray beat. Nothing of that line has been given before.
 3. When the FIFO is empty, ``dp_crg_rd_fault`` pulses and ``dp_bke_rd_block`` falls.
 
 The data of a beat completed this way is unspecified, and only its error flag and poison bits are defined.
 
 A late beat of a faulted read arrives during the wait and is dropped. One that arrives after recovery is a stray beat and starts another recovery.
 
-Because every line after the first must keep the return offset, a beat lost or shifted inside a stream of back-to-back lines is a fault at the line it belongs to, and that line and every line issued behind it complete with the error flag. The first line after reset or a recovery is measured against the whole window, so at an ``rd_timeout`` above 0 a beat 0 lost in that line while another line follows directly is taken for a late line. A PHY whose read latency changes (for example after training) takes one read fault, and the offset is measured again on the next line.
+Because every line after the first must keep the return offset, a beat lost or shifted inside a stream of back-to-back lines is a fault at the line it belongs to, and that line and every line issued behind it complete with the error flag. The first line after reset or a recovery is measured against the whole window, and because it returns alone, a beat lost or added there is a fault at that line too. A lost beat 0 makes beat 1 look like beat 0, and the second beat is then missing. Two lost beats are a time-out. A stray beat just ahead of beat 0 inside the window makes the line's beat 1 arrive in the settle cycle. A PHY whose read latency changes (for example after training) takes one read fault, and the offset is measured again on the next line.
 
 Patrol scrubber
 ~~~~~~~~~~~~~~~
@@ -1896,7 +1899,7 @@ Settings
      - return window of the first line after reset or a read fault
    * - ``dfi_t_rdlat_max``
      - 0 to 31
-     - wait of a read fault recovery
+     - shortest wait of a read fault recovery
    * - ``scrub_en``, ``scrub_interval``
      - any
      - patrol scrubber
