@@ -199,11 +199,11 @@ module lbn_read_capture
   assign missing = head_beat_q && !dfi_rddata_valid;
   assign overdue = head_valid && !head_beat_q && !settle_q && late;
   assign fault = running && (stray || missing || overdue);
-  assign settle_fault = running && stray_settle;
+  assign settle_fault = stray_settle;
   assign accept = running && dfi_rddata_valid && !fault;
   assign inject = state_q == FAULT_FLUSH && head_valid;
   assign arrive = accept || inject;
-  assign head_pop = (arrive && head_beat_q && !probe_q) || (settle_q && !fault);
+  assign head_pop = (arrive && head_beat_q && !probe_q) || (settle_q && !dfi_rddata_valid);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
