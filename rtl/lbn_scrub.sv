@@ -31,6 +31,8 @@ module lbn_scrub
 
   // interval timer
   logic [15:0] interval_count_q;
+  logic [15:0] interval_count_next;
+  logic        interval_reached_q;
   logic        request_valid_q;
   logic        request_taken;
   logic        request_raise;
@@ -38,15 +40,26 @@ module lbn_scrub
 
   assign request_taken = request_valid_q && mnt_dp_scrub_ready;
   assign counting = scrub_enable && !mnt_dp_scrub_hold && !request_valid_q;
-  assign request_raise = counting && interval_count_q + 1'b1 >= scrub_interval;
+  assign request_raise = counting && interval_reached_q;
 
+  always_comb begin
+    interval_count_next = interval_count_q;
+    if (!scrub_enable || request_taken) begin
+      interval_count_next = '0;
+    end else if (counting) begin
+      interval_count_next = interval_count_q + 1'b1;
+    end
+  end
+
+  // The interval compare is registered a cycle ahead, so a new interval takes effect a cycle
+  // after its write and the raise stays off the patrol address mux.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      interval_count_q <= '0;
-    end else if (!scrub_enable || request_taken) begin
-      interval_count_q <= '0;
-    end else if (counting) begin
-      interval_count_q <= interval_count_q + 1'b1;
+      interval_count_q   <= '0;
+      interval_reached_q <= 1'b0;
+    end else begin
+      interval_count_q   <= interval_count_next;
+      interval_reached_q <= interval_count_next + 1'b1 >= scrub_interval;
     end
   end
 
