@@ -1845,7 +1845,7 @@ Because every line after the first must keep the return offset, a beat lost or s
 Patrol scrubber
 ~~~~~~~~~~~~~~~
 
-With ECC built in and ``scrub_en`` set, the scrubber counts cycles while ``mnt_dp_scrub_hold`` is low and raises ``dp_mnt_scrub_valid`` after ``scrub_interval`` cycles. The count is compared with the interval a cycle ahead, so a changed ``scrub_interval`` applies from the second cycle after it changes. The request holds its address until ``mnt_dp_scrub_ready``, and the timer restarts after it is taken. The maintenance unit admits the request into the bank engine as a ``TXN_SCRUB`` read at the lowest priority.
+With ECC built in and ``scrub_en`` set, the scrubber counts cycles while ``mnt_dp_scrub_hold`` is low and raises ``dp_mnt_scrub_valid`` after ``scrub_interval`` cycles. The count is compared with the interval a cycle ahead, so a changed ``scrub_interval`` applies from the cycle after it changes. The request holds its address until ``mnt_dp_scrub_ready``, and the timer restarts after it is taken. The maintenance unit admits the request into the bank engine as a ``TXN_SCRUB`` read at the lowest priority.
 
 The next patrol address is a 21-bit line counter that is 0 after reset, goes up by one with each request and wraps, so the whole array is visited in address order. A write of the channel register ``SCRUB_ADDR`` loads it. A request already raised keeps its own address, and a request raised in the cycle of the load takes the loaded one.
 
