@@ -1375,7 +1375,7 @@ When the rate changes, the time left is scaled by the ratio of the two intervals
 Debt
 ^^^^
 
-Each bank's debt lies between -``ref_pullin_max`` and +``ref_postpone_max``.
+Each bank's debt lies between -``ref_pullin_max`` and +``ref_postpone_max`` while the limits stay unchanged.
 
 .. list-table::
    :header-rows: 1
@@ -1385,11 +1385,13 @@ Each bank's debt lies between -``ref_pullin_max`` and +``ref_postpone_max``.
    * - a tick due to the bank
      - +1
    * - a REFpb of the bank, or a REFab
-     - -1, unless it already is -``ref_pullin_max``, where the refresh earns no credit
+     - -1, unless it is at or below -``ref_pullin_max``, where the refresh earns no credit
    * - both
      - unchanged
 
 The debt changes in the cycle after the event. It never exceeds ``ref_postpone_max`` as long as PHY training windows keep the limit stated below, and the bound checker treats any excess as an error.
+
+``ref_pullin_max`` may be lowered on an idle channel below the number of refreshes a bank already holds in advance. Nothing is undone. The debt keeps its value, and the bank is not pulled in again, neither on an idle channel nor for its activation count, until ticks have raised its debt above -``ref_pullin_max``. A refresh of the bank before then earns no credit. Because the requests are registered, a refresh requested under the old limit can still be issued after the write has taken effect. The postpone limit and the deadline do not change. A debt therefore falls only from above -``ref_pullin_max``, and it never falls below minus the largest ``ref_pullin_max`` in effect since the core reset.
 
 Deadline
 ^^^^^^^^
@@ -1535,7 +1537,7 @@ Settings
      - highest debt, urgent at it
    * - ``ref_pullin_max``
      - 8
-     - lowest debt is minus this
+     - pull-in stops at a debt of minus this
    * - ``ref_early_debt``
      - 2
      - debt at which a busy bank refreshes when it closes

@@ -42,7 +42,6 @@ Weaknesses
 - The closed-bank latency test leaves out samples in which a refresh or RFM falls between the request and the data. A read to a bank in the middle of a pulled-in refresh waits up to 148 cycles.
 - A read atom lost inside the PHY while ``dfi_rddata_valid`` keeps its pattern, with the later atoms moving up by half a beat, cannot be seen by the channel, because every word keeps its own check byte and no beat is missing until the stream ends. The lost-beat tests drop whole beats, which leave a gap in ``dfi_rddata_valid``.
 - The elaboration check reports races on register groups clocked through ``lbn_clock_gate``, because the gate is a black box there. Both simulators run these groups as intended.
-- Lowering ``REF_CTRL.PULLIN_MAX`` on an idle channel that already holds more refreshes in advance than the new limit makes ``debt_not_below_pullin_a`` in ``lbn_refresh_chk`` fail, although the specification allows the write while the channel is idle. ``top_cov_refresh`` keeps the limit at 8.
 - The ordering cover points of the harness are taken at the ports, so ``order_link`` and ``order_waw_dependency`` also count cases that the queues decide otherwise (see the verification notes).
 
 Not yet provided

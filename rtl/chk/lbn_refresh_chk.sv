@@ -71,6 +71,7 @@ module lbn_refresh_chk
   logic refab_wanted_last_q;
   logic sr_refab_last_q;
   logic started_q;
+  logic signed [5:0] pullin_lowest_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -90,6 +91,7 @@ module lbn_refresh_chk
       refab_wanted_last_q <= 1'b0;
       sr_refab_last_q     <= 1'b0;
       started_q           <= 1'b0;
+      pullin_lowest_q     <= '0;
     end else begin
       debt_last_q         <= debt_q;
       due_last_q          <= due;
@@ -107,6 +109,7 @@ module lbn_refresh_chk
       refab_wanted_last_q <= refab_wanted;
       sr_refab_last_q     <= sr_refab_q;
       started_q           <= 1'b1;
+      if (pullin < pullin_lowest_q) pullin_lowest_q <= pullin;
     end
   end
 
@@ -117,6 +120,10 @@ module lbn_refresh_chk
   refab_registered_a :
   assert property (ref_bke_refab_req == refab_wanted_last_q);
 
+  logic [NUM_BANKS-1:0] owed_last;
+  logic [NUM_BANKS-1:0] at_postpone_last;
+  logic [NUM_BANKS-1:0] above_pullin_last;
+
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
     logic signed [5:0] debt;
     logic signed [5:0] debt_last;
@@ -124,6 +131,9 @@ module lbn_refresh_chk
 
     assign debt = 6'(debt_t'(debt_q[bank]));
     assign debt_last = 6'(debt_t'(debt_last_q[bank]));
+    assign owed_last[bank] = debt_last > 0;
+    assign at_postpone_last[bank] = debt_last >= postpone_last_q;
+    assign above_pullin_last[bank] = debt_last > pullin_last_q;
 
     always_comb begin
       debt_expected = debt_last;
@@ -133,12 +143,21 @@ module lbn_refresh_chk
         debt_expected = debt_last - 6'sd1;
     end
 
+    // A lower pull-in limit leaves a debt below it where it is, so the floor
+    // is the lowest limit programmed since reset.
+    debt_not_below_pullin_a :
+    assert property (debt >= pullin_lowest_q);
+
+    debt_falls_above_pullin_a :
+    assert property (started_q && debt < debt_last |-> debt_last > pullin_last_q);
+
+    pullin_request_above_limit_a :
+    assert property ((ref_bke_req[bank] || ref_bke_urgent[bank]) && debt_last <= 0
+        && !at_postpone_last[bank] |-> debt_last > pullin_last_q);
+
     // Debt passes the postpone limit only if a bank at the limit goes a
     // whole round without a refresh, which a training window within its
     // stated length never causes.
-    debt_not_below_pullin_a :
-    assert property (debt >= pullin);
-
     debt_not_above_postpone_a :
     assert property (debt <= postpone);
 
@@ -168,9 +187,17 @@ module lbn_refresh_chk
     cov_debt_at_pullin :
     cover property (per_bank && debt == pullin);
 
+    cov_debt_below_pullin :
+    cover property (per_bank && debt < pullin);
+
     cov_rfm_request :
     cover property (!$past(ref_bke_rfm_req[bank]) && ref_bke_rfm_req[bank]);
   end
+
+  // an all-bank refresh that no bank owes is a pull-in
+  refab_pullin_above_limit_a :
+  assert property (ref_bke_refab_req && !sr_refab_last_q && (owed_last | at_postpone_last) == '0
+      |-> above_pullin_last == '1);
 
   two_urgent_all_bank_a :
   assert property (two_urgent_last_q |-> ref_bke_refab_req);
