@@ -249,6 +249,7 @@ module tb;
   bit      [NUM_BANKS-1:0] seen_urgent;
   bit      [NUM_BANKS-1:0] seen_pullin;
   int                      stat_pullin_floor;
+  int                      stat_refpb_beyond;
 
   function automatic bit bank_blocked(input int bank);
     return ref_urgent[bank] || rfm_req[bank] || refab_req;
@@ -834,6 +835,9 @@ module tb;
     if (grant_cmd && grant_cmd_op == ROW_SRE) sr_frozen = 1'b1;
     if (grant_cmd && grant_cmd_op == ROW_SRX) sr_frozen = 1'b0;
     if (model_on) begin
+      if (refpb_done && ref_model.debt[refpb_bank] <= -int'(cfg.ref_pullin_max))
+        stat_refpb_beyond++;
+      ref_model.pullin = int'(cfg.ref_pullin_max);
       ref_model.cycle(rate_last, rate_now, running, refreshed);
       act_model.cycle(acts, refreshed, rfms, int'(cfg.rfm_ref_decrement), int'(cfg.rfm_threshold));
       // the device limit holds with RFM on at thresholds the device allows
@@ -1131,6 +1135,59 @@ module tb;
     cfg.pd_en = CTRL_CFG_DEFAULT.pd_en;
   endtask
 
+  // A limit lowered on an idle channel stops pull-in until the debt has
+  // risen above it, and a raised one lets the channel pull in again.
+  task automatic pullin_lower_case(input int low);
+    int beyond_before;
+    cfg.pd_en = 1'b0;
+    set_rate(1);
+    reset_and_init(0);
+    traffic(0, 0);
+    run(20000);
+    if (seen_pullin != '1) fail("not every bank was pulled in before the limit was lowered");
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      if (ref_model.debt[bank] >= -low)
+        fail(
+            $sformatf(
+            "bank %0d at debt %0d when the limit is lowered to %0d", bank, ref_model.debt[bank], low
+            ));
+    end
+
+    // a refresh requested under the old limit can still be granted in the next cycle
+    cfg.ref_pullin_max = 4'(low);
+    run(2);
+    beyond_before = stat_refpb_beyond;
+    run((int'(CTRL_CFG_DEFAULT.ref_pullin_max) - low + 2) * 8 * int'(timing.t_refi_pb) / 2);
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      if (ref_model.debt[bank] < -low || ref_model.debt[bank] > -low + 1)
+        fail(
+            $sformatf(
+            "bank %0d at debt %0d, %0d after the limit was lowered", bank, ref_model.debt[bank], low
+            ));
+    end
+
+    traffic(400, 500);
+    run(20000);
+    traffic(0, 0);
+    run(4 * 8 * int'(timing.t_refi_pb) / 2);
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      if (ref_model.debt[bank] < -low || ref_model.debt[bank] > -low + 1)
+        fail($sformatf(
+             "bank %0d at debt %0d after traffic, limit %0d", bank, ref_model.debt[bank], low));
+    end
+    if (stat_refpb_beyond != beyond_before)
+      fail($sformatf("%0d REFpb at or below the lowered limit", stat_refpb_beyond - beyond_before));
+
+    $display("pullin_lower: limit 8 to %0d, %0d REFpb at or below it", low,
+             stat_refpb_beyond - beyond_before);
+
+    cfg.ref_pullin_max = CTRL_CFG_DEFAULT.ref_pullin_max;
+    seen_pullin = '0;
+    run(20000);
+    if (seen_pullin != '1) fail("not every bank was pulled in after the limit was raised");
+    cfg.pd_en = CTRL_CFG_DEFAULT.pd_en;
+  endtask
+
   // a window longer than the stated bound, but short of the deadline, leaves
   // several banks urgent at once when it ends
   task automatic two_urgent_case();
@@ -1381,10 +1438,12 @@ module tb;
         cfg.ref_en  = 1'b1;
       end
       if (what == 9) cfg.sr_en = chance(500);
+      if (what == 10) cfg.ref_pullin_max = 4'(pick(9));
       run(1000 + pick(8000));
     end
     pwr_req = PWR_ACTIVE;
     scrub_period = 0;
+    cfg.ref_pullin_max = CTRL_CFG_DEFAULT.ref_pullin_max;
   endtask
 
   // core reset during the fill and under traffic
@@ -1437,6 +1496,7 @@ module tb;
     checked_deadlines = 0;
     seen_urgent = '0;
     seen_pullin = '0;
+    stat_refpb_beyond = 0;
     rst_n = 1'b0;
     sim_on = 1'b0;
     clear_engine();
@@ -1450,6 +1510,7 @@ module tb;
       "rates": rates_case();
       "urgent": urgent_case(3, 200000);
       "pullin": pullin_case();
+      "pullin_lower": pullin_lower_case(2 + pick(5));
       "two_urgent": two_urgent_case();
       "rfm": rfm_case();
       "rfm_quiet": rfm_quiet_case();
@@ -1464,6 +1525,7 @@ module tb;
         rates_case();
         urgent_case(3, 100000);
         pullin_case();
+        pullin_lower_case(2);
         two_urgent_case();
         rfm_case();
         train_case();
