@@ -30,6 +30,7 @@ No test of ``dv/tests.list`` is known to fail.
 Weaknesses
 ----------
 
+- Lowering ``REF_CTRL.POSTPONE_MAX`` in the cycle right after an interval tick may trip ``debt_not_above_postpone_a`` in ``lbn_refresh_chk``, which compares the debt with the limit now in force, in the way the pull-in check did before it was changed. No test lowers the postpone limit under a debt.
 - A PHY whose read latency changes, for example after a training window, takes one read fault, and the reads outstanding at that moment return with the error flag.
 - ``top_queue_scrub_meets_miss`` checks data only. The DFI does not show whether a row miss entered the bank queue behind a patrol-scrub line, so the test reports the ACTs per meeting and does not hold them to a limit.
 - The signature hash of the queues is not visible to the testbench, so the narrow-signature tests sweep every ordered choice of three or four rows and rely on two of any three rows sharing a one-bit signature. They do not know which of their sequences produced a refused push.

@@ -79,6 +79,8 @@ The testbench in ``dv/unit/refresh`` runs ``lbn_maint`` with a stand-in for the 
      - every bank kept loaded with row hits at 4X until it sits at the postpone limit
    * - ``pullin``
      - an idle channel pulls every bank in to the limit
+   * - ``pullin_lower``
+     - the limit lowered from 8 on an idle channel pulled in to 8, then traffic, then the limit raised back
    * - ``two_urgent``
      - windows of 7.5 rounds at 4X under load leave several banks urgent, which an all-bank refresh serves
    * - ``rfm``
