@@ -1755,7 +1755,7 @@ Read return
 
 The expected cycle of beat 0 is c + 1 + ceil((RL + s + 2) / 2), the PHY read latency of the slot s in which the line's first RD went (``rd_issue_t.start_p1``). The first line after reset or after a read fault recovery is accepted when its beat 0 arrives in that cycle or up to ``rd_timeout`` cycles later. The number of cycles by which it came late is kept as the return offset, and every later line must deliver its beat 0 exactly that many cycles after its expected cycle. Beat 1 must follow in the next cycle. The oldest issued line is the only one that can match a beat, because the PHY returns lines in issue order.
 
-The first line returns alone. ``dp_bke_rd_block`` is high from the cycle of its ``bke_dp_rd_start_valid`` up to and including its settle cycle, the cycle after its beat 1 has arrived, so no other read line starts behind it. Writes are not held. The line stays at the head of the issued-read FIFO through the settle cycle, and its completion, its ``dp_bke_rmw_done_*``, its scrub result and its ECC log are given only if no beat arrives in that cycle. The bank engine sees the block in the cycle in which it decides a line start, so the next ``bke_dp_rd_start_valid`` comes two cycles after the settle cycle at the earliest.
+The first line returns alone. ``dp_bke_rd_block`` is high from the cycle of its ``bke_dp_rd_start_valid`` up to and including its settle cycle, the cycle after its beat 1 has arrived, so no other read line starts behind it. Writes are not held. The line stays at the head of the issued-read FIFO through the settle cycle, and its completion, its ``dp_bke_rmw_done_*``, its scrub result and its ECC log are given only if no beat arrives in that cycle. The bank engine sees the block in the cycle in which it decides a line start, so the next ``bke_dp_rd_start_valid`` comes two cycles after the settle cycle at the earliest. ``dp_bke_rd_block`` is also high while the issued-read FIFO (32 lines) is full, which only a PHY far later than RL brings about.
 
 An accepted beat is decoded straight from ``dfi_rddata`` and ``dfi_rddata_ecc`` and written in its arrival cycle, depending on its kind. Only its FIFO entry and the OR of its single-bit and double-bit flags are registered, and the line results follow from them.
 

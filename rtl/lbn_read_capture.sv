@@ -321,7 +321,9 @@ module lbn_read_capture
     end
   end
 
-  assign dp_bke_rd_block = !running || probe_block;
+  // A phy far later than RL has more lines out than the fifo holds. Lines start at least two
+  // cycles apart, so the registered ready is early enough.
+  assign dp_bke_rd_block = !running || probe_block || !issued_in_ready;
   assign dp_crg_rd_fault = rd_fault_q;
 
   // The read buffer and the rmw merge are written in the arrival cycle, so the merge mask is read
@@ -551,6 +553,6 @@ module lbn_read_capture
   assign capture_busy = !issued_empty || rx_valid_q || dp_bke_rd_block;
 
   logic unused_capture;
-  assign unused_capture = ^{issued_in_ready, issued_count, next};
+  assign unused_capture = ^{issued_count, next};
 
 endmodule
