@@ -63,6 +63,9 @@ class DeviceModel {
   uint64_t init_done_cycle() const { return init_done_cycle_; }
   uint64_t last_init_mrw_cycle() const { return last_init_mrw_cycle_; }
   int mode_register(unsigned addr) const { return mode_[addr & 0xff]; }
+  // Stands in for a mode-register write outside the controller, for tests
+  // that apply a timing set with another latency after initialization.
+  void set_mode_register(unsigned addr, int value) { mode_[addr & 0xff] = value; }
   int read_latency() const;
   int write_latency() const;
   int write_recovery() const;

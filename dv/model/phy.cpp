@@ -26,7 +26,8 @@ void PhyModel::violation(uint64_t cycle, int slot, const std::string& what, cons
 }
 
 bool PhyModel::faults_pending() const {
-  return fault_drop_ || fault_delay_ > 0 || fault_stray_ || fault_flip_word_ >= 0 || stream_drop_index_ >= 0;
+  return fault_drop_ || fault_delay_ > 0 || fault_stray_ || fault_flip_word_ >= 0 || stream_drop_index_ >= 0 ||
+         gap_drop_mask_ != 0;
 }
 
 void PhyModel::request_training(int window_cycles) {
@@ -51,8 +52,16 @@ void PhyModel::put_read_beat(uint64_t cycle, const ReadBeat& beat) {
 
 void PhyModel::schedule_read(uint64_t cycle, int slot, uint32_t line) {
   int rl = device_.read_latency();
-  uint64_t first = cycle + 1 + static_cast<uint64_t>((rl + slot + 2 + 1) / 2);
+  uint64_t first = cycle + 1 + static_cast<uint64_t>((rl + slot + 2 + 1) / 2 + extra_read_latency_);
   LineData data = device_.read_line(line);
+  unsigned drop_mask = 0;
+  if (gap_drop_mask_ && (!read_line_seen_ || cycle - last_read_line_cycle_ >= gap_drop_gap_)) {
+    drop_mask = gap_drop_mask_;
+    gap_drop_mask_ = 0;
+    gap_drop_rd_cycle_ = cycle;
+  }
+  read_line_seen_ = true;
+  last_read_line_cycle_ = cycle;
   for (unsigned k = 0; k < 2; ++k) {
     ReadBeat beat;
     for (int w = 0; w < kBeatWords; ++w) {
@@ -60,6 +69,7 @@ void PhyModel::schedule_read(uint64_t cycle, int slot, uint32_t line) {
       beat.check |= uint64_t(data.check[k * kBeatWords + w]) << (8 * w);
     }
     beat.index = k;
+    beat.drop = (drop_mask >> k) & 1;
     put_read_beat(first + k, beat);
   }
   rddata_en_expected_.insert(cycle + cfg_.dfi_t_rddata_en);
@@ -222,8 +232,8 @@ void PhyModel::drive(uint64_t cycle) {
       stream_drop = true;
       for (int i = 1; i <= stream_drop_run_; ++i) stream_drop &= read_beats_.count(cycle + i) != 0;
     }
-    if (fault_drop_ || stream_drop) {
-      fault_drop_ = false;
+    if (fault_drop_ || stream_drop || beat.drop) {
+      if (!beat.drop) fault_drop_ = false;
       if (stream_drop) {
         stream_drop_index_ = -1;
         stream_drop_cycle_ = cycle;

@@ -56,6 +56,17 @@ class PhyModel {
     stream_drop_run_ = run;
   }
   uint64_t stream_drop_cycle() const { return stream_drop_cycle_; }
+  // Drops the beats in beat_mask (bit k for beat k) of the next read line
+  // whose RD comes at least gap cycles after the previous read line, or that
+  // is the first read line the PHY sees.
+  void drop_line_after_gap(unsigned beat_mask, uint64_t gap) {
+    gap_drop_mask_ = beat_mask & 3;
+    gap_drop_gap_ = gap;
+  }
+  uint64_t gap_drop_rd_cycle() const { return gap_drop_rd_cycle_; }
+  // every read line returns this many cycles after the latency the
+  // controller is programmed with
+  void set_extra_read_latency(int cycles) { extra_read_latency_ = cycles; }
   // bit < 64 flips a data bit of the word, 64..71 a check bit
   void flip_read_bits(int word, const std::vector<int>& bits) {
     fault_flip_word_ = word;
@@ -76,6 +87,7 @@ class PhyModel {
     Beat data;
     uint64_t check = 0;
     bool stray = false;
+    bool drop = false;
     unsigned index = 0;
   };
 
@@ -130,6 +142,12 @@ class PhyModel {
   int stream_drop_run_ = 0;
   uint64_t stream_drop_cycle_ = 0;
   int valid_run_ = 0;
+  unsigned gap_drop_mask_ = 0;
+  uint64_t gap_drop_gap_ = 0;
+  uint64_t gap_drop_rd_cycle_ = 0;
+  bool read_line_seen_ = false;
+  uint64_t last_read_line_cycle_ = 0;
+  int extra_read_latency_ = 0;
   int fault_flip_word_ = -1;
   std::vector<int> fault_flip_bits_;
 };
