@@ -25,13 +25,30 @@ Missed targets
 Failing tests
 -------------
 
-No test of ``dv/tests.list`` is known to fail.
+The ``top_first_line_*`` tests below fail on the current RTL, which measures the first read line after reset or after a recovery against the whole return window and issues further reads behind it. A lost beat 0 of that line, or two lost beats, with another line directly behind it, return that line and the lines after it with wrong data and no error flag. In the RMW case the merge is written without poison, and the line reads back wrong without the flag. The ``alone`` tests find the next RD two cycles after the first line's RD. They are expected to pass once the channel holds further read lines until the first line's beat 0 has arrived, as the read fault section of the specification requires.
+
+.. list-table::
+   :header-rows: 1
+
+   * - tests
+     - first error
+   * - ``top_first_line_beat0``, ``top_first_line_beat0_window1``, ``top_first_line_beat0_window8``, ``top_first_line_beat0_window255``, ``top_first_line_beat0_rl16``, ``top_first_line_both``, ``top_first_line_both_window8``, ``top_first_line_both_window255``, ``top_first_line_both_rl16``
+     - the first line (0x000024) returns wrong data in beat 0 without the flag
+   * - ``top_first_line_recovery_beat0``, ``top_first_line_recovery_beat0_window1``, ``top_first_line_recovery_beat0_window8``, ``top_first_line_recovery_beat0_window255``, ``top_first_line_recovery_beat0_rl16``, ``top_first_line_recovery_both``
+     - the first line after the recovery (0x000031) returns wrong data without the flag
+   * - ``top_first_line_rmw``, ``top_first_line_rmw_rl16``
+     - the merged line 0x000024 reads back with 32 wrong bytes in beat 0 and no flag
+   * - ``top_first_line_alone``, ``top_first_line_alone_rl16``
+     - the first read line after reset does not return alone
 
 Weaknesses
 ----------
 
 - At an ``rd_timeout`` above 0, the first read line after reset or after a read fault recovery is measured against the whole return window. If beat 0 of that line is lost while another line follows directly, the stream is taken as one cycle late and its lines return with wrong data and no error flag until the stream ends. Every later line must keep the measured offset exactly, so a beat lost there is found at once. With ``rd_timeout`` at 0 no line is exposed.
 - A PHY whose read latency changes, for example after a training window, takes one read fault, and the reads outstanding at that moment return with the error flag.
+- ``top_first_line_scrub`` cannot place a read line directly behind the patrol read. The nearest read goes two cycles later in the other slot, so the test passes on the current RTL as well.
+- The ``top_first_line_recovery_*`` tests take the first line after a recovery to be the first RD after 20 cycles without one, with ``T_RDLAT_MAX`` at 24. A gap of that length in a saturating stream for another reason would move the drop to a line that is not the first after a recovery.
+- The ``_rl16`` tests apply RL 16 through a timing set after initialization and set ``MR_RL`` of the device models to match, because the mode registers are written only during the initialization that follows a core reset, and that reset also restores the timing sets.
 - ``top_queue_scrub_meets_miss`` checks data only. The DFI does not show whether a row miss entered the bank queue behind a patrol-scrub line, so the test reports the ACTs per meeting and does not hold them to a limit.
 - The signature hash of the queues is not visible to the testbench, so the narrow-signature tests sweep every ordered choice of three or four rows and rely on two of any three rows sharing a one-bit signature. They do not know which of their sequences produced a refused push.
 - A maintenance admission into an empty bank queue drops that bank's tail row in the queues, because its row is not known there. A push right after a patrol-scrub or fill line is then treated as a miss even where it hits the open row. This costs performance only.
