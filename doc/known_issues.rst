@@ -46,7 +46,7 @@ Weaknesses
 
 - At an ``rd_timeout`` above 0, the first read line after reset or after a read fault recovery is measured against the whole return window. If beat 0 of that line is lost while another line follows directly, the stream is taken as one cycle late and its lines return with wrong data and no error flag until the stream ends. Every later line must keep the measured offset exactly, so a beat lost there is found at once. With ``rd_timeout`` at 0 no line is exposed.
 - A PHY whose read latency changes, for example after a training window, takes one read fault, and the reads outstanding at that moment return with the error flag.
-- ``top_first_line_scrub`` cannot place a read line directly behind the patrol read. The nearest read goes two cycles later in the other slot, so the test passes on the current RTL as well.
+- ``top_first_line_scrub`` places one read line directly behind the patrol read, but the next one follows only after a gap. The shifted stream then ends in a fault at that read line, which returns with the flag, so the test passes on the current RTL as well.
 - The ``top_first_line_recovery_*`` tests take the first line after a recovery to be the first RD after 20 cycles without one, with ``T_RDLAT_MAX`` at 24. A gap of that length in a saturating stream for another reason would move the drop to a line that is not the first after a recovery.
 - The ``_rl16`` tests apply RL 16 through a timing set after initialization and set ``MR_RL`` of the device models to match, because the mode registers are written only during the initialization that follows a core reset, and that reset also restores the timing sets.
 - ``top_queue_scrub_meets_miss`` checks data only. The DFI does not show whether a row miss entered the bank queue behind a patrol-scrub line, so the test reports the ACTs per meeting and does not hold them to a limit.
