@@ -1837,7 +1837,15 @@ The data of a beat completed this way is unspecified, and only its error flag an
 
 A late beat of a faulted read arrives during the wait and is dropped. One that arrives after recovery is a stray beat and starts another recovery.
 
-Because every line after the first must keep the return offset, a beat lost or shifted inside a stream of back-to-back lines is a fault at the line it belongs to, and that line and every line issued behind it complete with the error flag. The first line after reset or a recovery is measured against the whole window, so at an ``rd_timeout`` above 0 a beat 0 lost in that line while another line follows directly is taken for a late line. A PHY whose read latency changes (for example after training) takes one read fault, and the offset is measured again on the next line.
+Until the return offset is known, the channel issues no further read line. Reads, RMW reads and scrub reads wait on the column bus until beat 0 of the first line after reset or after a recovery has arrived, or until a read fault is taken, so that line always returns alone. Writes are not held. A beat lost in the first line is therefore a fault at that line:
+
+- a lost beat 0 makes beat 1 look like beat 0, and the missing second beat is the fault;
+- a lost beat 1 is a fault in the cycle after beat 0;
+- two lost beats are a time-out, ``rd_timeout`` cycles after the expected cycle.
+
+Because every line after the first must keep the return offset, a beat lost or shifted in any later line is a fault at the line it belongs to. A PHY whose read latency is longer than the programmed one by 1 to ``rd_timeout`` cycles runs without faults once the first line has given the offset. A PHY whose read latency changes (for example after training) takes one read fault, and the offset is measured again on the next line.
+
+The faulted line and every line issued behind it complete with the error flag, RMW lines are poisoned and scrub reads are dropped. A line whose two beats were both accepted before the fault completes normally, and so does every line issued after the recovery. ``CHN_IRQ_STATUS.RD_FAULT`` is set and every tag is released. No line returns wrong data without the error flag.
 
 Patrol scrubber
 ~~~~~~~~~~~~~~~

@@ -102,6 +102,39 @@ Datapath
 --------
 The codec test (``dv/unit/ecc``) checks the encoder and decoder against a model built from the column rule above, which decodes by searching for the codeword one flip away. It covers every single-bit error in 64 words, every double-bit error in 40 random words, and poisoned words. The read-return test (``dv/unit/rr``) runs the datapath with a stand-in ingress, bank engine and PHY and checks every upstream beat, DFI write beat, release, log and merge against a model of the write buffer and the DRAM, with random ``up_rdata_ready`` stalls while drains use the write-data RAM. It covers forwarded, linked and plain reads, RMW merges with and without a double-bit error, a dropped, a late, an early and a stray beat, lines one cycle early and late in each start slot, a beat lost inside a saturating stream at ``rd_timeout`` 0 and 64, a lost line, an RMW and a scrub read caught by a fault, the scrubber with patrol addresses loaded through its register port, and a reset in the middle of traffic followed by writes and reads from the first cycle after it. It runs in both builds and from a random start state, and the fault cases run at RL = 15 and RL = 16. The bound checkers (``lbn_read_capture_chk``, ``lbn_read_output_chk``, ``lbn_dfi_data_chk``, ``lbn_wbuf_chk``, ``lbn_scrub_chk``, ``lbn_ram_fifo_chk``) hold FIFO overflow and underflow, port ownership, output stability under a stall and beat order.
 
+Read faults at the top level
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``top_lost_beat_*`` and ``top_cov_read_faults`` lose a beat inside a stream or on a single line. The ``top_first_line_*`` tests (``first_line`` in ``dv/tests/top/first_line.cpp``) aim at the first read line after reset or after a recovery, whose return offset is not yet known. Each writes 128 distinct lines over the eight banks of channel 2 with full writes, which issue no read, and then reads them in one saturating stream while the PHY model loses beats of a chosen line. The PHY model picks the line by its RD: the first read line it sees, or the first one after 20 cycles without an RD, which in a saturating stream only a recovery leaves once ``T_RDLAT_MAX`` is raised to 24.
+
+Every run with a lost beat checks the following at the ports, with the expected data taken from the transaction model:
+
+- every read completes exactly once, and a beat without the error flag carries the data of the model;
+- the faulted line and every line whose RD went before the lost beat carry the flag;
+- a line whose two beats were delivered before the lost beat carries no flag, and a line with the flag was issued no later than ``rd_timeout`` + 6 cycles after the lost beat;
+- ``CHN_IRQ_STATUS.RD_FAULT`` is set, ``CHN_ECC_COUNT`` stays at zero and no beat arrives without a line outstanding;
+- a second stream of the same lines then returns correct data with no flag and no new fault.
+
+.. list-table::
+   :header-rows: 1
+
+   * - tests
+     - stimulus
+   * - ``top_first_line_beat0*``, ``*_beat1*``, ``*_both*``
+     - beat 0, beat 1 or both beats of the first read line after reset lost, at ``rd_timeout`` 64, 0, 1, 8 and 255 and at RL 15 and 16
+   * - ``top_first_line_recovery_*``
+     - beat 0 lost inside the stream, then the beats of the first line after that recovery lost
+   * - ``top_first_line_late_phy*``
+     - every line returned 1 to 15 cycles later than programmed, within ``rd_timeout``. A clean stream must run without flags, and then beat 0 lost inside the stream is a fault at its own line, with the lines before it clean
+   * - ``top_first_line_rmw*``
+     - the first read line is the read of one of eight partial writes, with beat 0 lost. The merge of every line whose RD went before the lost beat must read back with the flag, and a merge issued after the recovery with its data
+   * - ``top_first_line_scrub*``
+     - the first read line is a patrol read of line 0, with beat 0 lost. The stream is sent at its ACT and starts with the other lines of its row
+   * - ``top_first_line_alone*``
+     - no beat lost on the first line. The next RD must not go before beat 0 of the first line after reset, or of the first line after a recovery, is due at the PHY
+
+The mode registers are written only during the initialization that follows a core reset, which also restores the timing sets. The ``_rl16`` tests therefore apply RL 16 through timing set B after initialization and set ``MR_RL`` of the device models to match.
+
 Formal proofs
 -------------
 
