@@ -38,8 +38,10 @@ The ``top_first_line_*`` tests below fail on the current RTL, which measures the
      - the first line after the recovery (0x000031) returns wrong data without the flag
    * - ``top_first_line_rmw``, ``top_first_line_rmw_rl16``
      - the merged line 0x000024 reads back with 32 wrong bytes in beat 0 and no flag
-   * - ``top_first_line_alone``, ``top_first_line_alone_rl16``
+   * - ``top_first_line_alone``, ``top_first_line_alone_rl16``, ``top_first_line_alone_late_phy``
      - the first read line after reset does not return alone
+
+``top_first_line_late_phy_clean64`` has a PHY that returns every line 64 cycles late, which ``rd_timeout`` at 64 allows. The issued-read FIFO of 32 lines then overflows in the saturating stream (``issued_no_overflow_a`` in ``lbn_read_capture_chk``). The same stream 21 cycles late passes, which keeps the PHY within the largest ``T_RDLAT_MAX``. Either the bank engine must hold read lines while the FIFO is full, or the specification must limit the PHY latency to ``T_RDLAT_MAX`` and the return window accordingly.
 
 Weaknesses
 ----------

@@ -132,6 +132,7 @@ class FirstLineTest {
     if (extra > 0) {
       if (extra > timeout) fail("the extra PHY latency must be within rd_timeout");
       h_.phy(ch_).set_extra_read_latency(extra);
+      extra_ = extra;
     }
 
     // The recovery waits T_RDLAT_MAX after the last RD start. It is raised to
@@ -159,7 +160,7 @@ class FirstLineTest {
       read_first(drop, recovery);
     }
 
-    clean_stream("after the recovery");
+    clean_stream("at the end");
     env_.finish();
   }
 
@@ -368,10 +369,12 @@ class FirstLineTest {
 
   // The PHY returns every line extra cycles late. The offset is taken from
   // the first line, a clean stream follows, and then a beat 0 lost inside a
-  // stream is a fault at its own line.
+  // stream is a fault at its own line. Beyond 15 cycles the late beats of a
+  // recovery would outlast the longest T_RDLAT_MAX, so only the clean stream runs.
   void latency_stream() {
     PhyModel& phy = h_.phy(ch_);
     clean_stream("with the late PHY");
+    if (extra_ > 15) return;
     allow_flags(true);
     clear_rd_fault();
     size_t done_from = env_.model().reads_done(ch_).size();
@@ -476,7 +479,7 @@ class FirstLineTest {
   }
 
   // The first line after reset, and the first after a recovery, return
-  // alone: the next RD waits for that line's beat 0.
+  // alone: the next RD waits for that line's beat 0, late PHY included.
   void check_alone() {
     PhyModel& phy = h_.phy(ch_);
     clean_stream("after reset");
@@ -506,10 +509,10 @@ class FirstLineTest {
 
   void check_alone_at(int index, const char* what) {
     const DfiLine& line = watch_.lines[index];
-    uint64_t due = line.rd_cycle + 1 + static_cast<uint64_t>((h_.timing().t_rl + line.slot + 2 + 1) / 2);
+    uint64_t due = line.rd_cycle + 1 + static_cast<uint64_t>((h_.timing().t_rl + line.slot + 2 + 1) / 2 + extra_);
     if (static_cast<size_t>(index) + 1 >= watch_.lines.size()) fail(std::string(what) + " has no line behind it");
     const DfiLine& next = watch_.lines[index + 1];
-    std::printf("first_line: %s: RD in cycle %llu, beat 0 due in cycle %llu, next RD in cycle %llu\n", what,
+    std::printf("first_line: %s: RD in cycle %llu, beat 0 at the PHY in cycle %llu, next RD in cycle %llu\n", what,
                 static_cast<unsigned long long>(line.rd_cycle), static_cast<unsigned long long>(due),
                 static_cast<unsigned long long>(next.rd_cycle));
     if (next.rd_cycle < due) {
@@ -555,6 +558,7 @@ class FirstLineTest {
   std::vector<uint32_t> stream_;
   std::vector<uint32_t> poisoned_;
   int gap_ = 20;
+  int extra_ = 0;
 };
 
 }  // namespace
