@@ -125,13 +125,13 @@ Every run with a lost beat checks the following at the ports, with the expected 
    * - ``top_first_line_recovery_*``
      - beat 0 lost inside the stream, then the beats of the first line after that recovery lost
    * - ``top_first_line_late_phy*``
-     - every line returned 1 to 15 cycles later than programmed, within ``rd_timeout``. A clean stream must run without flags, and then beat 0 lost inside the stream is a fault at its own line, with the lines before it clean
+     - every line returned 1 to 15 cycles later than programmed, within ``rd_timeout``. A clean stream must run without flags, and then beat 0 lost inside the stream is a fault at its own line, with the lines before it clean. ``top_first_line_late_phy_clean21`` and ``top_first_line_late_phy_clean64`` run only the clean stream, 21 and 64 cycles late
    * - ``top_first_line_rmw*``
      - the first read line is the read of one of eight partial writes, with beat 0 lost. The merge of every line whose RD went before the lost beat must read back with the flag, and a merge issued after the recovery with its data
    * - ``top_first_line_scrub*``
      - the first read line is a patrol read of line 0, with beat 0 lost. The stream is sent at its ACT and starts with the other lines of its row
    * - ``top_first_line_alone*``
-     - no beat lost on the first line. The next RD must not go before beat 0 of the first line after reset, or of the first line after a recovery, is due at the PHY
+     - no beat lost on the first line. The next RD must not go before beat 0 of the first line after reset, or of the first line after a recovery, is delivered by the PHY, also with a PHY 8 cycles late
 
 The mode registers are written only during the initialization that follows a core reset, which also restores the timing sets. The ``_rl16`` tests therefore apply RL 16 through timing set B after initialization and set ``MR_RL`` of the device models to match.
 
