@@ -1842,7 +1842,16 @@ The data of a beat completed this way is unspecified, and only its error flag an
 
 A late beat of a faulted read arrives during the wait and is dropped. One that arrives after recovery is a stray beat and starts another recovery.
 
-Because every line after the first must keep the return offset, a beat lost or shifted inside a stream of back-to-back lines is a fault at the line it belongs to, and that line and every line issued behind it complete with the error flag. The first line after reset or a recovery is measured against the whole window, and because it returns alone, a beat lost or added there is a fault at that line too. A lost beat 0 makes beat 1 look like beat 0, and the second beat is then missing. Two lost beats are a time-out. A stray beat just ahead of beat 0 inside the window makes the line's beat 1 arrive in the settle cycle. A PHY whose read latency changes (for example after training) takes one read fault, and the offset is measured again on the next line.
+Because every line after the first must keep the return offset, a beat lost or shifted inside a stream of back-to-back lines is a fault at the line it belongs to, and that line and every line issued behind it complete with the error flag. The first line after reset or a recovery is measured against the whole window, and because it returns alone, a beat lost or added there is a fault at that line too:
+
+- a lost beat 0 makes beat 1 look like beat 0, and the missing second beat is the fault;
+- a lost beat 1 is a fault in the cycle after beat 0;
+- two lost beats are a time-out, ``rd_timeout`` cycles after the expected cycle;
+- a stray beat just ahead of beat 0 inside the window makes the line's beat 1 arrive in the settle cycle.
+
+A PHY whose read latency is longer than the programmed one by 1 to ``rd_timeout`` cycles runs without faults once the first line has given the offset. A PHY whose read latency changes (for example after training) takes one read fault, and the offset is measured again on the next line.
+
+After a fault, RMW lines are poisoned and scrub reads are dropped. A line whose two beats were both accepted before the fault completes normally, except the first line in its settle cycle, and so does every line issued after the recovery. ``CHN_IRQ_STATUS.RD_FAULT`` is set and every tag is released. No line returns wrong data without the error flag.
 
 Patrol scrubber
 ~~~~~~~~~~~~~~~
