@@ -323,7 +323,7 @@ module lbn_read_capture
 
   // A phy far later than RL has more lines out than the fifo holds. Lines start at least two
   // cycles apart, so the registered ready is early enough.
-  assign dp_bke_rd_block = !running || probe_block || !issued_in_ready;
+  assign dp_bke_rd_block = !running || probe_block || (!issued_in_ready && !issued_empty);
   assign dp_crg_rd_fault = rd_fault_q;
 
   // The read buffer and the rmw merge are written in the arrival cycle, so the merge mask is read
