@@ -25,30 +25,14 @@ Missed targets
 Failing tests
 -------------
 
-The ``top_first_line_*`` tests below fail on the current RTL, which measures the first read line after reset or after a recovery against the whole return window and issues further reads behind it. A lost beat 0 of that line, or two lost beats, with another line directly behind it, return that line and the lines after it with wrong data and no error flag. In the RMW case the merge is written without poison, and the line reads back wrong without the flag. The ``alone`` tests find the next RD two cycles after the first line's RD. They are expected to pass once the channel holds further read lines until the first line's beat 0 has arrived, as the read fault section of the specification requires.
-
-.. list-table::
-   :header-rows: 1
-
-   * - tests
-     - first error
-   * - ``top_first_line_beat0``, ``top_first_line_beat0_window1``, ``top_first_line_beat0_window8``, ``top_first_line_beat0_window255``, ``top_first_line_beat0_rl16``, ``top_first_line_both``, ``top_first_line_both_window8``, ``top_first_line_both_window255``, ``top_first_line_both_rl16``
-     - the first line (0x000024) returns wrong data in beat 0 without the flag
-   * - ``top_first_line_recovery_beat0``, ``top_first_line_recovery_beat0_window1``, ``top_first_line_recovery_beat0_window8``, ``top_first_line_recovery_beat0_window255``, ``top_first_line_recovery_beat0_rl16``, ``top_first_line_recovery_both``
-     - the first line after the recovery (0x000031) returns wrong data without the flag
-   * - ``top_first_line_rmw``, ``top_first_line_rmw_rl16``
-     - the merged line 0x000024 reads back with 32 wrong bytes in beat 0 and no flag
-   * - ``top_first_line_alone``, ``top_first_line_alone_rl16``, ``top_first_line_alone_late_phy``
-     - the first read line after reset does not return alone
-
-``top_first_line_late_phy_clean64`` has a PHY that returns every line 64 cycles late, which ``rd_timeout`` at 64 allows. The issued-read FIFO of 32 lines then overflows in the saturating stream (``issued_no_overflow_a`` in ``lbn_read_capture_chk``). The same stream 21 cycles late passes, which keeps the PHY within the largest ``T_RDLAT_MAX``. Either the bank engine must hold read lines while the FIFO is full, or the specification must limit the PHY latency to ``T_RDLAT_MAX`` and the return window accordingly.
+No test of ``dv/tests.list`` is known to fail.
 
 Weaknesses
 ----------
 
 - Lowering ``REF_CTRL.POSTPONE_MAX`` in the cycle right after an interval tick may trip ``debt_not_above_postpone_a`` in ``lbn_refresh_chk``, which compares the debt with the limit now in force, in the way the pull-in check did before it was changed. No test lowers the postpone limit under a debt.
 - A PHY whose read latency changes, for example after a training window, takes one read fault, and the reads outstanding at that moment return with the error flag.
-- ``top_first_line_scrub`` places one read line directly behind the patrol read, but the next one follows only after a gap. The shifted stream then ends in a fault at that read line, which returns with the flag, so the test passes on the current RTL as well.
+- ``top_first_line_scrub`` places one read line directly behind the patrol read, but the next one follows only after a gap. A shifted stream would then end in a fault at that read line, which returns with the flag, so the test would pass even if the first line did not return alone.
 - The ``top_first_line_recovery_*`` tests take the first line after a recovery to be the first RD after 20 cycles without one, with ``T_RDLAT_MAX`` at 24. A gap of that length in a saturating stream for another reason would move the drop to a line that is not the first after a recovery.
 - The ``top_first_line_*_rl16`` tests do not initialize the device at RL 16. They set ``MR_RL`` of the device models after a timing-set apply (see the verification notes).
 - ``top_queue_scrub_meets_miss`` checks data only. The DFI does not show whether a row miss entered the bank queue behind a patrol-scrub line, so the test reports the ACTs per meeting and does not hold them to a limit.
