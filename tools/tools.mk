@@ -34,3 +34,5 @@ tools_check = for tool in $(TEAM_TOOLS); do \
 
 # a changed copy of the tree proved equal to the tree, $(1) top, $(2) copy, $(3) work folder
 equiv_copy_run = bash tools/equiv_copy '$(1)' '$(abspath $(2))' '$(abspath $(3))' '$(SLOW_LIB_FILES)'
+
+include tools/pnr.mk
