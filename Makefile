@@ -35,7 +35,7 @@ CHECK_PAIRS := $(foreach build,$(CHECK_BUILDS),$(addprefix $(build)/,$(CHECK_TOP
 pair_build = $(firstword $(subst /, ,$(1)))
 pair_top = $(lastword $(subst /, ,$(1)))
 
-.PHONY: all lint elab test sim sim-check sim-verilator sim-fourstate model synth coverage formal mutants mutant-equiv pnr tools clean
+.PHONY: all lint elab test sim sim-check sim-verilator sim-fourstate model synth coverage formal mutants mutant-equiv pnr pnr-layout tools clean
 
 all: lint elab test
 
@@ -169,8 +169,35 @@ coverage:
 	python3 scripts/coverage_report --min $(COVERAGE_MIN) $(if $(TESTS),--only '$(TESTS)') || status=1; \
 	exit $$status
 
+# place and route of the channel and the group-level units, then the
+# equivalence of the routed netlists and the gate-level test
+PNR_TOPS ?= lbn_reset_sync lbn_apb_bridge lbn_grp_regs lbn_channel
+NUM_CORES ?= $(JOBS)
+PNR_OUT = $(BUILD)/pnr
+PNR_FINAL_FILES := 6_final.v 6_final.sdc 6_final.def 6_final.odb 6_final.gds 6_final.spef
+PNR_LAYOUT_TARGETS := $(addprefix pnr-layout/,$(PNR_TOPS))
+
 pnr:
-	@echo "pnr: not yet provided"; exit 1
+	@$(MAKE) --no-print-directory pnr-layout
+	@$(MAKE) --no-print-directory pnr-equiv
+	@$(MAKE) --no-print-directory gls
+
+pnr-layout: $(PNR_LAYOUT_TARGETS)
+	@python3 syn/pnr/check_layout $(addprefix $(PNR_OUT)/,$(PNR_TOPS))
+
+.PHONY: $(PNR_LAYOUT_TARGETS)
+$(PNR_LAYOUT_TARGETS): pnr-layout/%:
+	@echo "pnr-layout $*"
+	@rm -rf $(PNR_OUT)/$* && mkdir -p $(PNR_OUT)/$*/flow $(BUILD)/synth/$*
+	@$(call synth_run,$*,$(call build_filelist,default),$(BUILD)/synth/$*,) \
+		> $(BUILD)/synth/$*/synth.log 2>&1 || { tail -n 30 $(BUILD)/synth/$*/synth.log; exit 1; }
+	@start=$$SECONDS; \
+	$(call pnr_run,$*,$(BUILD)/synth/$*/$*.v,$(PNR_OUT)/$*/flow,$(NUM_CORES)) \
+		> $(PNR_OUT)/$*/flow.log 2>&1 || { tail -n 40 $(PNR_OUT)/$*/flow.log; exit 1; }; \
+	echo "run_time_s $$((SECONDS - start))" > $(PNR_OUT)/$*/run_time.txt
+	@cp $(addprefix $(call pnr_flow_results,$*,$(PNR_OUT)/$*/flow)/,$(PNR_FINAL_FILES)) $(PNR_OUT)/$*/
+	@cat $(call pnr_flow_reports,$*,$(PNR_OUT)/$*/flow)/6_layout_checks.rpt $(PNR_OUT)/$*/run_time.txt \
+		> $(PNR_OUT)/$*/layout_checks.rpt
 
 tools:
 	@$(tools_check)
