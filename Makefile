@@ -182,8 +182,12 @@ pnr:
 	@$(MAKE) --no-print-directory pnr-equiv
 	@$(MAKE) --no-print-directory gls
 
-pnr-layout: $(PNR_LAYOUT_TARGETS)
-	@python3 syn/pnr/check_layout $(addprefix $(PNR_OUT)/,$(PNR_TOPS))
+# Every unit is laid out even if one fails, so that the table lists them all.
+pnr-layout:
+	@status=0; \
+	$(MAKE) --no-print-directory -k $(PNR_LAYOUT_TARGETS) || status=1; \
+	python3 syn/pnr/check_layout $(addprefix $(PNR_OUT)/,$(PNR_TOPS)) || status=1; \
+	exit $$status
 
 .PHONY: $(PNR_LAYOUT_TARGETS)
 $(PNR_LAYOUT_TARGETS): pnr-layout/%:
