@@ -162,6 +162,80 @@ The bank engine, scheduler and timing engine miss their line of 4,000 cells (``m
 
 The transaction queues take the largest share. Their entry flops alone (bank, hit, age, dependency and status bits, the read columns and signatures, and the write line addresses that the exact lookup needs) come to about 3,300 cells, so the queue budget of 5,000 cannot hold them together with the 64 lookup compares and the per-entry eligibility. The datapath is over its line by its eight encoders and eight decoders (about 3,500 cells) and the two 512-bit write multiplexers. Savings not taken: one set of check-bit trees shared by the encoder and the syndrome generator (about 700 cells), which needs the drain's RAM read and a read beat's arrival never to fall in the same cycle, and bank-queue entries without row, tag and link, which needs the line start to read them from the queues' slot memory.
 
+Layout
+------
+
+``make pnr`` places and routes the channel whole and the units that sit beside the channels in the group (``lbn_reset_sync``, ``lbn_apb_bridge`` and ``lbn_grp_regs``) one by one. The group itself, about 229,000 cells, is past the 40,000 cells that one layout run takes, so it is synthesized and timed whole by ``make synth TOP=lbn_group`` only. Each unit is synthesized from the default build with the block constraints (``syn/lbn.sdc``), and every unit is laid out from the one configuration in ``syn/pnr/config.mk``. Timing is checked after extraction at the slow corner (WC, SS cells at 0.63 V and 100 °C) and at the fast corner (BC, FF cells at 0.77 V and 25 °C), with clk at 2,222 ps and pclk at 10,000 ps.
+
+The channel core is sized for 45% utilization, cells and macros together, and the group units for 30%, which leaves room for their ports. The reset synchronizer gets a fixed 12 µm core, because the M5 and M6 supply straps are 5.4 µm apart. Macros are placed by the flow with a 2 µm halo.
+
+A unit passes when every net of two or more pins is routed, the rule check of the finished layout finds no violation, and the worst setup and hold slack are at least 0 ps at both corners. The figures of each unit are written to ``build/pnr/<top>/layout_checks.rpt``, and the routed netlist, SDC, DEF, ODB, GDS and SPEF are kept beside it as ``6_final.*``. Cells are counted after layout without fill and tap cells, so they include the port, clock-tree and repair buffers.
+
+.. list-table:: Layout results (``make pnr``, slack in ps)
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - core area
+     - utilization
+     - WC setup WNS / TNS
+     - WC hold WNS / TNS
+     - BC setup WNS / TNS
+     - BC hold WNS / TNS
+     - router violations
+     - routed
+     - run time
+   * - ``lbn_reset_sync``
+     - 10
+     - 138.6 µm²
+     - 0.8%
+     - +1,407.1 / 0
+     - +70.1 / 0
+     - +1,487.5 / 0
+     - +32.3 / 0
+     - 0
+     - yes
+     - 25 s
+   * - ``lbn_apb_bridge``
+     - 754
+     - 285.7 µm²
+     - 36.2%
+     - +1,358.8 / 0
+     - +64.1 / 0
+     - +1,459.4 / 0
+     - +29.7 / 0
+     - 0
+     - yes
+     - 27 s
+   * - ``lbn_grp_regs``
+     - 4,232
+     - 1,778.6 µm²
+     - 34.7%
+     - +617.0 / 0
+     - +50.4 / 0
+     - +759.7 / 0
+     - +34.7 / 0
+     - 0
+     - yes
+     - 42 s
+   * - ``lbn_channel``
+     - 44,609 and 21 macros
+     - 20,826.8 µm²
+     - 51.9%
+     - not measured
+     - not measured
+     - not measured
+     - not measured
+     - 1,523
+     - yes, with shorts
+     - 195 s to the final report
+
+Run times were taken with ``NUM_CORES=4``.
+
+The channel does not route clean. Its read buffer (``u_datapath.u_read_return.u_buffer_ram``) is built of eight ``fakeregfile_128x64`` macros, and the platform abstract of that macro draws its M4 supply rails to 0.048 µm from the pin edge. Of its signal pins, 52 lie on the tracks of those rails and end 0.024 µm short of them, so the router cannot reach these pins without a spacing, end-of-line or short violation. Every one of the 1,523 violations lies at the pin edge of these eight macros. Extraction refuses the shorted layout, so the flow stops at its final report and no slack is measured. The ``fakeregfile_64x64`` abstract leaves 0.072 µm at the same place and routes clean.
+
+A copy of the tree whose RAM wrapper builds every tile from ``fakeregfile_64x64`` was laid out with the same configuration (``make pnr-layout PNR_TOPS=lbn_channel`` on the copy). Its synthesis gave 28,698 cells, 29 macros and a worst setup slack of -9.8 ps (``make synth`` on the copy). After layout it had 42,529 cells on a core of 24,287.3 µm² at 50.0% utilization, every net routed with no violation, setup slack +75.1 ps at WC and +785.1 ps at BC, and hold slack +41.9 ps at WC and +25.4 ps at BC, in 134 s.
+
 Transaction queue implementation
 --------------------------------
 

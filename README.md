@@ -59,7 +59,7 @@ The test command:
 make lint elab test
 ```
 
-`make lint` runs Verilator `-Wall` and slang on the five builds, `make elab` runs the synthesis tool's elaboration check on them, and `make test` runs every test in `dv/tests.list` and ends with a line `N passed, N failed`. Tests listed in `dv/known_fail.list` are reported but do not fail the target. CI (`.ci/run`) runs the test command, then `make coverage`, `make formal` and `make mutants`. Further targets: `make coverage` (line and branch coverage of the test runs and the test plan's cover points), `make formal` (SymbiYosys), `make model` (Murphi, outside CI), `make synth TOP=<module>`, `make mutants`. The tools and their versions are listed in `tools/README.rst`.
+`make lint` runs Verilator `-Wall` and slang on the five builds, `make elab` runs the synthesis tool's elaboration check on them, and `make test` runs every test in `dv/tests.list` and ends with a line `N passed, N failed`. Tests listed in `dv/known_fail.list` are reported but do not fail the target. CI (`.ci/run`) runs the test command, then `make coverage`, `make formal` and `make mutants`. Further targets: `make coverage` (line and branch coverage of the test runs and the test plan's cover points), `make formal` (SymbiYosys), `make model` (Murphi, outside CI), `make synth TOP=<module>`, `make mutants`, `make pnr` (outside CI). The tools and their versions are listed in `tools/README.rst`.
 
 ## Measured results
 
@@ -75,7 +75,8 @@ Measured in this tree with refresh on at the default rate and the default timing
 | controller clock on ASAP7, slow corner, one channel | 450 MHz | worst setup slack +68.4 ps | `make synth TOP=lbn_channel` |
 | controller clock on ASAP7, slow corner, whole group | 450 MHz | worst setup slack -163.5 ps (missed) | `make synth TOP=lbn_group` |
 | line and branch coverage of the RTL over the test runs | at least 90% each | lines 97.6%, branches 99.9% | `make coverage` |
+| layout on ASAP7 at the slow and fast corners, channel and group-level units | every net routed, no router violation, no negative setup or hold slack | met by the group-level units, missed by the channel (1,523 router violations at its 128x64 macros) | `make pnr` |
 
-Formal proofs of the transaction queues at four entries and two banks pass unbounded (`make formal`), both Murphi models of the ordering rules finish without error (`make model`), and the 30 mutants of `dv/mutants/table.tsv` are killed, proved equivalent or waived with a reason (`make mutants`). Place and route (`make pnr`) is not provided yet.
+Formal proofs of the transaction queues at four entries and two banks pass unbounded (`make formal`), both Murphi models of the ordering rules finish without error (`make model`), and the 30 mutants of `dv/mutants/table.tsv` are killed, proved equivalent or waived with a reason (`make mutants`). `make pnr` lays out the channel and the group-level units and checks every layout (results in `doc/channel.rst`).
 
 Known issues, missed targets and features not yet complete are listed in `doc/known_issues.rst`.
