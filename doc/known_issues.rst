@@ -25,7 +25,7 @@ Missed targets
    * - every net routed and no router violation after layout, for the channel
      - 1,523 violations, all at the pins of the eight ``fakeregfile_128x64`` macros of the read buffer, and no slack measured
      - ``make pnr``
-     - The platform abstract of ``fakeregfile_128x64`` puts 52 signal pins on the tracks of its M4 supply rails, 0.024 µm from the rail ends, which no route reaches cleanly (see the layout section of ``channel.rst``). Extraction refuses the shorted layout. A copy of the tree that builds the read buffer from ``fakeregfile_64x64`` tiles routes clean and meets both corners after layout, but its synthesis misses the clock by 9.8 ps.
+     - The platform abstract of ``fakeregfile_128x64`` puts 52 signal pins on the tracks of its M4 supply rails, 0.024 µm from the rail ends, which no route reaches cleanly (see the layout section of ``channel.rst``). Extraction refuses the shorted layout. A copy of the tree that builds the read buffer from ``fakeregfile_64x64`` tiles routes clean and meets both corners after layout, but its synthesis misses the clock by 9.8 ps on a scan path of the transaction queues (read entry fields to ``grant_bank_onehot_q``), which the change does not touch.
 
 Failing tests
 -------------

@@ -1,5 +1,3 @@
-# PNR_TOP names the unit and PNR_NETLIST its synthesized netlist.
-
 LBN_SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
 ifeq ($(strip $(PNR_TOP)),)
