@@ -195,13 +195,14 @@ $(PNR_LAYOUT_TARGETS): pnr-layout/%:
 	@rm -rf $(PNR_OUT)/$* && mkdir -p $(PNR_OUT)/$*/flow $(BUILD)/synth/$*
 	@$(call synth_run,$*,$(call build_filelist,default),$(BUILD)/synth/$*,) \
 		> $(BUILD)/synth/$*/synth.log 2>&1 || { tail -n 30 $(BUILD)/synth/$*/synth.log; exit 1; }
-	@start=$$SECONDS; \
+	@start=$$SECONDS; status=0; \
 	$(call pnr_run,$*,$(BUILD)/synth/$*/$*.v,$(PNR_OUT)/$*/flow,$(NUM_CORES)) \
-		> $(PNR_OUT)/$*/flow.log 2>&1 || { tail -n 40 $(PNR_OUT)/$*/flow.log; exit 1; }; \
-	echo "run_time_s $$((SECONDS - start))" > $(PNR_OUT)/$*/run_time.txt
+		> $(PNR_OUT)/$*/flow.log 2>&1 || { tail -n 40 $(PNR_OUT)/$*/flow.log; status=1; }; \
+	echo "run_time_s $$((SECONDS - start))" > $(PNR_OUT)/$*/run_time.txt; \
+	cat $(addprefix $(call pnr_flow_reports,$*,$(PNR_OUT)/$*/flow)/,5_route_checks.rpt 6_final_checks.rpt) \
+		$(PNR_OUT)/$*/run_time.txt > $(PNR_OUT)/$*/layout_checks.rpt 2> /dev/null; \
+	exit $$status
 	@cp $(addprefix $(call pnr_flow_results,$*,$(PNR_OUT)/$*/flow)/,$(PNR_FINAL_FILES)) $(PNR_OUT)/$*/
-	@cat $(call pnr_flow_reports,$*,$(PNR_OUT)/$*/flow)/6_layout_checks.rpt $(PNR_OUT)/$*/run_time.txt \
-		> $(PNR_OUT)/$*/layout_checks.rpt
 
 tools:
 	@$(tools_check)

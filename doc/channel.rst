@@ -169,7 +169,7 @@ Layout
 
 The channel core is sized for 45% utilization, cells and macros together, and the group units for 30%, which leaves room for their ports. The reset synchronizer gets a fixed 12 µm core, because the M5 and M6 supply straps are 5.4 µm apart. Macros are placed by the flow with a 2 µm halo.
 
-A unit passes when every net of two or more pins is routed, the rule check of the finished layout finds no violation, and the worst setup and hold slack are at least 0 ps at both corners. The figures of each unit are written to ``build/pnr/<top>/layout_checks.rpt``, and the routed netlist, SDC, DEF, ODB, GDS and SPEF are kept beside it as ``6_final.*``. Cells are counted after layout without fill and tap cells, so they include the port, clock-tree and repair buffers.
+A unit passes when the router leaves no violation, every net of two or more pins is routed, the rule check of the finished layout finds no violation, and the worst setup and hold slack are at least 0 ps at both corners. The figures of each unit are written to ``build/pnr/<top>/layout_checks.rpt``, and the routed netlist, SDC, DEF, ODB, GDS and SPEF are kept beside it as ``6_final.*``. Cells are counted after layout without fill and tap cells, so they include the port, clock-tree and repair buffers.
 
 .. list-table:: Layout results (``make pnr``, slack in ps)
    :header-rows: 1
@@ -195,7 +195,7 @@ A unit passes when every net of two or more pins is routed, the rule check of th
      - +32.3 / 0
      - 0
      - yes
-     - 25 s
+     - 34 s
    * - ``lbn_apb_bridge``
      - 754
      - 285.7 µm²
@@ -206,7 +206,7 @@ A unit passes when every net of two or more pins is routed, the rule check of th
      - +29.7 / 0
      - 0
      - yes
-     - 27 s
+     - 39 s
    * - ``lbn_grp_regs``
      - 4,232
      - 1,778.6 µm²
@@ -217,7 +217,7 @@ A unit passes when every net of two or more pins is routed, the rule check of th
      - +34.7 / 0
      - 0
      - yes
-     - 42 s
+     - 46 s
    * - ``lbn_channel``
      - 44,609 and 21 macros
      - 20,826.8 µm²
@@ -228,7 +228,7 @@ A unit passes when every net of two or more pins is routed, the rule check of th
      - not measured
      - 1,523
      - yes, with shorts
-     - 195 s to the final report
+     - 199 s to the final report
 
 Run times were taken with ``NUM_CORES=4``.
 

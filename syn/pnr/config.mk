@@ -48,4 +48,5 @@ else
 endif
 
 # reports
-export POST_FINAL_REPORT_TCL = $(LBN_SYN_DIR)/pnr/layout_checks.tcl
+export POST_DETAIL_ROUTE_TCL = $(LBN_SYN_DIR)/pnr/route_checks.tcl
+export POST_FINAL_REPORT_TCL = $(LBN_SYN_DIR)/pnr/final_checks.tcl
