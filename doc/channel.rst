@@ -169,7 +169,7 @@ Layout
 
 The channel core is sized for 45% utilization, cells and macros together, and the group units for 30%, which leaves room for their ports. The reset synchronizer gets a fixed 12 µm core, because the M5 and M6 supply straps are 5.4 µm apart. Macros are placed by the flow with a 2 µm halo.
 
-A unit passes when the router leaves no violation, every net of two or more pins is routed, the rule check of the finished layout finds no violation, and the worst setup and hold slack are at least 0 ps at both corners. The figures of each unit are written to ``build/pnr/<top>/layout_checks.rpt``, and the routed netlist, SDC, DEF, ODB, GDS and SPEF are kept beside it as ``6_final.*``. Cells are counted after layout without fill and tap cells, so they include the port, clock-tree and repair buffers.
+A unit passes when the router leaves no violation, every net of two or more pins is routed, the rule check of the finished layout finds no violation, and the worst setup and hold slack are at least 0 ps at both corners. The figures of each unit are written to ``build/pnr/<top>/layout_checks.rpt``, and the routed netlist, SDC, DEF, ODB, GDS and SPEF are kept beside it as ``6_final.*``. Cells are counted after layout without fill and tap cells, so they include the port, clock-tree, repair and hold buffers (see ``known_issues.rst`` for the hold padding of input paths).
 
 .. list-table:: Layout results (``make pnr``, slack in ps)
    :header-rows: 1

@@ -49,6 +49,7 @@ Weaknesses
 - The elaboration check reports races on register groups clocked through ``lbn_clock_gate``, because the gate is a black box there. Both simulators run these groups as intended.
 - Lowering ``REF_CTRL.PULLIN_MAX`` on an idle channel that already holds more refreshes in advance than the new limit makes ``debt_not_below_pullin_a`` in ``lbn_refresh_chk`` fail, although the specification allows the write while the channel is idle. ``top_cov_refresh`` keeps the limit at 8.
 - The ordering cover points of the harness are taken at the ports, so ``order_link`` and ``order_waw_dependency`` also count cases that the queues decide otherwise (see the verification notes).
+- The port delays of ``syn/lbn.sdc`` count from the ideal clock edge, while the clock tree built in layout reaches the registers later (118 ps at BC to 341 ps at WC on the 64x64-tile copy of the channel). The 111 ps minimum input delay is then shorter than the insertion delay plus the hold time, so layout pads the paths from the input ports for hold at over a thousand endpoints. The channel took 7,568 hold buffers, where the repair stopped at its buffer limit, and ``lbn_grp_regs`` took 3,310 (``make pnr``). The layout cell counts include these buffers. Inside the group the launching registers see the same tree, so most of this padding is not needed there.
 
 Not yet provided
 ----------------
