@@ -178,9 +178,11 @@ PNR_FINAL_FILES := 6_final.v 6_final.sdc 6_final.def 6_final.odb 6_final.gds 6_f
 PNR_LAYOUT_TARGETS := $(addprefix pnr-layout/,$(PNR_TOPS))
 
 pnr:
-	@$(MAKE) --no-print-directory pnr-layout
-	@$(MAKE) --no-print-directory pnr-equiv
-	@$(MAKE) --no-print-directory gls
+	@status=0; \
+	$(MAKE) --no-print-directory pnr-layout || status=1; \
+	$(MAKE) --no-print-directory pnr-equiv || status=1; \
+	$(MAKE) --no-print-directory gls || status=1; \
+	exit $$status
 
 # Every unit is laid out even if one fails, so that the table lists them all.
 pnr-layout:
