@@ -23,7 +23,7 @@ Missed targets
      - The channel alone meets the clock with 68.4 ps to spare (``make synth TOP=lbn_channel``), and so do the queues alone in both guard builds. In the group the worst paths run from the queues' registered grant bank through the guard compare to the push, which steers the ingress credit count and the bank engine's same-cycle ACT of an idle bank. The group figure moves by over 100 ps between runs of the same RTL.
 
    * - every net routed and no router violation after layout, for the channel
-     - 1,523 violations, all at the pins of the eight ``fakeregfile_128x64`` macros of the read buffer, and no slack measured
+     - 1,523 violations, 1,519 of them at the pins of the eight ``fakeregfile_128x64`` macros of the read buffer, and no slack measured
      - ``make pnr``
      - The platform abstract of ``fakeregfile_128x64`` puts 52 signal pins on the tracks of its M4 supply rails, 0.024 µm from the rail ends, which no route reaches cleanly (see the layout section of ``channel.rst``). Extraction refuses the shorted layout. A copy of the tree that builds the read buffer from ``fakeregfile_64x64`` tiles routes clean and meets both corners after layout, but its synthesis misses the clock by 9.8 ps on a scan path of the transaction queues (read entry fields to ``grant_bank_onehot_q``), which the change does not touch.
 
