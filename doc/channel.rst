@@ -232,7 +232,7 @@ A unit passes when the router leaves no violation, every net of two or more pins
 
 Run times were taken with ``NUM_CORES=4``.
 
-The channel does not route clean. Its read buffer (``u_datapath.u_read_return.u_buffer_ram``) is built of eight ``fakeregfile_128x64`` macros, and the platform abstract of that macro draws its M4 supply rails to 0.048 µm from the pin edge. Of its signal pins, 52 lie on the tracks of those rails and end 0.024 µm short of them, so the router cannot reach these pins without a spacing, end-of-line or short violation. Of the 1,523 violations, 1,519 lie at the pin edges of these eight macros, and the other four (a minimum-area fault and three open wire ends on two nets) were left when the router stopped. Extraction refuses the shorted layout, so the flow stops at its final report and no slack is measured. The ``fakeregfile_64x64`` abstract leaves 0.072 µm at the same place and routes clean.
+Every RAM of the channel is tiled from ``fakeregfile_64x64``, the read buffer (``u_datapath.u_read_return.u_buffer_ram``) as two rows of eight. The platform abstract of ``fakeregfile_128x64`` draws its M4 supply rails to 0.048 µm from the pin edge, and 52 of its signal pins lie on the tracks of those rails and end 0.024 µm short of them, so the router cannot reach these pins without a spacing, end-of-line or short violation. A channel whose read buffer was built of eight of these macros had 1,523 router violations after layout, 1,519 of them at their pin edges. The ``fakeregfile_64x64`` abstract leaves 0.072 µm at the same place and routes clean.
 
 A copy of the tree whose RAM wrapper builds every tile from ``fakeregfile_64x64`` was laid out with the same configuration (``make pnr-layout PNR_TOPS=lbn_channel`` on the copy). Its synthesis gave 28,698 cells, 29 macros and a worst setup slack of -9.8 ps (``make synth`` on the copy), on the transaction-queue path from the read entry fields to ``grant_bank_onehot_q``. After layout it had 42,529 cells on a core of 24,287.3 µm² at 50.0% utilization, every net routed with no violation, setup slack +75.1 ps at WC and +785.1 ps at BC, and hold slack +41.9 ps at WC and +25.4 ps at BC, in 134 s.
 

@@ -1605,7 +1605,7 @@ RAMs
      - RMW merge (ECC) or drain (no ECC), then copies to the read buffer
    * - read buffer
      - 128 x 512, word = 2 tag + beat
-     - 8 fakeregfile_128x64
+     - 16 fakeregfile_64x64
      - decoded read beats, then copies from the write buffer under a byte mask
      - output
    * - issued reads

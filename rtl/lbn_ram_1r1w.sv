@@ -27,8 +27,10 @@ module lbn_ram_1r1w #(
 `endif
 
   if (MapToMacro && MacrosBuilt) begin : g_macro
+    // Every tile is a 64x64 macro, deeper RAMs included. The 128x64 abstract puts signal pins
+    // on the tracks of its M4 supply rails, where the router cannot reach them cleanly.
     localparam int unsigned TileWidth = 64;
-    localparam int unsigned TileDepth = DEPTH <= 64 ? 64 : 128;
+    localparam int unsigned TileDepth = 64;
     localparam int unsigned TileAddressWidth = unsigned'($clog2(TileDepth));
     localparam int unsigned TileColumns = (WIDTH + TileWidth - 1) / TileWidth;
     localparam int unsigned TileRows = (DEPTH + TileDepth - 1) / TileDepth;
@@ -86,31 +88,17 @@ module lbn_ram_1r1w #(
       );
 
       for (genvar column = 0; column < TileColumns; column++) begin : g_tile
-        if (TileDepth == 64) begin : g_64x64
-          fakeregfile_64x64 macro (
-              .rclk     (row_read_clk),
-              .ren_in   (row_read_enable),
-              .raddr_in (tile_read_address),
-              .rdata_out(row_read_data[row][column*TileWidth+:TileWidth]),
-              .wclk     (clk),
-              .wen_in   (row_write_enable),
-              .waddr_in (tile_write_address),
-              .wdata_in (padded_write_data[column*TileWidth+:TileWidth]),
-              .wmask_in (padded_write_mask[column*TileWidth+:TileWidth])
-          );
-        end else begin : g_128x64
-          fakeregfile_128x64 macro (
-              .rclk     (row_read_clk),
-              .ren_in   (row_read_enable),
-              .raddr_in (tile_read_address),
-              .rdata_out(row_read_data[row][column*TileWidth+:TileWidth]),
-              .wclk     (clk),
-              .wen_in   (row_write_enable),
-              .waddr_in (tile_write_address),
-              .wdata_in (padded_write_data[column*TileWidth+:TileWidth]),
-              .wmask_in (padded_write_mask[column*TileWidth+:TileWidth])
-          );
-        end
+        fakeregfile_64x64 macro (
+            .rclk     (row_read_clk),
+            .ren_in   (row_read_enable),
+            .raddr_in (tile_read_address),
+            .rdata_out(row_read_data[row][column*TileWidth+:TileWidth]),
+            .wclk     (clk),
+            .wen_in   (row_write_enable),
+            .waddr_in (tile_write_address),
+            .wdata_in (padded_write_data[column*TileWidth+:TileWidth]),
+            .wmask_in (padded_write_mask[column*TileWidth+:TileWidth])
+        );
       end
     end
 

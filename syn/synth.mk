@@ -12,10 +12,8 @@ SLOW_CELL_LIBS := \
 	$(PLATFORM_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
 	$(PLATFORM_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
 
-# The macros' Liberty files are in ns and must follow the cells, whose first file sets ps.
-MACRO_LIBS := \
-	$(PLATFORM_LIB_DIR)/fakeregfile_64x64.lib \
-	$(PLATFORM_LIB_DIR)/fakeregfile_128x64.lib
+# The macro's Liberty file is in ns and must follow the cells, whose first file sets ps.
+MACRO_LIBS := $(PLATFORM_LIB_DIR)/fakeregfile_64x64.lib
 
 SLOW_LIB_FILES := $(SLOW_CELL_LIBS) $(MACRO_LIBS)
 

@@ -17,13 +17,9 @@ export SDC_FILE = $(LBN_SYN_DIR)/lbn.sdc
 export CORNER = WC
 export CORNERS = WC BC
 
-# register-file macros, whose one Liberty file serves both corners
-export ADDITIONAL_LEFS = \
-	$(PLATFORM_DIR)/lef/fakeregfile_64x64.lef \
-	$(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
-export ADDITIONAL_LIBS = \
-	$(LIB_DIR)/fakeregfile_64x64.lib \
-	$(LIB_DIR)/fakeregfile_128x64.lib
+# register-file macro, whose one Liberty file serves both corners
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef
+export ADDITIONAL_LIBS = $(LIB_DIR)/fakeregfile_64x64.lib
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export GDS_ALLOW_EMPTY = fake.*
