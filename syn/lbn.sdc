@@ -9,31 +9,40 @@ set output_max_share 0.30
 set output_min_share 0.05
 
 # clocks
+set clock_tree_latency 230
+
+# Port delays count from virtual clocks that carry the clock-tree latency, to avoid hold padding on port paths.
 create_clock -name clk -period $core_period [get_ports clk]
+create_clock -name clk_virtual -period $core_period
+set_clock_latency $clock_tree_latency [get_clocks clk]
+set_clock_latency -source $clock_tree_latency [get_clocks clk_virtual]
 
 set apb_clock_ports [get_ports -quiet pclk]
 if {[llength $apb_clock_ports] > 0} {
   create_clock -name pclk -period $apb_period $apb_clock_ports
+  create_clock -name pclk_virtual -period $apb_period
+  set_clock_latency $clock_tree_latency [get_clocks pclk]
+  set_clock_latency -source $clock_tree_latency [get_clocks pclk_virtual]
   # The APB bridge crosses into the core domain only through synchronizers.
-  set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks pclk]
+  set_clock_groups -asynchronous -group [get_clocks {clk clk_virtual}] -group [get_clocks {pclk pclk_virtual}]
 }
 
 # core ports
 set core_inputs [all_inputs -no_clocks]
 set core_outputs [all_outputs]
-set_input_delay -max [expr {$core_period * $input_max_share}] -clock clk $core_inputs
-set_input_delay -min [expr {$core_period * $input_min_share}] -clock clk $core_inputs
-set_output_delay -max [expr {$core_period * $output_max_share}] -clock clk $core_outputs
-set_output_delay -min [expr {$core_period * $output_min_share}] -clock clk $core_outputs
+set_input_delay -max [expr {$core_period * $input_max_share}] -clock clk_virtual $core_inputs
+set_input_delay -min [expr {$core_period * $input_min_share}] -clock clk_virtual $core_inputs
+set_output_delay -max [expr {$core_period * $output_max_share}] -clock clk_virtual $core_outputs
+set_output_delay -min [expr {$core_period * $output_min_share}] -clock clk_virtual $core_outputs
 
 # APB ports, whose delays replace the core ones
 set apb_inputs [get_ports -quiet {psel penable pwrite paddr* pwdata* pstrb* pprot*}]
 set apb_outputs [get_ports -quiet {prdata* pready pslverr}]
 if {[llength $apb_clock_ports] > 0} {
-  set_input_delay -max [expr {$apb_period * $input_max_share}] -clock pclk $apb_inputs
-  set_input_delay -min [expr {$apb_period * $input_min_share}] -clock pclk $apb_inputs
-  set_output_delay -max [expr {$apb_period * $output_max_share}] -clock pclk $apb_outputs
-  set_output_delay -min [expr {$apb_period * $output_min_share}] -clock pclk $apb_outputs
+  set_input_delay -max [expr {$apb_period * $input_max_share}] -clock pclk_virtual $apb_inputs
+  set_input_delay -min [expr {$apb_period * $input_min_share}] -clock pclk_virtual $apb_inputs
+  set_output_delay -max [expr {$apb_period * $output_max_share}] -clock pclk_virtual $apb_outputs
+  set_output_delay -min [expr {$apb_period * $output_min_share}] -clock pclk_virtual $apb_outputs
 }
 
 set reset_ports [get_ports -quiet {rst_n presetn}]
