@@ -1,6 +1,9 @@
 LAYOUT_TOOL := laypnr
 PNR_CONFIG := syn/pnr/config.mk
 
+# lines of the constraints that synthesis could not run, $(1) synthesis log
+synth_sdc_warnings = grep '^Warning: \[SDC-' $(1)
+
 # stock flow folders, $(1) top, $(2) work folder
 pnr_flow_results = $(abspath $(2))/results/$(PLATFORM)/$(1)/base
 pnr_flow_reports = $(abspath $(2))/reports/$(PLATFORM)/$(1)/base
