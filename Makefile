@@ -197,6 +197,8 @@ $(PNR_LAYOUT_TARGETS): pnr-layout/%:
 	@rm -rf $(PNR_OUT)/$* && mkdir -p $(PNR_OUT)/$*/flow $(BUILD)/synth/$*
 	@$(call synth_run,$*,$(call build_filelist,default),$(BUILD)/synth/$*,) \
 		> $(BUILD)/synth/$*/synth.log 2>&1 || { tail -n 30 $(BUILD)/synth/$*/synth.log; exit 1; }
+	@! $(call synth_sdc_warnings,$(BUILD)/synth/$*/synth.log) || \
+		{ echo "pnr-layout $*: synthesis could not run the lines of $(SDC_FILE) above"; exit 1; }
 	@start=$$SECONDS; status=0; \
 	$(call pnr_run,$*,$(BUILD)/synth/$*/$*.v,$(PNR_OUT)/$*/flow,$(NUM_CORES)) \
 		> $(PNR_OUT)/$*/flow.log 2>&1 || { tail -n 40 $(PNR_OUT)/$*/flow.log; status=1; }; \

@@ -4,6 +4,7 @@ set report [open $::env(REPORTS_DIR)/5_route_checks.rpt w]
 
 # cells and area, without fill and tap cells
 set cells 0
+set hold_buffers 0
 set macros 0
 set cell_area 0.0
 set macro_area 0.0
@@ -19,6 +20,9 @@ foreach inst [$block getInsts] {
   } else {
     incr cells
     set cell_area [expr {$cell_area + $area}]
+    if {[regexp {^hold[0-9]+$} [$inst getName]]} {
+      incr hold_buffers
+    }
   }
 }
 set core [$block getCoreArea]
@@ -26,6 +30,7 @@ set core_area [expr {double([$core dx]) * [$core dy] / $dbu / $dbu}]
 puts $report "top $::env(DESIGN_NAME)"
 puts $report "cells $cells"
 puts $report "macros $macros"
+puts $report "hold_buffers $hold_buffers"
 puts $report [format "cell_area_um2 %.1f" $cell_area]
 puts $report [format "core_area_um2 %.1f" $core_area]
 puts $report [format "utilization_pct %.1f" [expr {100.0 * ($cell_area + $macro_area) / $core_area}]]
