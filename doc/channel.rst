@@ -169,13 +169,16 @@ Layout
 
 The channel core is sized for 45% utilization, cells and macros together, and the group units for 30%, which leaves room for their ports. The reset synchronizer gets a fixed 12 µm core, because the M5 and M6 supply straps are 5.4 µm apart. Macros are placed by the flow with a 2 µm halo.
 
-A unit passes when the router leaves no violation, every net of two or more pins is routed, the rule check of the finished layout finds no violation, and the worst setup and hold slack are at least 0 ps at both corners. The figures of each unit are written to ``build/pnr/<top>/layout_checks.rpt``, and the routed netlist, SDC, DEF, ODB, GDS and SPEF are kept beside it as ``6_final.*``. Cells are counted after layout without fill and tap cells, so they include the port, clock-tree, repair and hold buffers (see ``known_issues.rst`` for the hold padding of input paths).
+Port delays count from the virtual clocks ``clk_virtual`` and ``pclk_virtual``, which have the periods of clk and pclk and a source latency of 230 ps. The real clocks carry the same figure as their ideal latency until the clock tree is built, and are propagated after it. The latency stands for the clock tree of the registers outside the unit that drive and take its ports, so the 111 ps minimum input delay is not padded for hold. Clock tree synthesis aims the clk tree at this latency, so even the two flops of the reset synchronizer are reached through nine clock buffers. In the routed channel, the capture register of the worst setup path at WC is reached 204 ps after the clock edge, and the launching register of the worst output hold path at BC 114 ps after it.
+
+A unit passes when the router leaves no violation, every net of two or more pins is routed, the rule check of the finished layout finds no violation, and the worst setup and hold slack are at least 0 ps at both corners. The figures of each unit are written to ``build/pnr/<top>/layout_checks.rpt``, and the routed netlist, SDC, DEF, ODB, GDS and SPEF are kept beside it as ``6_final.*``. Cells are counted after layout without fill and tap cells, so they include the port, clock-tree, repair and hold buffers. Hold buffers are counted by their instance names (``hold`` and a number).
 
 .. list-table:: Layout results (``make pnr``, slack in ps)
    :header-rows: 1
 
    * - unit
      - cells
+     - hold buffers
      - core area
      - utilization
      - WC setup WNS / TNS
@@ -186,55 +189,59 @@ A unit passes when the router leaves no violation, every net of two or more pins
      - routed
      - run time
    * - ``lbn_reset_sync``
-     - 10
+     - 17
+     - 0
      - 138.6 µm²
-     - 0.8%
-     - +1,407.1 / 0
-     - +70.1 / 0
-     - +1,487.5 / 0
-     - +32.3 / 0
+     - 1.3%
+     - +1,448.2 / 0
+     - +70.9 / 0
+     - +1,427.2 / 0
+     - +32.5 / 0
      - 0
      - yes
-     - 34 s
+     - 48 s
    * - ``lbn_apb_bridge``
-     - 754
+     - 756
+     - 0
      - 285.7 µm²
      - 36.2%
-     - +1,358.8 / 0
-     - +64.1 / 0
-     - +1,459.4 / 0
-     - +29.7 / 0
-     - 0
-     - yes
-     - 39 s
-   * - ``lbn_grp_regs``
-     - 4,232
-     - 1,778.6 µm²
-     - 34.7%
-     - +617.0 / 0
-     - +50.4 / 0
-     - +759.7 / 0
-     - +34.7 / 0
+     - +1,365.3 / 0
+     - +61.8 / 0
+     - +1,354.0 / 0
+     - +28.6 / 0
      - 0
      - yes
      - 46 s
+   * - ``lbn_grp_regs``
+     - 4,215
+     - 0
+     - 1,778.6 µm²
+     - 34.6%
+     - +616.8 / 0
+     - +81.9 / 0
+     - +759.7 / 0
+     - +37.7 / 0
+     - 0
+     - yes
+     - 55 s
    * - ``lbn_channel``
-     - 44,609 and 21 macros
-     - 20,826.8 µm²
-     - 51.9%
-     - not measured
-     - not measured
-     - not measured
-     - not measured
-     - 1,523
-     - yes, with shorts
-     - 199 s to the final report
+     - 34,184 and 29 macros
+     - 253
+     - 24,236.9 µm²
+     - 47.0%
+     - +304.9 / 0
+     - +62.1 / 0
+     - +856.2 / 0
+     - +13.6 / 0
+     - 0
+     - yes
+     - 152 s
 
-Run times were taken with ``NUM_CORES=4``.
+Run times were taken with ``NUM_CORES=4``. Every unit passes.
 
 Every RAM of the channel is tiled from ``fakeregfile_64x64``, the read buffer (``u_datapath.u_read_return.u_buffer_ram``) as two rows of eight. The platform abstract of ``fakeregfile_128x64`` draws its M4 supply rails to 0.048 µm from the pin edge, and 52 of its signal pins lie on the tracks of those rails and end 0.024 µm short of them, so the router cannot reach these pins without a spacing, end-of-line or short violation. A channel whose read buffer was built of eight of these macros had 1,523 router violations after layout, 1,519 of them at their pin edges. The ``fakeregfile_64x64`` abstract leaves 0.072 µm at the same place and routes clean.
 
-A copy of the tree whose RAM wrapper builds every tile from ``fakeregfile_64x64`` was laid out with the same configuration (``make pnr-layout PNR_TOPS=lbn_channel`` on the copy). Its synthesis gave 28,698 cells, 29 macros and a worst setup slack of -9.8 ps (``make synth`` on the copy), on the transaction-queue path from the read entry fields to ``grant_bank_onehot_q``. After layout it had 42,529 cells on a core of 24,287.3 µm² at 50.0% utilization, every net routed with no violation, setup slack +75.1 ps at WC and +785.1 ps at BC, and hold slack +41.9 ps at WC and +25.4 ps at BC, in 134 s.
+The channel enters layout with 28,630 cells and 29 macros and a worst setup slack of -61.8 ps (``make synth TOP=lbn_channel``), on the transaction-queue path from the write entry fields to the slot-memory read address. Synthesis times that path with an ideal clock and wires estimated from fan-out, and after layout the channel meets the clock at WC with 304.9 ps to spare. Of its 253 hold buffers, 9 repair one endpoint after the clock tree is built, and 244 are added before detailed routing to endpoints whose hold slack is positive but too small to cover coupling and variation. The channel's layout cell count is thus 5,554 cells above its synthesized count, in port, clock-tree, repair and hold buffers.
 
 Transaction queue implementation
 --------------------------------

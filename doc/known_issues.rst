@@ -14,18 +14,18 @@ Missed targets
      - make target
      - reason
    * - at most 20,000 cells per channel with every feature built in, macros excluded
-     - 28,202 cells
+     - 28,630 cells
      - ``make synth TOP=lbn_channel``
      - Every unit but the ingress is over its budget line when synthesized alone: transaction queues 11,136 against 5,000, datapath 6,528 against 5,300, bank engine 5,289 against 4,000, maintenance 2,076 against 1,400, channel registers 1,396 against 1,200. The queues' entry flops alone need about 3,300 cells. Two area passes were made on each unit, and the savings not taken are listed in ``channel.rst``.
    * - 450 MHz on ASAP7 at the slow corner, for the group
-     - worst setup slack -163.5 ps (228,813 cells)
+     - worst setup slack -344.6 ps (238,756 cells)
      - ``make synth TOP=lbn_group``
-     - The channel alone meets the clock with 68.4 ps to spare (``make synth TOP=lbn_channel``), and so do the queues alone in both guard builds. In the group the worst paths run from the queues' registered grant bank through the guard compare to the push, which steers the ingress credit count and the bank engine's same-cycle ACT of an idle bank. The group figure moves by over 100 ps between runs of the same RTL.
+     - The queues alone meet the clock in both guard builds. In the group the worst paths run from the queues' registered grant bank (``grant_bank_onehot_q``) to the registered ready vector of the write entries. No port lies on these paths, but the group figure moves by over 100 ps between runs of the same RTL and by more between versions of the constraints.
 
-   * - every net routed and no router violation after layout, for the channel
-     - 1,523 violations, 1,519 of them at the pins of the eight ``fakeregfile_128x64`` macros of the read buffer, and no slack measured
-     - ``make pnr``
-     - The platform abstract of ``fakeregfile_128x64`` puts 52 signal pins on the tracks of its M4 supply rails, 0.024 µm from the rail ends, which no route reaches cleanly (see the layout section of ``channel.rst``). Extraction refuses the shorted layout. A copy of the tree that builds the read buffer from ``fakeregfile_64x64`` tiles routes clean and meets both corners after layout, but its synthesis misses the clock by 9.8 ps on a scan path of the transaction queues (read entry fields to ``grant_bank_onehot_q``), which the change does not touch.
+   * - 450 MHz on ASAP7 at the slow corner, for the channel in synthesis
+     - worst setup slack -61.8 ps
+     - ``make synth TOP=lbn_channel``
+     - The path runs from the write entry fields of the transaction queues through the scan to the slot-memory read address. It met the clock with 68.4 ps to spare before the read buffer was tiled from 64x64 macros, missed it by 9.8 ps after, and misses it by 61.8 ps since the port delays count from the virtual clocks, although neither change touches the queues. Synthesis trades the slack of its own layout estimate for area, and that estimate calls the clock met with 8 ps to spare. After layout the channel meets the clock at both corners, with 304.9 ps to spare at WC (``make pnr``).
 
 Failing tests
 -------------
@@ -49,7 +49,7 @@ Weaknesses
 - The elaboration check reports races on register groups clocked through ``lbn_clock_gate``, because the gate is a black box there. Both simulators run these groups as intended.
 - Lowering ``REF_CTRL.PULLIN_MAX`` on an idle channel that already holds more refreshes in advance than the new limit makes ``debt_not_below_pullin_a`` in ``lbn_refresh_chk`` fail, although the specification allows the write while the channel is idle. ``top_cov_refresh`` keeps the limit at 8.
 - The ordering cover points of the harness are taken at the ports, so ``order_link`` and ``order_waw_dependency`` also count cases that the queues decide otherwise (see the verification notes).
-- The port delays of ``syn/lbn.sdc`` count from the ideal clock edge, while the clock tree built in layout reaches the registers later (118 ps at BC to 341 ps at WC on the 64x64-tile copy of the channel). The 111 ps minimum input delay is then shorter than the insertion delay plus the hold time, so layout pads the paths from the input ports for hold at over a thousand endpoints. The channel took 7,568 hold buffers, where the repair stopped at its buffer limit, and ``lbn_grp_regs`` took 3,310 (``make pnr``). The layout cell counts include these buffers. Inside the group the launching registers see the same tree, so most of this padding is not needed there.
+- The latency of the virtual clocks is one figure (230 ps) for both corners and every unit, while the channel's clock tree reaches its registers after about 115 ps at BC. At BC the input ports are therefore checked for hold as if launched about 115 ps later than a register behind the same tree would launch them, which is optimistic by that much, and only the 111 ps minimum input delay covers the hold time there. The hold check of the output ports at BC is pessimistic by the same amount, and the worst of them (``dfi_rddata_en``) keeps 55.0 ps after layout (``make pnr``).
 
 Not yet provided
 ----------------
