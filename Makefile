@@ -140,6 +140,7 @@ synth:
 	@mkdir -p $(SYNTH_OUT)
 	@$(call synth_run,$(SYNTH_TOP),$(call build_filelist,$(BUILD_NAME)),$(SYNTH_OUT),$(addprefix -G,$(PARAMS))) \
 		> $(SYNTH_OUT)/synth.log 2>&1 || { tail -n 30 $(SYNTH_OUT)/synth.log; exit 1; }
+	@! $(call synth_sdc_warnings,$(SYNTH_OUT)/synth.log) || { echo "synth: a constraint line was skipped"; exit 1; }
 	@cat $(SYNTH_OUT)/summary.txt
 
 # formal proofs, jobs and recipe in dv/formal/formal.mk

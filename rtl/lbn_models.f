@@ -1,2 +1,1 @@
 macro/fakeregfile_64x64.sv
-macro/fakeregfile_128x64.sv
