@@ -346,8 +346,17 @@ module lbn_chan_regs
     end
 
     assign shared_index = read_cycle_q ? read_index_q : service_q;
-    assign serve = !read_cycle_q && pending_q[service_q];
-    assign shared_sum = high_q[shared_index] + HighW'(read_cycle_q ? pending_q[shared_index] : 1'b1);
+    // The index never passes the last counter. The guard keeps the select defined for synthesis and
+    // the equivalence proof.
+    logic             shared_valid;
+    logic [HighW-1:0] shared_high;
+    logic             shared_pending;
+
+    assign shared_valid = shared_index < IndexW'(NumCounters);
+    assign shared_high = shared_valid ? high_q[shared_index] : '0;
+    assign shared_pending = shared_valid && pending_q[shared_index];
+    assign serve = !read_cycle_q && service_q < IndexW'(NumCounters) && pending_q[service_q];
+    assign shared_sum = shared_high + HighW'(read_cycle_q ? shared_pending : 1'b1);
 
     for (genvar index = 0; index < NumCounters; index++) begin : gen_high
       logic             high_clk;
