@@ -17,6 +17,7 @@ build_filelist = $(if $(FILELIST),$(FILELIST),rtl/builds/$(1).f)
 
 include syn/synth.mk
 include tools/tools.mk
+include tools/gls.mk
 include dv/formal/formal.mk
 
 # Until the group top is listed in rtl/lbn.f every listed module is linted and elaborated
@@ -35,7 +36,7 @@ CHECK_PAIRS := $(foreach build,$(CHECK_BUILDS),$(addprefix $(build)/,$(CHECK_TOP
 pair_build = $(firstword $(subst /, ,$(1)))
 pair_top = $(lastword $(subst /, ,$(1)))
 
-.PHONY: all lint elab test sim sim-check sim-verilator sim-fourstate model synth coverage formal mutants mutant-equiv pnr tools clean
+.PHONY: all lint elab test sim sim-check sim-verilator sim-fourstate model synth coverage formal mutants mutant-equiv pnr pnr-equiv gls gls-netlist gls-reset gls-harness tools clean
 
 all: lint elab test
 
@@ -171,6 +172,63 @@ coverage:
 
 pnr:
 	@echo "pnr: not yet provided"; exit 1
+
+# laid-out netlists proved equal to the tree: make pnr-equiv [PNR_TOPS="lbn_channel lbn_grp_regs"] [PNR_DIR=build/pnr]
+PNR_DIR ?= $(BUILD)/pnr
+PNR_TOPS ?= lbn_reset_sync lbn_apb_bridge lbn_grp_regs lbn_channel
+PNR_SYNTH_DIR ?= $(BUILD)/synth
+EQUIV_CLOCKS := clk pclk
+EQUIV_RESETS := $(RESET_PORTS) async_rst_n
+EQUIV_TARGETS := $(addprefix pnr-equiv/,$(PNR_TOPS))
+
+pnr-equiv: $(EQUIV_TARGETS)
+	@echo "pnr-equiv: $(words $(EQUIV_TARGETS)) netlists equal to the RTL"
+
+.PHONY: $(EQUIV_TARGETS)
+$(EQUIV_TARGETS): pnr-equiv/%:
+	@$(call equiv_netlist_run,$*,$(PNR_DIR)/$*/6_final.v,$(PNR_SYNTH_DIR)/$*/stages,$(BUILD)/pnr-equiv/$*)
+
+# synthesized group at gate level: make gls [GLS_NETLIST=build/synth/lbn_group/lbn_group.v]
+# Without GLS_NETLIST the group is synthesized first, from the default build.
+GLS_TOP := lbn_group
+GLS_NETLIST ?=
+GLS_NETLIST_FILE = $(if $(GLS_NETLIST),$(GLS_NETLIST),$(BUILD)/synth/$(GLS_TOP)/$(GLS_TOP).v)
+GLS_TEST ?= smoke
+GLS_OUT := $(BUILD)/gls
+GLS_CELL_MODELS = $(wildcard $(PLATFORM_DIR)/verilog/stdcell/*RVT*.v) $(PLATFORM_DIR)/verilog/stdcell/empty.v
+GLS_MODELS = $(GLS_CELL_MODELS) $(MACRO_MODEL_FILES) rtl/lbn_pkg.sv
+
+gls: gls-reset gls-harness
+
+gls-netlist:
+	@$(if $(GLS_NETLIST),,$(MAKE) --no-print-directory -s synth TOP=$(GLS_TOP) BUILD_NAME=default)
+	@test -f $(GLS_NETLIST_FILE) || { echo "gls: no netlist $(GLS_NETLIST_FILE)"; exit 1; }
+	@test -n "$(filter-out %/empty.v,$(GLS_CELL_MODELS))" || { echo "gls: no cell models in $(PLATFORM_DIR)/verilog/stdcell"; exit 1; }
+
+# The testbench passes only if it prints PASS, so a run cut short fails too.
+gls-reset: gls-netlist
+	@mkdir -p $(GLS_OUT)/reset
+	@$(call gls_fourstate_run,$(GLS_OUT)/reset,tb,$(GLS_MODELS) $(GLS_NETLIST_FILE) dv/gls/reset_tb.sv) \
+		> $(abspath $(GLS_OUT))/reset/sim.log 2>&1 || { tail -n 30 $(GLS_OUT)/reset/sim.log; exit 1; }
+	@grep -h '^RESULT' $(GLS_OUT)/reset/sim.log
+	@grep -q '^PASS' $(GLS_OUT)/reset/sim.log || { echo "gls-reset: no PASS line"; exit 1; }
+	@echo "gls-reset: passed"
+
+# The harness is built around the netlist in place of the RTL and without the bound checkers,
+# whose modules the netlist no longer has. PINNOTFOUND is off because the testbench top
+# passes the build parameters, which a netlist lacks.
+GLS_HARNESS_SOURCES = -Wno-PINNOTFOUND $(abspath $(GLS_MODELS) $(GLS_NETLIST_FILE)) \
+	$(abspath dv/harness/lbn_tb_top.sv) $$(HARNESS_CXX)
+
+gls-harness: gls-netlist
+	@mkdir -p $(GLS_OUT)/harness
+	@$(MAKE) --no-print-directory -s -f dv/harness/harness.mk harness-run HARNESS_SIM=fourstate HARNESS_BUILD=default \
+		HARNESS_OUT=$(abspath $(GLS_OUT)/harness) HARNESS_TEST=$(GLS_TEST) \
+		HARNESS_VSOURCES='$(GLS_HARNESS_SOURCES)' HARNESS_RTL_DEPS='$(abspath $(GLS_MODELS) $(GLS_NETLIST_FILE))' \
+		> $(GLS_OUT)/harness/run.log 2>&1 || { tail -n 30 $(GLS_OUT)/harness/run.log; exit 1; }
+	@grep -h '^simulated' $(GLS_OUT)/harness/run.log
+	@grep -q '^PASS' $(GLS_OUT)/harness/run.log || { tail -n 30 $(GLS_OUT)/harness/run.log; echo "gls-harness: no PASS line"; exit 1; }
+	@echo "gls-harness: $(GLS_TEST) passed"
 
 tools:
 	@$(tools_check)
