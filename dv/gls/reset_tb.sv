@@ -5,7 +5,7 @@ module tb;
   localparam int PclkHalfPs = 5000;
   localparam int ResetCycles = 16;
   localparam int CheckFromCycle = 4;
-  localparam int IdleCycles = 400;
+  localparam int IdleCycles = 3000;
   localparam int PhyReadyCycles = 20;
 
   // clocks and resets
@@ -25,24 +25,24 @@ module tb;
   end
 
   // idle inputs
-  logic                              psel;
-  logic                              penable;
-  logic                              pwrite;
-  logic       [  APB_ADDR_W-1:0]     paddr;
-  logic       [  APB_DATA_W-1:0]     pwdata;
-  pwr_state_e                        pwr_req;
-  logic       [NUM_CHANNELS-1:0]     up_req_valid;
-  up_req_t    [NUM_CHANNELS-1:0]     up_req;
-  logic       [NUM_CHANNELS-1:0]     up_wdata_valid;
-  up_wdata_t  [NUM_CHANNELS-1:0]     up_wdata;
-  logic       [NUM_CHANNELS-1:0]     up_rdata_ready;
-  logic       [NUM_CHANNELS-1:0]     up_wrsp_ready;
-  logic       [NUM_CHANNELS-1:0]     dfi_rddata_valid;
-  beat_t      [NUM_CHANNELS-1:0]     dfi_rddata;
-  ecc_beat_t  [NUM_CHANNELS-1:0]     dfi_rddata_ecc;
-  logic       [NUM_CHANNELS-1:0]     dfi_init_complete;
-  logic       [NUM_CHANNELS-1:0]     dfi_phymstr_req;
-  temp_rate_e [NUM_CHANNELS-1:0]     dfi_temp_rate;
+  logic                          psel;
+  logic                          penable;
+  logic                          pwrite;
+  logic       [  APB_ADDR_W-1:0] paddr;
+  logic       [  APB_DATA_W-1:0] pwdata;
+  pwr_state_e                    pwr_req;
+  logic       [NUM_CHANNELS-1:0] up_req_valid;
+  up_req_t    [NUM_CHANNELS-1:0] up_req;
+  logic       [NUM_CHANNELS-1:0] up_wdata_valid;
+  up_wdata_t  [NUM_CHANNELS-1:0] up_wdata;
+  logic       [NUM_CHANNELS-1:0] up_rdata_ready;
+  logic       [NUM_CHANNELS-1:0] up_wrsp_ready;
+  logic       [NUM_CHANNELS-1:0] dfi_rddata_valid;
+  beat_t      [NUM_CHANNELS-1:0] dfi_rddata;
+  ecc_beat_t  [NUM_CHANNELS-1:0] dfi_rddata_ecc;
+  logic       [NUM_CHANNELS-1:0] dfi_init_complete;
+  logic       [NUM_CHANNELS-1:0] dfi_phymstr_req;
+  temp_rate_e [NUM_CHANNELS-1:0] dfi_temp_rate;
 
   assign psel = 1'b0;
   assign penable = 1'b0;
@@ -67,7 +67,7 @@ module tb;
   logic                              pready;
   logic                              pslverr;
   logic                              irq;
-  logic      [               1:0]     pwr_state;
+  logic      [             1:0]      pwr_state;
   logic                              pwr_ack;
   logic      [NUM_CHANNELS-1:0]      up_req_ready;
   logic      [NUM_CHANNELS-1:0]      up_wdata_ready;
@@ -153,55 +153,66 @@ module tb;
   // known outputs
   int checks;
   int errors;
+  int row_commands;
+  int column_commands;
+  int write_beats;
 
-  function automatic void check_known(input string name, input logic [1023:0] value, input bit known);
+  function automatic void check_known(input string name, input bit known);
     checks++;
     if (!known) begin
       errors++;
-      if (errors <= 20) $error("cycle %0d: %s unknown (%0h)", core_cycle, name, value);
+      if (errors <= 20) $error("cycle %0d: %s unknown", core_cycle, name);
     end
+  endfunction
+
+  // a command's operation always, its bank and address when it is sent
+  function automatic bit row_known(input row_cmd_t command);
+    return !$isunknown(command.op) && (command.op == ROW_NOP || !$isunknown(command));
+  endfunction
+
+  function automatic bit col_known(input col_cmd_t command);
+    return !$isunknown(command.op) && (command.op == COL_NOP || !$isunknown(command));
   endfunction
 
   always @(negedge clk) begin
     if (core_cycle >= CheckFromCycle) begin
-      check_known("pready", pready, !$isunknown(pready));
-      check_known("pslverr", pslverr, !$isunknown(pslverr));
-      check_known("irq", irq, !$isunknown(irq));
-      check_known("pwr_state", pwr_state, !$isunknown(pwr_state));
-      check_known("pwr_ack", pwr_ack, !$isunknown(pwr_ack));
-      check_known("up_req_ready", up_req_ready, !$isunknown(up_req_ready));
-      check_known("up_wdata_ready", up_wdata_ready, !$isunknown(up_wdata_ready));
-      check_known("up_rdata_valid", up_rdata_valid, !$isunknown(up_rdata_valid));
-      check_known("up_wrsp_valid", up_wrsp_valid, !$isunknown(up_wrsp_valid));
-      check_known("up_rd_credit", up_rd_credit, !$isunknown(up_rd_credit));
-      check_known("up_wr_credit", up_wr_credit, !$isunknown(up_wr_credit));
-      check_known("up_init_busy", up_init_busy, !$isunknown(up_init_busy));
-      check_known("dfi_wrdata_en", dfi_wrdata_en, !$isunknown(dfi_wrdata_en));
-      check_known("dfi_rddata_en", dfi_rddata_en, !$isunknown(dfi_rddata_en));
-      check_known("dfi_reset_n", dfi_reset_n, !$isunknown(dfi_reset_n));
-      check_known("dfi_init_start", dfi_init_start, !$isunknown(dfi_init_start));
-      check_known("dfi_phymstr_ack", dfi_phymstr_ack, !$isunknown(dfi_phymstr_ack));
+      check_known("pready", !$isunknown(pready));
+      check_known("pslverr", !$isunknown(pslverr));
+      check_known("irq", !$isunknown(irq));
+      check_known("pwr_state", !$isunknown(pwr_state));
+      check_known("pwr_ack", !$isunknown(pwr_ack));
+      check_known("up_req_ready", !$isunknown(up_req_ready));
+      check_known("up_wdata_ready", !$isunknown(up_wdata_ready));
+      check_known("up_rdata_valid", !$isunknown(up_rdata_valid));
+      check_known("up_wrsp_valid", !$isunknown(up_wrsp_valid));
+      check_known("up_rd_credit", !$isunknown(up_rd_credit));
+      check_known("up_wr_credit", !$isunknown(up_wr_credit));
+      check_known("up_init_busy", !$isunknown(up_init_busy));
+      check_known("dfi_wrdata_en", !$isunknown(dfi_wrdata_en));
+      check_known("dfi_rddata_en", !$isunknown(dfi_rddata_en));
+      check_known("dfi_reset_n", !$isunknown(dfi_reset_n));
+      check_known("dfi_init_start", !$isunknown(dfi_init_start));
+      check_known("dfi_phymstr_ack", !$isunknown(dfi_phymstr_ack));
 
-      // a command's operation always, its address and a beat's payload while they are sent
       for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-        check_known($sformatf("dfi_row_cmd_p0[%0d]", channel), dfi_row_cmd_p0[channel],
-                    !$isunknown(dfi_row_cmd_p0[channel].op)
-                    && (dfi_row_cmd_p0[channel].op == ROW_NOP || !$isunknown(dfi_row_cmd_p0[channel])));
-        check_known($sformatf("dfi_row_cmd_p1[%0d]", channel), dfi_row_cmd_p1[channel],
-                    !$isunknown(dfi_row_cmd_p1[channel].op)
-                    && (dfi_row_cmd_p1[channel].op == ROW_NOP || !$isunknown(dfi_row_cmd_p1[channel])));
-        check_known($sformatf("dfi_col_cmd_p0[%0d]", channel), dfi_col_cmd_p0[channel],
-                    !$isunknown(dfi_col_cmd_p0[channel].op)
-                    && (dfi_col_cmd_p0[channel].op == COL_NOP || !$isunknown(dfi_col_cmd_p0[channel])));
-        check_known($sformatf("dfi_col_cmd_p1[%0d]", channel), dfi_col_cmd_p1[channel],
-                    !$isunknown(dfi_col_cmd_p1[channel].op)
-                    && (dfi_col_cmd_p1[channel].op == COL_NOP || !$isunknown(dfi_col_cmd_p1[channel])));
-        check_known($sformatf("dfi_wrdata[%0d]", channel), dfi_wrdata_ecc[channel],
-                    dfi_wrdata_en[channel] !== 1'b1
-                    || !$isunknown({dfi_wrdata[channel], dfi_wrdata_ecc[channel], dfi_wrdata_mask[channel]}));
-        check_known($sformatf("up_rdata[%0d]", channel), up_rdata[channel].tag,
+        check_known($sformatf("dfi_row_cmd_p0[%0d]", channel), row_known(dfi_row_cmd_p0[channel]));
+        check_known($sformatf("dfi_row_cmd_p1[%0d]", channel), row_known(dfi_row_cmd_p1[channel]));
+        check_known($sformatf("dfi_col_cmd_p0[%0d]", channel), col_known(dfi_col_cmd_p0[channel]));
+        check_known($sformatf("dfi_col_cmd_p1[%0d]", channel), col_known(dfi_col_cmd_p1[channel]));
+
+        row_commands += int'(dfi_row_cmd_p0[channel].op != ROW_NOP)
+            + int'(dfi_row_cmd_p1[channel].op != ROW_NOP);
+        column_commands += int'(dfi_col_cmd_p0[channel].op != COL_NOP)
+            + int'(dfi_col_cmd_p1[channel].op != COL_NOP);
+        write_beats += int'(dfi_wrdata_en[channel] === 1'b1);
+
+        // payloads while their enable or valid is high
+        check_known($sformatf("dfi_wrdata[%0d]", channel),
+                    dfi_wrdata_en[channel] !== 1'b1 || !$isunknown(
+                    {dfi_wrdata[channel], dfi_wrdata_ecc[channel], dfi_wrdata_mask[channel]}));
+        check_known($sformatf("up_rdata[%0d]", channel),
                     up_rdata_valid[channel] !== 1'b1 || !$isunknown(up_rdata[channel]));
-        check_known($sformatf("up_wrsp_tag[%0d]", channel), up_wrsp_tag[channel],
+        check_known($sformatf("up_wrsp_tag[%0d]", channel),
                     up_wrsp_valid[channel] !== 1'b1 || !$isunknown(up_wrsp_tag[channel]));
       end
     end
@@ -217,7 +228,7 @@ module tb;
 
     repeat (ResetCycles) @(posedge clk);
     @(negedge clk);
-    rst_n = 1'b1;
+    rst_n   = 1'b1;
     presetn = 1'b1;
 
     // the PHY answers the initialization some cycles later
@@ -228,7 +239,9 @@ module tb;
     repeat (IdleCycles - PhyReadyCycles) @(posedge clk);
     @(negedge clk);
     #1ps;
-    $display("RESULT cycles %0d checks %0d unknown %0d", core_cycle, checks, errors);
+    $display(
+        "RESULT cycles %0d checks %0d unknown %0d row commands %0d column commands %0d write beats %0d",
+        core_cycle, checks, errors, row_commands, column_commands, write_beats);
     if (errors != 0 || checks == 0) $fatal(1, "FAIL %0d unknown control outputs", errors);
     $display("PASS reset from X, every control output known");
     $finish;
