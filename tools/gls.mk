@@ -1,7 +1,8 @@
 # a laid-out or synthesized netlist proved equal to the tree, $(1) top, $(2) netlist, $(3) synthesis stages, $(4) work folder
 EQUIV_BUDGET_S ?= 3600
+EQUIV_THREADS ?= 2
 equiv_netlist_run = bash tools/equiv_netlist '$(1)' '$(abspath $(2))' '$(abspath $(3))' '$(abspath $(4))' \
-	'$(SLOW_LIB_FILES)' '$(EQUIV_CLOCKS)' '$(EQUIV_RESETS)' '$(EQUIV_BUDGET_S)'
+	'$(SLOW_LIB_FILES)' '$(EQUIV_CLOCKS)' '$(EQUIV_RESETS)' '$(EQUIV_BUDGET_S)' '$(EQUIV_THREADS)'
 
 # four-state run of a netlist from X, $(1) run folder, $(2) top, $(3) files
 # Without specify blocks the cell models are zero-delay, and no timing check fires.
