@@ -1,4 +1,4 @@
-# a laid-out or synthesized netlist proved equal to the tree, $(1) top, $(2) netlist, $(3) synthesis stages, $(4) work folder
+# a laid-out netlist proved equal to its synthesis and to the tree, $(1) top, $(2) netlist, $(3) synthesis folder, $(4) work folder
 EQUIV_BUDGET_S ?= 3600
 EQUIV_THREADS ?= 2
 equiv_netlist_run = bash tools/equiv_netlist '$(1)' '$(abspath $(2))' '$(abspath $(3))' '$(abspath $(4))' \
