@@ -186,7 +186,7 @@ pnr-equiv: $(EQUIV_TARGETS)
 
 .PHONY: $(EQUIV_TARGETS)
 $(EQUIV_TARGETS): pnr-equiv/%:
-	@$(call equiv_netlist_run,$*,$(PNR_DIR)/$*/6_final.v,$(PNR_SYNTH_DIR)/$*/stages,$(BUILD)/pnr-equiv/$*)
+	@$(call equiv_netlist_run,$*,$(PNR_DIR)/$*/6_final.v,$(PNR_SYNTH_DIR)/$*,$(BUILD)/pnr-equiv/$*)
 
 # synthesized group at gate level: make gls [GLS_NETLIST=build/synth/lbn_group/lbn_group.v]
 # Without GLS_NETLIST the group is synthesized first, from the default build.
