@@ -209,7 +209,7 @@ gls-netlist:
 gls-reset: gls-netlist
 	@mkdir -p $(GLS_OUT)/reset
 	@$(call gls_fourstate_run,$(GLS_OUT)/reset,tb,$(GLS_MODELS) $(GLS_NETLIST_FILE) dv/gls/reset_tb.sv) \
-		> $(abspath $(GLS_OUT))/reset/sim.log 2>&1 || { tail -n 30 $(GLS_OUT)/reset/sim.log; exit 1; }
+		> $(abspath $(GLS_OUT))/reset/sim.log 2>&1 || { tail -n 30 $(abspath $(GLS_OUT))/reset/sim.log; exit 1; }
 	@grep -h '^RESULT' $(GLS_OUT)/reset/sim.log
 	@grep -q '^PASS' $(GLS_OUT)/reset/sim.log || { echo "gls-reset: no PASS line"; exit 1; }
 	@echo "gls-reset: passed"
