@@ -670,6 +670,88 @@ Results
 
 The points left open are the protocol-error log of ``lbn_chan_regs`` (no harness test sends a read on a busy tag, because the upstream driver picks only free tags), the carries into the upper halves of the 48-bit cycle and occupancy counters (2^32 cycles, or 2^32 queue entries summed), and the saturation of the idle count in ``lbn_power``. ``top_cov_long_idle`` was added after that run and covers the saturation in a run of its own, with 70,000 idle cycles and refresh off. With it 688 of the 690 branches are covered, and only the two counter carries stay open. Every harness point of the list was hit: the ordering points thousands of times, ``read_fault_line`` 12 times, ``self_refresh_entry`` 5 times, ``core_reset_alone`` 4 times and ``apb_reset_alone`` 3 times.
 
+Gate level and equivalence
+--------------------------
+
+Every netlist that layout writes must be proved equal to the RTL of its top, and the synthesized group must pass a reset from X and a top-level test at gate level in the four-state simulator. Both steps are part of ``make pnr`` and run outside CI.
+
+Equivalence of the routed netlists
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make pnr-equiv`` reads ``<top>/6_final.v`` from ``PNR_DIR`` (``build/pnr`` by default) for each unit of ``PNR_TOPS`` (``lbn_reset_sync``, ``lbn_apb_bridge``, ``lbn_grp_regs`` and ``lbn_channel``). Each unit is checked in two steps. The routed netlist is first compared with the netlist that synthesis wrote for layout (``build/synth/<top>/<top>.v``, or under ``PNR_SYNTH_DIR``), register by register, so that a fault of layout is told apart from a proof that is hard. It is then proved equal to the unit's RTL of the default build, read from ``rtl/lbn.f``. That proof starts from the reset, runs in both directions and leaves registers free, so that synthesis may merge, copy or drop them, and the inner stages of the synthesis guide its search. Buffers, resized cells and clock-tree buffers need no setting, and the fill, tap and decap cells have no pins and are dropped. The macros are compared at their pins. When the synthesized netlist is missing, only the second step runs.
+
+A unit passes only when both steps end in a proof. A missing netlist, a refused input, a difference and a run that ends undecided or past ``EQUIV_BUDGET_S`` (3,600 s) all fail the target. ``lbn_apb_bridge`` has both clocks, so its proof does not look for glitches on clocks and resets, and the crossings rest on the synchronizers. Where the reference holds an unknown value (a constant ``'x``, or a read past the end of an array), any value of the netlist is taken there.
+
+Gate-level simulation
+~~~~~~~~~~~~~~~~~~~~~
+
+``make gls`` synthesizes ``lbn_group`` from the default build, unless ``GLS_NETLIST`` names a netlist, and runs the whole group netlist with the platform's RVT cell models and the macro models of ``rtl/macro/``. The cells have no delays and no timing checks.
+
+``dv/gls/reset_tb.sv`` starts every net at X, holds both resets for 16 cycles of ``clk`` and releases them, with idle inputs. The PHY answers the initialization 20 cycles after the release, so the 3,000 cycles that follow take every channel through the device reset, the mode-register writes and the writes of the ECC fill. From the fourth cycle on, the testbench checks at every falling edge of ``clk`` that the outputs below are known, and it fails if any check has shown an X.
+
+.. list-table::
+   :header-rows: 1
+
+   * - outputs
+     - known
+   * - ``up_req_ready``, ``up_wdata_ready``, ``up_rdata_valid``, ``up_wrsp_valid``, ``up_rd_credit``, ``up_wr_credit``, ``up_init_busy``
+     - in every cycle
+   * - ``dfi_wrdata_en``, ``dfi_rddata_en``, ``dfi_reset_n``, ``dfi_init_start``, ``dfi_phymstr_ack``
+     - in every cycle
+   * - ``pready``, ``pslverr``, ``irq``, ``pwr_state``, ``pwr_ack``
+     - in every cycle
+   * - the operation of ``dfi_row_cmd_p0/p1`` and ``dfi_col_cmd_p0/p1``
+     - in every cycle, with the bank, row and column when it is not a NOP
+   * - ``dfi_wrdata``, ``dfi_wrdata_ecc``, ``dfi_wrdata_mask``
+     - while ``dfi_wrdata_en`` is high
+   * - ``up_rdata``, ``up_wrsp_tag``
+     - while their valid is high
+
+The top-level test ``GLS_TEST`` (``smoke`` by default) then runs in the C++ harness, built by the four-state simulator around the group netlist in place of the RTL. The bound checkers are left out because their modules no longer exist in the netlist. Only the default build is run, because the netlist has no build parameters. Each run passes only when it prints its ``PASS`` line.
+
+Results
+~~~~~~~
+
+The figures below were measured on the shared eight-core build machine with two threads for each proof, on the routed netlists written by the layout step of ``make pnr``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - make target
+     - netlist
+     - result
+     - time
+   * - ``make pnr-equiv``
+     - ``lbn_reset_sync``, routed, 10 cells
+     - equal to its synthesis and to the RTL
+     - 2 s
+   * - ``make pnr-equiv``
+     - ``lbn_apb_bridge``, routed, 754 cells
+     - equal to its synthesis and to the RTL
+     - 3 s
+   * - ``make pnr-equiv``
+     - ``lbn_grp_regs``, routed, 4,232 cells
+     - equal to its synthesis and to the RTL
+     - 6 s
+   * - ``make pnr-equiv``
+     - ``lbn_channel``, routed, 44,609 cells and 21 macros
+     - equal to its synthesis, against the RTL no answer (fails)
+     - 5 s, then 3,243 s
+   * - ``make gls``
+     - ``lbn_group``, synthesized, 228,813 cells and 168 macros
+     - reset from X passed, 219,949 checks over 3,000 cycles with 2,792 row commands, 22,296 column commands and 11,120 write beats, none unknown
+     - 20 s
+   * - ``make gls``
+     - the same netlist
+     - ``smoke`` passed, 2,831 cycles
+     - 1 s, after a harness build of 2 to 3 minutes
+
+The proof of the routed channel against its RTL found no relation between the registers of the two designs and ended without an answer, so ``make pnr-equiv`` fails on ``lbn_channel``. The same ended the same way on the synthesized channel netlist in four further settings of up to 30 minutes each. The routed channel is equal to its synthesized netlist register by register, so layout changed no function, and the open step is the proof of synthesis on the flat channel. Each unit of the channel synthesized alone (``lbn_ingress``, ``lbn_txn_queue``, ``lbn_bank_engine``, ``lbn_maint``, ``lbn_datapath`` and ``lbn_chan_regs``) was proved equal to its RTL in 3 s to 85 s with the same job.
+
+``make gls`` took 252 s in all with one thread, synthesis of the group included, and used 1.8 GB.
+
+Both checks were shown to fail on planted faults. An OR3 cell put in place of an AND3 in the routed ``lbn_apb_bridge`` was found unequal at ``pready``, both against the synthesized netlist and against the RTL. Tying off the reset of one state flop of the initialization sequencer of channel 0 in the group netlist gave 53,870 unknown outputs, the first in cycle 20, and ``dv/gls/reset_tb.sv`` failed.
+
 Continuous integration
 ----------------------
 
