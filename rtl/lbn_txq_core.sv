@@ -100,7 +100,13 @@ module lbn_txq_core #(
   // stage 3 push
   logic                     fill_cancel;
   logic                     guard_cancel;
+  logic                     push_try;
+  logic                     push_go;
+  logic                     read_try;
+  logic                     write_try;
   logic                     push_tail_hit;
+  logic  [   NUM_BANKS-1:0] tail_row_equal;
+  logic                     push_bank_empty;
   logic                     tail_change;
   logic                     push_valid;
   logic                     read_push;
@@ -193,15 +199,26 @@ module lbn_txq_core #(
   logic  [WqCountWidth-1:0] write_count_q;
 
   // stage 3 push and row-hit guard
-  assign push_row = push_data.row;
+  assign push_row  = push_data.row;
   assign push_bank = grant_bank;
-  assign push_col = push_data.col;
+  assign push_col  = push_data.col;
 
-  assign push_tail_hit = tail_valid_now[push_bank] && tail_row_q[push_bank] == push_row;
+  // The pushed row meets every tail row at once and the grant flops pick the
+  // result. The binary bank reaches every entry and the bank engine, and its
+  // buffer tree kept the tail-row select behind the macro output.
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_tail_compare
+    assign tail_row_equal[bank] = tail_row_q[bank] == push_row;
+  end
+
+  assign push_tail_hit = |(granted_bank & tail_valid_now & tail_row_equal);
+  assign push_bank_empty = |(granted_bank & bke_txq_bank_empty);
   assign fill_cancel = grant_write_q && |(grant_write_onehot_q & write_fill_pending);
-  assign guard_cancel = GUARD_EN && grant_valid_q && !push_tail_hit &&
-      !bke_txq_bank_empty[push_bank];
-  assign push_valid = grant_valid_q && !fill_cancel && !guard_cancel;
+  assign push_try = grant_valid_q && !fill_cancel;
+  assign push_go = !GUARD_EN || push_tail_hit || push_bank_empty;
+  assign guard_cancel = grant_valid_q && !push_go;
+  assign push_valid = push_try && push_go;
+  assign read_try = push_try && !grant_write_q;
+  assign write_try = push_try && grant_write_q;
   assign read_push = push_valid && !grant_write_q;
   assign write_push = push_valid && grant_write_q;
   assign push_hit = push_tail_hit;
@@ -327,9 +344,10 @@ module lbn_txq_core #(
       .fill_done_index   ('0),
       .fill_done_full    (1'b0),
       .grant_q           (grant_read_onehot_q),
-      .push_valid        (read_push),
+      .push_try          (read_try),
+      .push_go           (push_go),
       .push_cancel_miss  (guard_cancel),
-      .dep_clear_valid   (write_push),
+      .dep_clear_try     (write_try),
       .dep_clear_index   (grant_write_index_q),
       .broadcast_valid   (tail_change),
       .broadcast_bank    (push_bank),
@@ -384,9 +402,10 @@ module lbn_txq_core #(
       .fill_done_index   (ing_txq_fill_done_idx),
       .fill_done_full    (ing_txq_fill_done_full),
       .grant_q           (grant_write_onehot_q),
-      .push_valid        (write_push),
+      .push_try          (write_try),
+      .push_go           (push_go),
       .push_cancel_miss  (guard_cancel),
-      .dep_clear_valid   (write_push),
+      .dep_clear_try     (write_try),
       .dep_clear_index   (grant_write_index_q),
       .broadcast_valid   (tail_change),
       .broadcast_bank    (push_bank),

@@ -41,9 +41,10 @@ module lbn_txq_entries #(
     input logic                  fill_done_full,
 
     input logic [DEPTH-1:0] grant_q,
-    input logic             push_valid,
+    input logic             push_try,
+    input logic             push_go,
     input logic             push_cancel_miss,
-    input logic             dep_clear_valid,
+    input logic             dep_clear_try,
     input logic [DEP_W-1:0] dep_clear_index,
 
     input logic                 broadcast_valid,
@@ -100,6 +101,8 @@ module lbn_txq_entries #(
   fields_t                 insert_fields;
   logic    [    DEPTH-1:0] insert_here;
   logic    [    DEPTH-1:0] pushing;
+  logic    [    DEPTH-1:0] leaving;
+  logic                    dep_clear_valid;
   logic    [    DEPTH-1:0] live;
   logic    [    DEPTH-1:0] waiting;
   logic    [    DEPTH-1:0] valid_next;
@@ -112,7 +115,10 @@ module lbn_txq_entries #(
   logic    [    DEPTH-1:0] ready_next;
   logic    [NUM_BANKS-1:0] bank_onehot      [DEPTH];
   logic                    old_any;
-  logic                    old_any_next;
+  logic    [    DEPTH-1:0] old_held;
+  logic    [    DEPTH-1:0] dep_valid_leave;
+  logic                    old_any_stay;
+  logic                    old_any_leave;
   logic                    urgent_next;
 
   always_comb begin
@@ -129,7 +135,11 @@ module lbn_txq_entries #(
           dep_index: insert_dep_index
       };
 
-  assign pushing = grant_q & {DEPTH{push_valid}};
+  // The guard decides the push late in the cycle, so push_go is kept to the
+  // last gates of every term that depends on it.
+  assign leaving = grant_q & {DEPTH{push_try}};
+  assign pushing = leaving & {DEPTH{push_go}};
+  assign dep_clear_valid = dep_clear_try && push_go;
   assign live = valid_q & ~pushing;
 
   // per-entry state
@@ -190,6 +200,8 @@ module lbn_txq_entries #(
 
     // dependency on a write entry
     assign dep_clear_here = dep_clear_valid && dep_index_q[entry] == dep_clear_index;
+    assign dep_valid_leave[entry] = dep_valid_q[entry] &&
+        !(dep_clear_try && dep_index_q[entry] == dep_clear_index);
     assign dep_enable = insert_here[entry] || dep_clear_here;
     assign dep_valid_kept[entry] = dep_valid_q[entry] && !dep_clear_here;
     assign dep_valid_next[entry] = insert_here[entry] ? insert_dep_valid : dep_valid_kept[entry];
@@ -254,7 +266,8 @@ module lbn_txq_entries #(
   assign waiting  = valid_q & ~fill_q & ~dep_valid_q;
   assign old_any  = |(old_q & waiting);
 
-  assign old_next = (old_any ? old_q : waiting) & valid_q & ~pushing;
+  assign old_held = (old_any ? old_q : waiting) & valid_q;
+  assign old_next = old_held & ~pushing;
 
   always_ff @(posedge clk) begin
     old_q <= old_next;
@@ -283,9 +296,11 @@ module lbn_txq_entries #(
 
   // An insert always lands on a free entry, which is not old, so the next
   // epoch flag is taken from the entries already held. This keeps the late
-  // insert from the ingress off the epoch and urgency terms.
-  assign old_any_next = |(old_next & valid_q & ~fill_kept & ~dep_valid_kept);
-  assign urgent_next = old_any_next && age_reached_next;
+  // insert from the ingress off the epoch and urgency terms. The flag is
+  // formed for both outcomes of the push and selected by it.
+  assign old_any_stay = |(old_held & ~fill_kept & ~dep_valid_q);
+  assign old_any_leave = |(old_held & ~leaving & ~fill_kept & ~dep_valid_leave);
+  assign urgent_next = (push_go ? old_any_leave : old_any_stay) && age_reached_next;
   assign ready_next = waiting_next & (old_next | {DEPTH{!urgent_next}});
 
   always_ff @(posedge clk or negedge rst_n) begin
