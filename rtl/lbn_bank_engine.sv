@@ -174,7 +174,9 @@ module lbn_bank_engine
   // Requests from the maintenance unit and the read-fault block are taken
   // into flops before they steer the picks and the block toward the queues.
   // Hold, the read-fault block and the activate stops also act directly on
-  // the picks in the cycle they rise.
+  // the picks in the cycle they rise. The activate and row-command blocks get
+  // flops of their own, because one hold flop feeding every bank's requests
+  // was among the slowest starts of the scheduler paths.
   logic [NUM_BANKS-1:0] ref_req_q;
   logic [NUM_BANKS-1:0] ref_urgent_q;
   logic [NUM_BANKS-1:0] rfm_req_q;
@@ -182,6 +184,8 @@ module lbn_bank_engine
   logic close_all_q;
   logic hold_q;
   logic rd_block_q;
+  logic [NUM_BANKS-1:0] act_block_q;
+  logic row_block_q;
   logic [NUM_BANKS-1:0] act_stop;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -193,6 +197,8 @@ module lbn_bank_engine
       close_all_q <= 1'b0;
       hold_q <= 1'b0;
       rd_block_q <= 1'b0;
+      act_block_q <= '0;
+      row_block_q <= 1'b0;
     end else begin
       ref_req_q <= mnt_bke_ref_req;
       ref_urgent_q <= mnt_bke_ref_urgent;
@@ -201,6 +207,8 @@ module lbn_bank_engine
       close_all_q <= mnt_bke_close_all;
       hold_q <= mnt_bke_hold;
       rd_block_q <= dp_bke_rd_block;
+      act_block_q <= act_stop;
+      row_block_q <= mnt_bke_hold || mnt_bke_refab_req;
     end
   end
 
@@ -211,14 +219,12 @@ module lbn_bank_engine
   // A pushed line is compared with one row of its bank: behind a head, the
   // head's row; into an empty queue, the row of the last line issued, which
   // is still in its slot and is the open row while the bank stays open. The
-  // admission port shares the comparator and waits for a cycle without a push.
-  bank_t compare_bank;
-  row_t compare_row;
+  // admission line has a comparator of its own, because the push valid
+  // settles too late to select the inputs of a shared one.
   row_t [NUM_BANKS-1:0] reference_row;
+  logic push_row_same;
+  logic adm_row_same;
   logic push_same_row;
-
-  assign compare_bank = txq_bke_push_valid ? txq_bke_push.addr.bank : mnt_bke_adm.addr.bank;
-  assign compare_row  = txq_bke_push_valid ? txq_bke_push.addr.row : mnt_bke_adm.addr.row;
 
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
@@ -226,8 +232,10 @@ module lbn_bank_engine
     end
   end
 
-  assign push_same_row = compare_row == reference_row[compare_bank];
-  assign push_entry = to_queue(txq_bke_push, push_same_row);
+  assign push_row_same = txq_bke_push.addr.row == reference_row[txq_bke_push.addr.bank];
+  assign adm_row_same = mnt_bke_adm.addr.row == reference_row[mnt_bke_adm.addr.bank];
+  assign push_same_row = txq_bke_push_valid ? push_row_same : adm_row_same;
+  assign push_entry = to_queue(txq_bke_push, push_row_same);
   assign adm_entry = to_queue(mnt_bke_adm, 1'b0);
 
   // The admission port takes only an empty queue, because a grant by the
@@ -263,14 +271,14 @@ module lbn_bank_engine
 
       // row commands
       idle_hold[bank] = bank_open[bank] && has_head[bank];
-      act_block[bank] = ref_urgent_q[bank] || rfm_request[bank] || refab_req_q || hold_q;
+      act_block[bank] = act_block_q[bank];
       act_req[bank] = !bank_open[bank] && has_head[bank] && !act_block[bank];
       act_row[bank] = head[bank].row;
-      pre_req[bank] = bank_open[bank] && !hold_q && !refab_req_q
+      pre_req[bank] = bank_open[bank] && !row_block_q
           && (head_miss[bank] || (!has_head[bank]
           && (idle_expired[bank] || ref_req_q[bank] || ref_urgent_q[bank] || rfm_request[bank]
           || close_all_q)));
-      ref_req[bank] = !bank_open[bank] && !hold_q && !refab_req_q
+      ref_req[bank] = !bank_open[bank] && !row_block_q
           && (ref_urgent_q[bank] || rfm_request[bank] || (ref_req_q[bank] && !has_head[bank]));
       ref_urgent[bank] = ref_urgent_q[bank] || rfm_request[bank];
     end

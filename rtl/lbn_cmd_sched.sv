@@ -279,8 +279,11 @@ module lbn_cmd_sched
   logic [NUM_BANKS-1:0] act_cand0;
   logic [NUM_BANKS-1:0] act_cand1;
   logic [NUM_BANKS-1:0] push_onehot;
+  logic [1:0] push_timing_ok;
   logic [1:0] push_ok;
   logic act_valid;
+  logic [1:0] head_take;
+  logic [1:0] push_take;
   logic act_from_push;
   logic [NUM_BANKS-1:0] act_oldest;
   logic [NUM_BANKS-1:0] act_pick;
@@ -289,7 +292,8 @@ module lbn_cmd_sched
   always_comb begin
     push_onehot = '0;
     push_onehot[eng_sch_push_act_bank] = 1'b1;
-    push_ok = act_ok[eng_sch_push_act_bank] & act_channel_ok & {2{eng_sch_push_act_req}};
+    push_timing_ok = act_ok[eng_sch_push_act_bank] & act_channel_ok;
+    push_ok = push_timing_ok & {2{eng_sch_push_act_req}};
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       act_cand0[bank] = eng_sch_act_req[bank] && act_ok[bank][0];
       act_cand1[bank] = eng_sch_act_req[bank] && act_ok[bank][1];
@@ -301,6 +305,16 @@ module lbn_cmd_sched
     act_slot = act_from_push ? !push_ok[0] : !(act_channel_ok[0] && |(act_oldest & act_cand0));
     act_pick = act_oldest;
 
+    // row slots the ACT takes, for a head and for a requested push
+    head_take = '0;
+    if (!maint_valid && !asleep && act_channel_ok[1]) begin
+      head_take[!(act_channel_ok[0]&&|(act_oldest&act_cand0))] = 1'b1;
+    end
+    push_take = '0;
+    if (!maint_valid && !asleep && push_timing_ok[1]) begin
+      push_take[!push_timing_ok[0]] = 1'b1;
+    end
+
     act_row = '0;
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       if (act_pick[bank]) act_row = act_row | eng_sch_act_row[bank];
@@ -311,32 +325,53 @@ module lbn_cmd_sched
     end
   end
 
-  // precharge pick in a slot left free
-  logic [1:0] row_free;
+  // Precharge pick in a slot left free. The push request settles late, so
+  // the pick is made both with and without the bypassed ACT and selected by
+  // the request.
+  typedef struct packed {
+    logic valid;
+    logic slot;
+    logic [NUM_BANKS-1:0] pick;
+  } pre_choice_t;
+
+  logic [1:0] maint_take;
+  logic [1:0] act_take_pushed;
+  logic [1:0] act_take_idle;
   logic [NUM_BANKS-1:0] pre_cand0;
   logic [NUM_BANKS-1:0] pre_cand1;
+  pre_choice_t pre_pushed;
+  pre_choice_t pre_idle;
   logic pre_valid;
   logic [NUM_BANKS-1:0] pre_pick;
 
+  function automatic pre_choice_t pre_choose(input logic [1:0] row_free,
+                                             input logic [NUM_BANKS-1:0] cand0,
+                                             input logic [NUM_BANKS-1:0] cand1);
+    pre_choice_t choice;
+    choice = '0;
+    if (row_free[0] && |cand0) begin
+      choice.valid = 1'b1;
+      choice.pick  = lowest(cand0);
+    end else if (row_free[1] && |cand1) begin
+      choice.valid = 1'b1;
+      choice.slot  = 1'b1;
+      choice.pick  = lowest(cand1);
+    end
+    return choice;
+  endfunction
+
   always_comb begin
-    row_free[0] = !maint_exclusive && !(maint_valid && !maint_pick_slot)
-        && !(act_valid && !act_slot);
-    row_free[1] = !maint_exclusive && !(maint_valid && maint_pick_slot) && !(act_valid && act_slot);
+    maint_take[0]   = maint_exclusive || (maint_valid && !maint_pick_slot);
+    maint_take[1]   = maint_exclusive || (maint_valid && maint_pick_slot);
+    act_take_pushed = act_from_push ? push_take : head_take;
+    act_take_idle   = act_from_push ? 2'b00 : head_take;
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       pre_cand0[bank] = eng_sch_pre_req[bank] && pre_ok[bank][0] && !asleep;
       pre_cand1[bank] = eng_sch_pre_req[bank] && pre_ok[bank][1] && !asleep;
     end
-    pre_valid = 1'b0;
-    pre_slot  = 1'b0;
-    pre_pick  = '0;
-    if (row_free[0] && |pre_cand0) begin
-      pre_valid = 1'b1;
-      pre_pick  = lowest(pre_cand0);
-    end else if (row_free[1] && |pre_cand1) begin
-      pre_valid = 1'b1;
-      pre_slot  = 1'b1;
-      pre_pick  = lowest(pre_cand1);
-    end
+    pre_pushed = pre_choose(~(maint_take | act_take_pushed), pre_cand0, pre_cand1);
+    pre_idle = pre_choose(~(maint_take | act_take_idle), pre_cand0, pre_cand1);
+    {pre_valid, pre_slot, pre_pick} = eng_sch_push_act_req ? pre_pushed : pre_idle;
   end
 
   // Stops that arrive late in the cycle remove a pick without moving the
