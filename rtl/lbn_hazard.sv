@@ -122,7 +122,10 @@ module lbn_hazard
       end
     end
 
-    assign hz_ing_unpinned[line] = count_next == '0;
+    // A line that has drained has no write entry left to match, so no pin
+    // is taken on it, and the release test leaves out this cycle's pins.
+    // This keeps the lookup and the decision off the credit path.
+    assign hz_ing_unpinned[line] = pin_count_q[line] == PinWidth'(pin_decrement[line]);
   end
 
   // outputs

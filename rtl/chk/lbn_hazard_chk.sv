@@ -42,7 +42,7 @@ module lbn_hazard_chk
       line_unpin[line] = dp_ing_unpin_valid && 32'(dp_ing_unpin_line) == line;
       line_pin[line] = (hz_ing_action_s1 == HZ_READ_LINK || hz_ing_action_s1 == HZ_READ_FWD)
           && txq_ing_wr_match_s1[line];
-      unpinned_next[line] = 32'(pin_count_q[line]) + 32'(line_pin[line]) == 32'(line_unpin[line]);
+      unpinned_next[line] = 32'(pin_count_q[line]) == 32'(line_unpin[line]);
     end
   end
 

@@ -44,6 +44,8 @@ module lbn_ingress_chk
     input logic       [WB_LINES-1:0] line_alloc,
     input logic       [WB_LINES-1:0] line_free_q,
     input logic       [WB_LINES-1:0] drained_q,
+    input logic       [WB_LINES-1:0] drained_now,
+    input logic       [WB_LINES-1:0] line_pin,
     input logic                      wrsp_push,
     input logic                      wrsp_in_ready
 );
@@ -145,6 +147,10 @@ module lbn_ingress_chk
   drained_line_a :
   assert property (dp_ing_drained_valid
                    |-> !line_free_q[dp_ing_drained_line] && !drained_q[dp_ing_drained_line]);
+
+  // the line release leaves out pins taken in its own cycle
+  pin_drained_line_a :
+  assert property ((line_pin & (drained_q | drained_now)) == '0);
 
   unpin_line_a :
   assert property (dp_ing_unpin_valid |-> !line_free_q[dp_ing_unpin_line]);
@@ -262,6 +268,8 @@ bind lbn_ingress lbn_ingress_chk ingress_chk (
     .line_alloc             (line_alloc),
     .line_free_q            (line_free_q),
     .drained_q              (drained_q),
+    .drained_now            (drained_now),
+    .line_pin               (u_hazard.pin_increment),
     .wrsp_push              (wrsp_push),
     .wrsp_in_ready          (wrsp_in_ready)
 );
