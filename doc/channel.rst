@@ -47,7 +47,7 @@ A scrub correction arrives on ``dp_ing_scrub_*``. The ingress accepts it when wr
 Credits
 -------
 
-``up_rd_credit`` counts read-queue entries freed this cycle: one when a read entry is granted (``txq_ing_rd_free``) and one when a read is forwarded, because a forwarded read takes no entry. ``up_wr_credit`` counts write-buffer lines freed this cycle (line 31 excluded) and one for a coalesced write. A line is freed when its write has drained (``dp_ing_drained_*``) and no read is pinned to it (``dp_ing_unpin_*`` releases one pin).
+``up_rd_credit`` counts read-queue entries freed this cycle: one when a read entry is granted (``txq_ing_rd_free``) and one when a read is forwarded, because a forwarded read takes no entry. ``up_wr_credit`` counts write-buffer lines freed this cycle (line 31 excluded) and one for a coalesced write. A line is freed when its write has drained (``dp_ing_drained_*``) and no read is pinned to it (``dp_ing_unpin_*`` releases one pin). The release test counts the pins held at the start of the cycle less the one released in it. A read cannot pin a line whose write has drained, because the write has left the queues and matches no lookup, so the test needs no pin taken in the same cycle and the lookup stays off the credit count. ``lbn_ingress_chk`` asserts that no pin is taken on a drained line.
 
 Transaction queues to bank engine
 ---------------------------------
@@ -124,17 +124,17 @@ The channel must fit in 20,000 standard cells after synthesis with every feature
      - request register, 32-line free list, 64-bit tag vector, two-bit pin counts (a fourth linked read waits at the ingress), write-response FIFO, credits, decision
      - 2,900
      - 900 (first count, one cell a flop)
-     - 2,429
+     - 2,380
    * - transaction queues
-     - recounted at two cells a flop: entry flops of bank, hit, age, dependency and status bits, read columns and signatures and write line addresses (about 3,300), tail rows, counters and grant registers (about 500), 64 lookup compares (about 1,250), per-entry eligibility, broadcast and per-bank summaries (about 2,200), dependency clear (about 550), two 32-entry scans (about 500), three row comparators (about 150), state updates and control (about 1,000), row, column and payload in the slot macro
+     - recounted at two cells a flop: entry flops of bank, hit, age, dependency and status bits, read columns and signatures and write line addresses (about 3,300), tail rows, counters and grant registers (about 500), 64 lookup compares (about 1,250), per-entry eligibility, broadcast and per-bank summaries (about 2,200), dependency clear (about 550), two 32-entry scans (about 500), ten row comparators (about 330), state updates and control (about 1,000), row, column and payload in the slot macro
      - 5,000
-     - 9,500
-     - 11,136
+     - 9,680
+     - 11,196
    * - bank engine, scheduler and timing
-     - recounted at two cells per flop: 16 bank-queue entries of 32 bits (1,024), 24 bank timers of 8 or 10 bits and 8 channel timers, each with a slot bit, and the bank tRCD flags (700), bank state, request flops, age order, datapath starts and DFI command registers (540), about three gates per timer bit (900), queue reads and the row compare (500), picks, slot packing and control (1,300)
+     - recounted at two cells per flop: 16 bank-queue entries of 32 bits (1,024), 24 bank timers of 8 or 10 bits and 8 channel timers, each with a slot bit, and the bank tRCD flags (700), bank state, request and block flops, age order, datapath starts and DFI command registers (560), about three gates per timer bit (900), queue reads and the push and admission row compares (520), picks, slot packing and control (1,340)
      - 4,000
-     - 5,000
-     - 5,289
+     - 5,080
+     - 5,424
    * - refresh, RFM, power, init
      - 250 flops (eight 5-bit debts, eight 8-bit activation counts, 13-bit interval counter, 25 request flops, idle and residency timers, fill address), eight saturating subtractors and 16 threshold compares (about 550), debt steps and compares (about 300), interval scaling (about 150), power and init state machines (about 450)
      - 1,400
@@ -153,8 +153,8 @@ The channel must fit in 20,000 standard cells after synthesis with every feature
    * - channel total
      -
      - 20,000
-     - 25,050
-     - 28,202
+     - 25,310
+     - 29,053
 
 The maintenance and register rows are recounted at two cells per flop. Both units stay over their lines of 1,400 and 1,200 cells. The registers hold 294 counter flops (588 cells) at the widths that the specification needs, and the activation and debt counters of the eight banks alone take about 1,000 cells.
 
@@ -169,7 +169,7 @@ Entries hold only what the scan and the lookup need, and the rest of every entry
 
 The 64-slot memory (read entries in slots 0 to 31, write entries in 32 to 63) holds the row, column and read payload of every entry in one 64x64 register-file macro. It is written at every insert and read every cycle at the pick of the queue that would be granted, so the granted entry's fields are at the macro output in stage 3. The scan pointer holds the last granted entry, and the scan starts strictly above it. The lowest set bit is found by a parallel prefix OR, which synthesis does not turn into a ripple chain as it does a subtract.
 
-The queues have three row comparators of 16 bits: the guard at the push (the macro output against the granted bank's tail row) and two on the insert path (the new row against the tail row and against the row being pushed, selected by the push, which settles late). Per entry there are only the signature compare of the broadcast and the lookup compares: 21 bits for a write entry and 7 bits (bank, column and a 2-bit signature) for a read entry.
+The queues have ten row comparators of 16 bits. At the push the macro output is compared with the tail row of every bank, and the granted bank's one-hot flops select the result, so the guard does not wait for the binary push bank, whose buffer tree reaches every entry and the bank engine. Two more are on the insert path (the new row against the tail row and against the row being pushed, selected by the push, which settles late). Per entry there are only the signature compare of the broadcast and the lookup compares: 21 bits for a write entry and 7 bits (bank, column and a 2-bit signature) for a read entry.
 
 Four choices keep the scan path, from the entry flops through eligibility and the scan to the slot-memory read address, short of the push decision and the macro:
 
@@ -177,6 +177,8 @@ Four choices keep the scan path, from the entry flops through eligibility and th
 * The granted bank is registered one-hot at the grant, so the bank mask of the next scan comes from a flop. The binary bank pushed to the bank engine is encoded from it.
 * The per-bank summaries behind the admission rules and ``txq_bke_pend_*`` leave out the entry granted in the previous cycle, whatever the push decides, so they do not wait for the guard.
 * The comparisons of the age, drain and streak counters with their limits are registered, computed for each possible next count, so the settings and the late grant stay off the scan path without changing any decision. The clear and the step of the drain count are decoded from the scan results rather than from the grants, which drive the grant registers.
+
+The push is decided in two parts. The try (a grant whose write entry is not fill-pending) comes from flops, and the guard result settles after the macro output and the compare. The entries take the two apart and keep the guard result to the last gates of each term. The next age-epoch flag, which is an OR over every entry, is formed for both outcomes of the push and selected by the guard result.
 
 The signature width ``ROW_SIG_W`` trades entry flops and compare gates against false hits. A false hit costs one grant and leaves the entry to the miss rule, and it never admits a miss. The width was chosen by measurement of the two targets that depend on it. A width of 2 keeps both with margin and costs 0.7 points of random-read utilization against a width of 4, which is about 390 cells larger, so 2 is the default. The cell counts come from ``make synth TOP=lbn_txn_queue PARAMS="ROW_SIG_W=n"`` and the rest from a harness build with ``-GROW_SIG_W=n``, refresh on and seed 1.
 
@@ -215,19 +217,19 @@ The queues alone were synthesized for ASAP7 at the slow corner and 450 MHz (``ma
      - macros
      - worst setup slack
    * - default
-     - 11,136
+     - 11,196
      - 1,955
      - 1
-     - +39.6 ps
+     - +74.4 ps
    * - ``GUARD_EN`` = 0 (``PARAMS="GUARD_EN=0"``)
-     - 9,755
+     - 9,914
      - 1,915
      - 1
-     - +78.9 ps
+     - +43.2 ps
 
-The channel alone (``make synth TOP=lbn_channel``, 28,202 cells) meets the clock with 68.4 ps to spare. Synthesized whole (``make synth TOP=lbn_group``, 228,813 cells), the group misses by 163.5 ps, and no scan path is among its worst paths. The worst paths run from the registered grant bank through the tail-row select and the guard compare to the push, which drives about 125 loads, into the ingress credit count and into the bank engine, which starts the ACT of an idle bank from the push in the same cycle and loads its tRCD timer from it. The synthesis tool's own layout estimate, which counts the buffer trees that placement builds, calls the clock met with 44 ps to spare, but the reported path slack is the figure of record until the layout is run. The group result varies by well over 100 ps between runs of the same RTL, so a single run does not rank small changes. Comparing the pushed row with all eight tail rows and selecting the result by bank shortens this path for about the same area, but moved the ``GUARD_EN`` = 0 build of the queues alone to a small negative slack on the drain-count path, so it is not built in.
+The channel alone (``make synth TOP=lbn_channel``, 29,053 cells) meets the clock with 63.3 ps to spare. Its worst path is the queue scan, from an entry's bank field through the per-bank summaries, the admission masks and the scan to the registered grant bank. Synthesized whole (``make synth TOP=lbn_group``, 232,468 cells), the group misses by 117.6 ps. Its worst paths are the same scan path, the push decision, which still reaches the insert of the next request through the lookup and the ingress decision, and the interval adder of the refresh unit. The guard compare and the bank engine's same-cycle ACT are no longer among its worst paths. The synthesis tool's own layout estimate, which counts the buffer trees that placement builds, calls the clock met with 19 ps to spare, but the reported path slack is the figure of record until the layout is run. The group result varies by over 100 ps between runs of RTL that differs only in structure, so a single run does not rank small changes.
 
-The queues miss their line of 5,000 cells by about 6,000. The flops that the entries must keep come to 1,632 (about 3,300 cells at two cells a flop), and with the tail rows, counters and grant registers the queues hold about 1,900 flops. The rest is the logic that each of the 64 entries needs every cycle: the lookup compares, the bank-indexed eligibility, broadcast and tail-clear selects, the per-bank summaries and the dependency clear. The write line addresses and read signatures with their compares (about 2,500 cells) were counted with the ingress in the budget, but the port interface between the units keeps them in the queues, and the ingress line of 2,900 would not hold them beside its own 2,429 cells either. The front end (queues and ingress) therefore comes to about 13,500 cells against 7,900.
+The queues miss their line of 5,000 cells by about 6,000. The flops that the entries must keep come to 1,632 (about 3,300 cells at two cells a flop), and with the tail rows, counters and grant registers the queues hold about 1,900 flops. The rest is the logic that each of the 64 entries needs every cycle: the lookup compares, the bank-indexed eligibility, broadcast and tail-clear selects, the per-bank summaries and the dependency clear. The write line addresses and read signatures with their compares (about 2,500 cells) were counted with the ingress in the budget, but the port interface between the units keeps them in the queues, and the ingress line of 2,900 would not hold them beside its own 2,380 cells either. The front end (queues and ingress) therefore comes to about 13,500 cells against 7,900.
 
 Datapath implementation
 -----------------------
@@ -315,7 +317,7 @@ A queue entry keeps the row and line column of its line, a read flag and one fie
 Bank states and page policy
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A bank is open from its ACT until a PRE, a PREA or the auto-precharge of one of its lines is decided, and closed otherwise. Whether a closed bank has finished its precharge or refresh is left to the timing engine, which holds the bank's ACT and refresh until then. The bank engine decides ACT or PRE from its own state, never from the row-hit bits of the transaction queues. The head line of a bank hits when the bank is open on its row. The engine records this as a bit: set by the head's own ACT, and for a new head taken from the line behind it (which records at its push whether it shares the row of the line ahead) or from a push into an empty queue (compared with the row of the last line issued, which stays in its slot).
+A bank is open from its ACT until a PRE, a PREA or the auto-precharge of one of its lines is decided, and closed otherwise. Whether a closed bank has finished its precharge or refresh is left to the timing engine, which holds the bank's ACT and refresh until then. The bank engine decides ACT or PRE from its own state, never from the row-hit bits of the transaction queues. The head line of a bank hits when the bank is open on its row. The engine records this as a bit: set by the head's own ACT, and for a new head taken from the line behind it (which records at its push whether it shares the row of the line ahead) or from a push into an empty queue (compared with the row of the last line issued, which stays in its slot). A maintenance admission has a comparator of its own, so the late push valid selects between two results rather than between the inputs of one compare.
 
 A closed bank with a queued line asks for an ACT of its head's row. An open bank asks for a PRE when its head misses, or when its queue is empty and one of these holds: the queue has been empty for ``grp_chn_cfg.page_idle_close`` cycles, a refresh or RFM of the bank is requested, or ``mnt_bke_close_all`` is high. The page is therefore open with an idle-close timer, and a value of 0 closes it as soon as its queue empties.
 
@@ -346,7 +348,7 @@ Each cycle the scheduler fills the two row slots and the column bus.
 * Then one PRE in a slot left free. A command-port command, PREA or REFab takes the row bus alone.
 * One line start when the column bus is free, of the oldest ready head, in p0 if it can go there.
 
-The ACT of a bank that is closed and empty can come straight from the pushed line in the push cycle when no queued head is ready for an ACT, so an unloaded read pushed in cycle t has its ACT in slot p0 of cycle t + 1 on the bus, and its first RD tRCD (read) later. With the request handshake in cycle 0 and the push in cycle 3, the ACT is on the bus in cycle 4.
+The ACT of a bank that is closed and empty can come straight from the pushed line in the push cycle when no queued head is ready for an ACT, so an unloaded read pushed in cycle t has its ACT in slot p0 of cycle t + 1 on the bus, and its first RD tRCD (read) later. With the request handshake in cycle 0 and the push in cycle 3, the ACT is on the bus in cycle 4. The push valid settles late in the cycle, so the precharge pick is made both with and without the bypassed ACT, and the push request selects one of them.
 
 ``mnt_bke_hold`` stops every command but those of the command port, and lines already started finish. Hold, ``dp_bke_rd_block``, the activate stops (``mnt_bke_ref_urgent``, ``mnt_bke_rfm_req`` in RFM builds, ``mnt_bke_refab_req``) and the command port act in the cycle they rise. The other requests from the maintenance unit are registered first and steer the scheduler from the next cycle.
 
