@@ -51,15 +51,34 @@ module lbn_scrub
     end
   end
 
-  // The interval compare is registered a cycle ahead, so a new interval takes effect a cycle
-  // after its write and the raise stays off the patrol address mux.
+  // The interval is compared a cycle ahead for each next count, and the late handshake only picks
+  // the result, so a new interval takes effect a cycle after its write and the raise stays off
+  // the patrol address mux.
+  logic reached_restart;
+  logic reached_step;
+  logic reached_hold;
+  logic reached_next;
+
+  assign reached_restart = 16'd1 >= scrub_interval;
+  assign reached_step = interval_count_q + 16'd2 >= scrub_interval;
+  assign reached_hold = interval_count_q + 16'd1 >= scrub_interval;
+
+  always_comb begin
+    reached_next = reached_hold;
+    if (!scrub_enable || request_taken) begin
+      reached_next = reached_restart;
+    end else if (counting) begin
+      reached_next = reached_step;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       interval_count_q   <= '0;
       interval_reached_q <= 1'b0;
     end else begin
       interval_count_q   <= interval_count_next;
-      interval_reached_q <= interval_count_next + 1'b1 >= scrub_interval;
+      interval_reached_q <= reached_next;
     end
   end
 
