@@ -14,18 +14,13 @@ Missed targets
      - make target
      - reason
    * - at most 20,000 cells per channel with every feature built in, macros excluded
-     - 28,630 cells
+     - 29,634 cells
      - ``make synth TOP=lbn_channel``
-     - Every unit but the ingress is over its budget line when synthesized alone: transaction queues 11,136 against 5,000, datapath 6,528 against 5,300, bank engine 5,289 against 4,000, maintenance 2,076 against 1,400, channel registers 1,396 against 1,200. The queues' entry flops alone need about 3,300 cells. Two area passes were made on each unit, and the savings not taken are listed in ``channel.rst``.
+     - Every unit but the ingress is over its budget line when synthesized alone: transaction queues 11,258 against 5,000, datapath 7,317 against 5,300, bank engine 5,346 against 4,000, maintenance 2,081 against 1,400, channel registers 1,386 against 1,200. The queues' entry flops alone need about 3,300 cells. The read buffer's two rows of 64x64 macros, which the layout needs, add a 512-bit row multiplexer to the datapath. Two area passes were made on each unit, and the savings not taken are listed in ``channel.rst``.
    * - 450 MHz on ASAP7 at the slow corner, for the group
-     - worst setup slack -344.6 ps (238,756 cells)
+     - worst setup slack -201.8 ps (238,425 cells)
      - ``make synth TOP=lbn_group``
-     - The queues alone meet the clock in both guard builds. In the group the worst paths run from the queues' registered grant bank (``grant_bank_onehot_q``) to the registered ready vector of the write entries. No port lies on these paths, but the group figure moves by over 100 ps between runs of the same RTL and by more between versions of the constraints.
-
-   * - 450 MHz on ASAP7 at the slow corner, for the channel in synthesis
-     - worst setup slack -61.8 ps
-     - ``make synth TOP=lbn_channel``
-     - The path runs from the write entry fields of the transaction queues through the scan to the slot-memory read address. It met the clock with 68.4 ps to spare before the read buffer was tiled from 64x64 macros, missed it by 9.8 ps after, and misses it by 61.8 ps since the port delays count from the virtual clocks, although neither change touches the queues. Synthesis trades the slack of its own layout estimate for area, and that estimate calls the clock met with 8 ps to spare. After layout the channel meets the clock at both corners, with 304.9 ps to spare at WC (``make pnr``).
+     - The channel alone meets the clock with 11.3 ps to spare (``make synth TOP=lbn_channel``), and so do the queues alone in both guard builds. In the group the worst paths run from the queues' registered grant bank (``grant_bank_onehot_q``) through the per-bank summaries to the registered ready vector of the write entries, from the push decision through the lookup to the ingress decision, and through the refresh unit's interval adder. No port lies on these paths. The group figure moves by over 100 ps between versions of the RTL that differ only in structure (-117.6 ps to -344.6 ps in this round of changes), and the synthesis tool's layout estimate calls the clock met. Two attempts were made on these paths. Storing each queue entry's bank one-hot and taking the lookup off the same-cycle push are the next steps.
 
 Failing tests
 -------------
@@ -44,7 +39,6 @@ Weaknesses
 - The signature hash of the queues is not visible to the testbench, so the narrow-signature tests sweep every ordered choice of three or four rows and rely on two of any three rows sharing a one-bit signature. They do not know which of their sequences produced a refused push.
 - A maintenance admission into an empty bank queue drops that bank's tail row in the queues, because its row is not known there. A push right after a patrol-scrub or fill line is then treated as a miss even where it hits the open row. This costs performance only.
 - ``txq_bke_pend_hit`` and ``txq_bke_pend_miss`` are taken from the ready entries of both queues and leave out the entry granted in the previous cycle, so the auto-precharge hint can lag the queues by one cycle. It changes performance only.
-- The ``GUARD_EN`` = 0 build of the queues alone meets the clock with under 80 ps to spare, and the group result varies by more than that between runs.
 - After a timing-set load every command waits for the longest of the new intervals once, which is safe but slower than restarting each interval on its own.
 - A bank's refresh is pulled in (marked urgent) once its activation count reaches ``rfm_ref_decrement``, so that the random-read load issues no RFMpb. The bound checker allows this, and the specification states it.
 - The closed-bank latency test leaves out samples in which a refresh or RFM falls between the request and the data. A read to a bank in the middle of a pulled-in refresh waits up to 148 cycles.
