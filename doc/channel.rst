@@ -225,23 +225,23 @@ A unit passes when the router leaves no violation, every net of two or more pins
      - yes
      - 55 s
    * - ``lbn_channel``
-     - 34,184 and 29 macros
-     - 253
-     - 24,236.9 µm²
-     - 47.0%
-     - +304.9 / 0
-     - +62.1 / 0
-     - +856.2 / 0
-     - +13.6 / 0
+     - 35,833 and 29 macros
+     - 829
+     - 24,464.4 µm²
+     - 47.1%
+     - +348.6 / 0
+     - +56.1 / 0
+     - +631.9 / 0
+     - +18.0 / 0
      - 0
      - yes
-     - 152 s
+     - 94 s
 
-Run times were taken with ``NUM_CORES=4``. Every unit passes.
+Run times were taken with ``NUM_CORES=4``, the channel's with ``NUM_CORES=8``. Every unit passes.
 
 Every RAM of the channel is tiled from ``fakeregfile_64x64``, the read buffer (``u_datapath.u_read_return.u_buffer_ram``) as two rows of eight. The platform abstract of ``fakeregfile_128x64`` draws its M4 supply rails to 0.048 µm from the pin edge, and 52 of its signal pins lie on the tracks of those rails and end 0.024 µm short of them, so the router cannot reach these pins without a spacing, end-of-line or short violation. A channel whose read buffer was built of eight of these macros had 1,523 router violations after layout, 1,519 of them at their pin edges. The ``fakeregfile_64x64`` abstract leaves 0.072 µm at the same place and routes clean.
 
-The channel enters layout with 28,630 cells and 29 macros and a worst setup slack of -61.8 ps (``make synth TOP=lbn_channel``), on the transaction-queue path from the write entry fields to the slot-memory read address. Synthesis times that path with an ideal clock and wires estimated from fan-out, and after layout the channel meets the clock at WC with 304.9 ps to spare. Of its 253 hold buffers, 9 repair one endpoint after the clock tree is built, and 244 are added before detailed routing to endpoints whose hold slack is positive but too small to cover coupling and variation. The channel's layout cell count is thus 5,554 cells above its synthesized count, in port, clock-tree, repair and hold buffers.
+The channel enters layout with 29,634 cells and 29 macros and a worst setup slack of +11.3 ps (``make synth TOP=lbn_channel``). Synthesis times the channel with an ideal clock and wires estimated from fan-out, and after layout it meets the clock at WC with 348.6 ps to spare. The layout adds 829 hold buffers, most of them before detailed routing to endpoints whose hold slack is positive but too small to cover coupling and variation, and its cell count is 6,199 cells above the synthesized count, in port, clock-tree, repair and hold buffers.
 
 Transaction queue implementation
 --------------------------------

@@ -773,7 +773,7 @@ The figures below were measured on the shared eight-core build machine with two 
      - equal to its synthesis, against the RTL no answer (fails)
      - 5 s, then 3,243 s
    * - ``make gls``
-     - ``lbn_group``, synthesized, 228,813 cells and 168 macros
+     - ``lbn_group``, synthesized, 238,425 cells and 232 macros
      - reset from X passed, 219,949 checks over 3,000 cycles with 2,792 row commands, 22,296 column commands and 11,120 write beats, none unknown
      - 20 s
    * - ``make gls``
