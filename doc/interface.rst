@@ -1389,7 +1389,7 @@ Each bank's debt lies between -``ref_pullin_max`` and +``ref_postpone_max`` whil
    * - both
      - unchanged
 
-The debt changes in the cycle after the event. It never exceeds ``ref_postpone_max`` as long as PHY training windows keep the limit stated below, and the bound checker treats any excess as an error.
+The debt changes in the cycle after the event. It never exceeds ``ref_postpone_max`` as long as PHY training windows keep the limit stated below, and the bound checker treats any excess as an error. ``ref_postpone_max`` may be lowered below a bank's debt. The bank is then urgent at once and its debt keeps its value until refreshes bring it down, but no tick raises it above the new limit.
 
 ``ref_pullin_max`` may be lowered on an idle channel below the number of refreshes a bank already holds in advance. Nothing is undone. The debt keeps its value, and the bank is not pulled in again, neither on an idle channel nor for its activation count, until ticks have raised its debt above -``ref_pullin_max``. A refresh of the bank before then earns no credit. Because the requests are registered, a refresh requested under the old limit can still be issued after the write has taken effect. The postpone limit and the deadline do not change. A debt therefore falls only from above -``ref_pullin_max``, and it never falls below minus the largest ``ref_pullin_max`` in effect since the core reset.
 
@@ -1515,7 +1515,7 @@ The quiesce before SRE pays every positive debt. The interval count and every de
 Scrub admission
 ~~~~~~~~~~~~~~~
 
-In normal operation a patrol-scrub read on ``dp_mnt_scrub_*`` is passed to ``mnt_bke_adm`` as ``TXN_SCRUB`` and taken when the bank engine takes it. During initialization, a quiesce, an acknowledged window, a low-power state and the REFab after self-refresh, ``mnt_dp_scrub_hold`` is high and the read waits.
+In normal operation a patrol-scrub read on ``dp_mnt_scrub_*`` is passed to ``mnt_bke_adm`` as ``TXN_SCRUB`` and taken when the bank engine takes it. During initialization, a quiesce, an acknowledged window, a low-power state and the REFab after self-refresh, ``mnt_dp_scrub_hold`` is high and the read waits. A scrub read already offered on ``mnt_bke_adm`` is withdrawn in the cycle the hold rises, even though the bank engine has not taken it, so that no scrub line enters a bank queue during the hold. The scrubber keeps the request and offers it again after the hold. A fill line is never withdrawn.
 
 Settings
 ~~~~~~~~

@@ -30,7 +30,6 @@ No test of ``dv/tests.list`` is known to fail.
 Weaknesses
 ----------
 
-- Lowering ``REF_CTRL.POSTPONE_MAX`` in the cycle right after an interval tick may trip ``debt_not_above_postpone_a`` in ``lbn_refresh_chk``, which compares the debt with the limit now in force, in the way the pull-in check did before it was changed. No test lowers the postpone limit under a debt.
 - A PHY whose read latency changes, for example after a training window, takes one read fault, and the reads outstanding at that moment return with the error flag.
 - ``top_first_line_scrub`` places one read line directly behind the patrol read, but the next one follows only after a gap. A shifted stream would then end in a fault at that read line, which returns with the flag, so the test would pass even if the first line did not return alone.
 - The ``top_first_line_recovery_*`` tests take the first line after a recovery to be the first RD after 20 cycles without one, with ``T_RDLAT_MAX`` at 24. A gap of that length in a saturating stream for another reason would move the drop to a line that is not the first after a recovery.

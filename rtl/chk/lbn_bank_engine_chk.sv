@@ -126,8 +126,17 @@ module lbn_bank_engine_chk
                    |-> bke_txq_bank_empty[mnt_bke_adm.addr.bank]
                    && !(txq_bke_push_valid && txq_bke_push.addr.bank == mnt_bke_adm.addr.bank));
 
+  // A fill waits on the port until it is taken. A scrub read is withdrawn when the maintenance
+  // hold rises, so that no scrub line enters a bank queue during a quiesce.
   adm_stable_a :
-  assert property (mnt_bke_adm_valid && !bke_mnt_adm_ready |=> mnt_bke_adm_valid && $stable(
+  assert property (mnt_bke_adm_valid && !bke_mnt_adm_ready && mnt_bke_adm.kind != TXN_SCRUB
+      |=> mnt_bke_adm_valid && $stable(
+      mnt_bke_adm
+  ));
+
+  adm_scrub_stable_a :
+  assert property (mnt_bke_adm_valid && !bke_mnt_adm_ready && mnt_bke_adm.kind == TXN_SCRUB
+      |=> !mnt_bke_adm_valid || $stable(
       mnt_bke_adm
   ));
 

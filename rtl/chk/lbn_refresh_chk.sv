@@ -72,6 +72,7 @@ module lbn_refresh_chk
   logic sr_refab_last_q;
   logic started_q;
   logic signed [5:0] pullin_lowest_q;
+  logic signed [5:0] postpone_highest_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -92,6 +93,7 @@ module lbn_refresh_chk
       sr_refab_last_q     <= 1'b0;
       started_q           <= 1'b0;
       pullin_lowest_q     <= '0;
+      postpone_highest_q  <= '0;
     end else begin
       debt_last_q         <= debt_q;
       due_last_q          <= due;
@@ -110,6 +112,7 @@ module lbn_refresh_chk
       sr_refab_last_q     <= sr_refab_q;
       started_q           <= 1'b1;
       if (pullin < pullin_lowest_q) pullin_lowest_q <= pullin;
+      if (postpone > postpone_highest_q) postpone_highest_q <= postpone;
     end
   end
 
@@ -157,9 +160,14 @@ module lbn_refresh_chk
 
     // Debt passes the postpone limit only if a bank at the limit goes a
     // whole round without a refresh, which a training window within its
-    // stated length never causes.
+    // stated length never causes. A lower limit leaves a debt above it
+    // where it is, so the ceiling is the highest limit since reset, and a
+    // tick never takes the debt above the limit in force.
     debt_not_above_postpone_a :
-    assert property (debt <= postpone);
+    assert property (started_q |-> debt <= postpone_highest_q);
+
+    debt_rises_to_postpone_a :
+    assert property (started_q && debt > debt_last |-> debt <= postpone_last_q);
 
     debt_rule_a :
     assert property (started_q |-> debt == debt_expected);
