@@ -2,6 +2,7 @@
 
 #include <algorithm>
 #include <cstdio>
+#include <random>
 
 #include "Vlbn_tb_top.h"
 #include "cover_points.h"
@@ -339,6 +340,99 @@ void Harness::start_init() {
   program_fill_rows();
 }
 
+namespace {
+
+int pick(std::mt19937_64& rng, int low, int high) { return low + static_cast<int>(rng() % (high - low + 1)); }
+
+// A legal set no shorter than the device table. RL, WL and tWR stay, because
+// the device keeps its mode registers until the next initialization.
+Timing random_timing(std::mt19937_64& rng, const Timing& base) {
+  Timing t = base;
+  t.t_rcd_rd = pick(rng, base.t_rcd_rd, base.t_rcd_rd + 5);
+  t.t_rcd_wr = pick(rng, base.t_rcd_wr, base.t_rcd_wr + 6);
+  t.t_rp = pick(rng, base.t_rp, base.t_rp + 5);
+  t.t_ras = pick(rng, base.t_ras, base.t_ras + 7);
+  t.t_rc = std::max(base.t_rc, t.t_ras + t.t_rp) + pick(rng, 0, 4);
+  t.t_rrd = pick(rng, base.t_rrd, base.t_rrd + 3);
+  t.t_faw = std::max(base.t_faw, 4 * t.t_rrd) + pick(rng, 0, 8);
+  t.t_wtr = pick(rng, base.t_wtr, base.t_wtr + 3);
+  t.t_rtp = pick(rng, base.t_rtp, base.t_rtp + 3);
+  t.t_rtrs = pick(rng, base.t_rtrs, base.t_rtrs + 2);
+  t.t_rrefd = pick(rng, base.t_rrefd, base.t_rrefd + 4);
+  t.t_mrd = pick(rng, base.t_mrd, base.t_mrd + 3);
+  t.t_xp = pick(rng, base.t_xp, base.t_xp + 3);
+  t.t_rfc_pb = pick(rng, base.t_rfc_pb, base.t_rfc_pb + 40);
+  t.t_rfc_ab = pick(rng, base.t_rfc_ab, base.t_rfc_ab + 40);
+  t.t_rfm_pb = pick(rng, base.t_rfm_pb, base.t_rfm_pb + 40);
+  t.t_xs = pick(rng, base.t_xs, base.t_xs + 40);
+  t.t_refi_pb = pick(rng, base.t_refi_pb - 60, base.t_refi_pb);
+  t.t_refi = 8 * t.t_refi_pb + pick(rng, 0, 6);
+  return t;
+}
+
+}  // namespace
+
+// +random_timing picks a set from the seed and +tim_<field>=N sets one
+// field. The set is applied once the channels are idle after initialization.
+void Harness::apply_timing_overrides() {
+  Timing timing = timing_;
+  if (options_.has("random_timing")) {
+    std::mt19937_64 rng(options_.seed * 7919 + 11);
+    timing = random_timing(rng, timing_);
+  }
+  for (const auto& f : timing_fields()) {
+    std::string name = std::string("tim_") + f.name;
+    if (options_.has(name)) timing.*(f.timing) = static_cast<int>(options_.get(name, timing.*(f.timing)));
+  }
+  bool changed = false;
+  for (const auto& f : timing_fields()) changed |= timing.*(f.timing) != timing_.*(f.timing);
+  if (!changed) return;
+
+  unsigned target = (apb_read(LBN_TSET_STATUS) & LBN_TSET_STATUS_ACTIVE_MASK) ? 0 : 1;
+  write_timing_set(target, timing);
+  if (!apb_write(LBN_TSET_CTRL, (target << LBN_TSET_CTRL_SELECT_SHIFT) | LBN_TSET_CTRL_APPLY_MASK)) {
+    error("timing-set apply refused");
+  }
+  wait_until(
+      [&] {
+        uint32_t status = apb_read(LBN_TSET_STATUS);
+        bool active = (status & LBN_TSET_STATUS_ACTIVE_MASK) != 0;
+        return !(status & LBN_TSET_STATUS_BUSY_MASK) && active == (target == 1);
+      },
+      50000, "timing-set apply");
+  std::printf("timing set %c applied at cycle %llu: %s\n", target ? 'B' : 'A',
+              static_cast<unsigned long long>(cycle_), timing_text(timing).c_str());
+  timing_ = timing;
+  apply_model_settings();
+}
+
+// +cfg_<field>=N sets one controller field once the channels are idle, and
+// +random_ctrl picks the queue and page settings from the seed.
+void Harness::apply_ctrl_overrides() {
+  CtrlCfg cfg = cfg_;
+  if (options_.has("random_ctrl")) {
+    std::mt19937_64 rng(options_.seed * 6007 + 5);
+    cfg.page_idle_close = pick(rng, 0, 255);
+    cfg.streak_max = pick(rng, 0, 15);
+    cfg.drain_max = pick(rng, 1, 63);
+    cfg.wq_high_mark = pick(rng, 2, 32);
+    cfg.wq_low_mark = pick(rng, 0, cfg.wq_high_mark - 1);
+    cfg.wq_age_max = pick(rng, 16, 1023);
+  }
+  for (const auto& f : ctrl_fields()) {
+    std::string name = std::string("cfg_") + f.name;
+    if (options_.has(name)) cfg.*(f.ctrl) = static_cast<int>(options_.get(name, cfg.*(f.ctrl)));
+  }
+  bool changed = false;
+  for (const auto& f : ctrl_fields()) changed |= cfg.*(f.ctrl) != cfg_.*(f.ctrl);
+  if (!changed) return;
+  std::printf("controller settings:");
+  for (const auto& f : ctrl_fields()) std::printf(" %s=%d", f.name, cfg.*(f.ctrl));
+  std::printf("\n");
+  cfg_ = cfg;
+  program_ctrl();
+}
+
 void Harness::program_fill_rows() {
   // the APB side answers PSLVERR until it has seen the core leave reset
   bool written = false;
@@ -352,6 +446,12 @@ void Harness::program_fill_rows() {
 void Harness::bring_up(uint64_t limit) {
   start_init();
   finish_init(limit);
+  apply_timing_overrides();
+  apply_ctrl_overrides();
+  if (options_.has("temp")) {
+    auto rate = static_cast<TempRate>(options_.get("temp", TEMP_1X));
+    for (int ch = 0; ch < kChannels; ++ch) phy_[ch]->set_temp_rate(rate);
+  }
 }
 
 void Harness::finish_init(uint64_t limit) {

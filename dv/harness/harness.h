@@ -85,6 +85,8 @@ class Harness : public Reporter {
 
   // both resets and the fill-row setting, then the whole power-up of every channel
   void start_init();
+  void apply_timing_overrides();
+  void apply_ctrl_overrides();
   void program_fill_rows();
   void bring_up(uint64_t limit = 200000);
   void finish_init(uint64_t limit = 200000);
