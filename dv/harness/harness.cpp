@@ -388,8 +388,12 @@ void Harness::apply_timing_overrides() {
   for (const auto& f : timing_fields()) changed |= timing.*(f.timing) != timing_.*(f.timing);
   if (!changed) return;
 
+  // Channels resume on the new set before BUSY falls, so the device model
+  // checks the looser of the two sets until then.
   unsigned target = (apb_read(LBN_TSET_STATUS) & LBN_TSET_STATUS_ACTIVE_MASK) ? 0 : 1;
   write_timing_set(target, timing);
+  timing_ = looser_timing(timing_, timing);
+  apply_model_settings();
   if (!apb_write(LBN_TSET_CTRL, (target << LBN_TSET_CTRL_SELECT_SHIFT) | LBN_TSET_CTRL_APPLY_MASK)) {
     error("timing-set apply refused");
   }

@@ -1,5 +1,6 @@
 #include "lbn_types.h"
 
+#include <algorithm>
 #include <cstdio>
 
 #include "bits.h"
@@ -149,6 +150,14 @@ std::string timing_text(const Timing& t) {
     text += "=" + std::to_string(t.*(f.timing)) + " ";
   }
   return text;
+}
+
+Timing looser_timing(const Timing& a, const Timing& b) {
+  Timing t{};
+  for (const auto& f : timing_fields()) t.*(f.timing) = std::min(a.*(f.timing), b.*(f.timing));
+  t.t_refi_pb = std::max(a.t_refi_pb, b.t_refi_pb);
+  t.t_refi = std::max(a.t_refi, b.t_refi);
+  return t;
 }
 
 std::string Build::name() const {

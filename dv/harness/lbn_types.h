@@ -161,6 +161,9 @@ Timing unpack_timing(const uint32_t* words);
 CtrlCfg unpack_ctrl(const uint32_t* words);
 std::string timing_text(const Timing& t);
 
+// the looser of two sets in every field, for checks while an apply runs
+Timing looser_timing(const Timing& a, const Timing& b);
+
 struct Build {
   bool ecc = true;
   bool guard = true;
