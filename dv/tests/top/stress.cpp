@@ -68,7 +68,7 @@ LBN_TEST(stress) {
         return true;
       },
       20000, "training windows to close");
-  h.step(200);
+  h.step(static_cast<uint64_t>(options.get("settle", 200)));
 
   uint64_t windows = 0;
   uint64_t worst_ack = 0;
