@@ -59,6 +59,7 @@ LBN_TEST(rand_maint) {
   uint64_t ops = static_cast<uint64_t>(options.get("ops", 1500));
   uint64_t event_gap = static_cast<uint64_t>(options.get("event_gap", 250));
   int backpressure = static_cast<int>(options.get("backpressure", 30));
+  unsigned kinds = static_cast<unsigned>(options.get("events", 7));
   env.bring_up();
   EntryWatch entries;
   h.add_observer(&entries);
@@ -102,18 +103,30 @@ LBN_TEST(rand_maint) {
     h.step(1 + rng() % (2 * event_gap));
     if (traffic_done()) continue;
 
-    switch (rng() % 4) {
+    // +events is a mask of the kinds: 1 training, 2 apply, 4 power request
+    unsigned kind = static_cast<unsigned>(rng() % 4);
+    if (!((kinds >> std::min(kind, 2u)) & 1)) continue;
+    switch (kind) {
       case 0: {
         int ch = static_cast<int>(rng() % kChannels);
         if (h.phy(ch).training_busy() || window_max < 16) break;
-        h.phy(ch).request_training(16 + static_cast<int>(rng() % static_cast<uint64_t>(window_max * 3 / 4)));
+        int window = 16 + static_cast<int>(rng() % static_cast<uint64_t>(window_max * 3 / 4));
+        std::printf("%llu: training window of %d cycles on ch%d\n", static_cast<unsigned long long>(h.cycle()), window,
+                    ch);
+        h.phy(ch).request_training(window);
         ++trainings;
         break;
       }
       case 1: {
         Timing next = next_timing(rng, base, h.timing());
+        std::printf("%llu: timing-set apply\n", static_cast<unsigned long long>(h.cycle()));
         unsigned target = (env.read_reg(LBN_TSET_STATUS) & LBN_TSET_STATUS_ACTIVE_MASK) ? 0 : 1;
-        for (const auto& [addr, value] : regmap::timing_writes(target, next)) env.write_reg(addr, value);
+        for (const auto& [addr, value] : regmap::timing_writes(target, next)) {
+          env.write_reg(addr, value);
+          if (h.verbose()) {
+            std::printf("%llu: wrote 0x%08x to 0x%04x\n", static_cast<unsigned long long>(h.cycle()), value, addr);
+          }
+        }
         h.timing() = looser_timing(h.timing(), next);
         h.apply_model_settings();
         env.write_reg(LBN_TSET_CTRL, (target << LBN_TSET_CTRL_SELECT_SHIFT) | LBN_TSET_CTRL_APPLY_MASK);
@@ -124,6 +137,7 @@ LBN_TEST(rand_maint) {
               return !(status & LBN_TSET_STATUS_BUSY_MASK) && active == (target == 1);
             },
             60000, "timing-set apply under traffic");
+        std::printf("%llu: timing-set apply done\n", static_cast<unsigned long long>(h.cycle()));
         h.timing() = next;
         h.apply_model_settings();
         ++applies;
@@ -132,6 +146,8 @@ LBN_TEST(rand_maint) {
       default: {
         PwrState state = rng() % 2 ? PWR_SELF_REF : PWR_POWER_DOWN;
         bool by_register = rng() % 2;
+        std::printf("%llu: %s requested %s\n", static_cast<unsigned long long>(h.cycle()),
+                    state == PWR_SELF_REF ? "self-refresh" : "power-down", by_register ? "in PSTATE_REQ" : "on the port");
         if (by_register) {
           env.write_reg(LBN_PSTATE_REQ, state);
         } else {
