@@ -182,5 +182,6 @@ LBN_TEST(rand_maint) {
               static_cast<unsigned long long>(reads), trainings, applies, power_requests, entries.power_down,
               entries.self_refresh);
   if (!reads) h.error("rand_maint: no read completed");
-  if (!trainings || !applies || !power_requests) h.error("rand_maint: a kind of event was never laid over the traffic");
+  bool missing = ((kinds & 1) && !trainings) || ((kinds & 2) && !applies) || ((kinds & 4) && !power_requests);
+  if (missing) h.error("rand_maint: a kind of event was never laid over the traffic");
 }
