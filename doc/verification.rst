@@ -670,6 +670,97 @@ Results
 
 The points left open are the protocol-error log of ``lbn_chan_regs`` (no harness test sends a read on a busy tag, because the upstream driver picks only free tags), the carries into the upper halves of the 48-bit cycle and occupancy counters (2^32 cycles, or 2^32 queue entries summed), and the saturation of the idle count in ``lbn_power``. ``top_cov_long_idle`` was added after that run and covers the saturation in a run of its own, with 70,000 idle cycles and refresh off. With it 688 of the 690 branches are covered, and only the two counter carries stay open. Every harness point of the list was hit: the ordering points thousands of times, ``read_fault_line`` 12 times, ``self_refresh_entry`` 5 times, ``core_reset_alone`` 4 times and ``apb_reset_alone`` 3 times.
 
+Seed and setting sweep
+----------------------
+
+The random top-level tests were also run with seeds and settings that ``dv/tests.list`` does not hold, in every harness build, each run with ``make -f dv/harness/harness.mk harness-run`` and a fixed seed. Besides the plusargs that the tests read themselves (``+ops``, ``+backpressure``, ``+reuse_percent``, ``+read_percent``, ``+partial_percent``, ``+gap_max``, ``+rows``, ``+fill_rows``, ``+interval``, ``+resets``, ``+train_every``, ``+train_window``), every test that brings the group up through the harness takes the settings below after initialization.
+
+.. list-table::
+   :header-rows: 1
+
+   * - plusarg
+     - effect
+   * - ``+tim_<field>=N``
+     - loads a timing set with that ``timing_t`` field changed (``+tim_t_faw=40``), through the inactive set and an apply
+   * - ``+random_timing``
+     - draws every interval but RL, WL, tWR and tCCD from the seed, no shorter than the default table, with tREFIpb up to 60 tCK shorter
+   * - ``+cfg_<field>=N``
+     - writes that ``ctrl_cfg_t`` field (``+cfg_ref_pb_en=0``)
+   * - ``+random_ctrl``
+     - draws ``page_idle_close``, ``streak_max``, ``drain_max``, both drain marks and ``wq_age_max`` from the seed
+   * - ``+temp=R``
+     - sets the temperature rate of every PHY model (0 to 3)
+
+While an apply runs, the device model checks the shorter value of every interval and the longer refresh interval, because the channels resume on the new set before ``BUSY`` falls. ``rand_maint`` lays PHY training windows, applies of longer timing sets and power-down or self-refresh requests (on the port or in ``PSTATE_REQ``) over random traffic on every channel, and ``+events`` selects the kinds (1 training, 2 apply, 4 power request).
+
+The sweep made 309 runs, and about 30 more runs reduced the failures. The builds without ECC, the guard, RFM or the counters and ``narrow_sig`` ran the tests that they support, with the settings above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - runs
+     - passed
+     - design or specification
+     - testbench
+     - not run to the end
+   * - default
+     - 192
+     - 159
+     - 13
+     - 14
+     - 6
+   * - ``no_ecc``
+     - 32
+     - 31
+     - 0
+     - 0
+     - 1
+   * - ``no_guard``
+     - 35
+     - 29
+     - 2
+     - 4
+     - 0
+   * - ``no_rfm``
+     - 22
+     - 21
+     - 0
+     - 1
+     - 0
+   * - ``no_counters``
+     - 16
+     - 16
+     - 0
+     - 0
+     - 0
+   * - ``narrow_sig``
+     - 12
+     - 12
+     - 0
+     - 0
+     - 0
+
+By test the runs were ``rand_mixed`` 111, ``stress`` 55, ``rand_errors`` 39, ``rand_maint`` 33, ``rand_core_reset`` 12, ``trace_particle`` 11, ``rand_apb_reset`` 10, ``queue_sig_collision`` 9 and 29 of the queue, ordering and corner tests. The runs not taken to the end are four ``trace_particle`` runs started outside the repository root, which found no trace file, two ``order_directed`` runs of every case in one run, stopped after 521 s and 121 s, and one run stopped when its sweep was moved. The tests of the sweep in ``dv/tests.list`` are the runs named ``top_sweep_*``, each with the seed and plusargs that passed.
+
+A run counted under testbench failed because of the harness or a check of the test, not of the design. Four runs with a timing set shorter than the default reported tRREFD while the apply ran, before the device model checked the looser set during an apply. Eight ``rand_maint`` runs with one kind of event failed its check for every kind, which now covers only the kinds selected, and one run at a longer first default of ``+event_gap`` ended before every kind had occurred. With ``rfm_threshold`` 3 and ``rfm_ref_decrement`` 2, ``dr10_rfm_no_guard`` finds the refresh that the decrement pulls in before its head miss and not between the two misses, and ``queue_sig_collision`` expects the guard, so it fails in the build without it. ``stress`` checks the credits 200 cycles after the last completion, which is too early when RFMpb follows every fourth activation or when all-bank refresh runs at a short tREFI, so it now takes ``+settle``. With a scrub read every cycle and bits flipped in flight, ``rand_errors`` also flips bits in patrol-scrub reads, which the transaction model expects on upstream lines, and never sees the channels quiet.
+
+The failures in the design or the specification have three causes. Each is kept as a test of ``dv/tests.list`` and listed in ``dv/known_fail.list``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - seen
+   * - ``top_ref_postpone_lowered``
+     - ``REF_CTRL.POSTPONE_MAX`` written as 1 on the idle channels right after initialization with a fill of 64 rows fails ``debt_not_above_postpone_a`` in ``lbn_refresh_chk`` for banks 0 to 4 of every channel at once (cycle 6181), like the listed ``PULLIN_MAX`` case on the other side of the debt
+   * - ``top_rl_set_after_init``
+     - a set with RL 16 applied after initialization, with the device still at RL 15, turns the first read that starts in slot 1 into a read fault (cycle 6878), while the specification says that such a set takes effect at the next initialization, and a core reset makes set A active again
+   * - ``top_scrub_admission_apply``
+     - an apply that starts while a patrol-scrub line is offered on ``mnt_bke_adm`` fails ``adm_stable_a`` in ``lbn_bank_engine_chk`` (cycle 7298, channels 1, 3 and 6)
+   * - ``top_scrub_admission_training``
+     - a PHY training request does the same two cycles after it is raised (cycle 7602, channel 7), so a quiesce for training or for an apply withdraws an offered scrub line
+
 Continuous integration
 ----------------------
 
