@@ -693,7 +693,7 @@ The random top-level tests were also run with seeds and settings that ``dv/tests
 
 While an apply runs, the device model checks the shorter value of every interval and the longer refresh interval, because the channels resume on the new set before ``BUSY`` falls. ``rand_maint`` lays PHY training windows, applies of longer timing sets and power-down or self-refresh requests (on the port or in ``PSTATE_REQ``) over random traffic on every channel, and ``+events`` selects the kinds (1 training, 2 apply, 4 power request).
 
-The sweep made 309 runs, and about 30 more runs reduced the failures. The builds without ECC, the guard, RFM or the counters and ``narrow_sig`` ran the tests that they support, with the settings above.
+The sweep made 325 runs, and about 30 more runs reduced the failures. The builds without ECC, the guard, RFM or the counters and ``narrow_sig`` ran the tests that they support, with the settings above.
 
 .. list-table::
    :header-rows: 1
@@ -705,8 +705,8 @@ The sweep made 309 runs, and about 30 more runs reduced the failures. The builds
      - testbench
      - not run to the end
    * - default
-     - 192
-     - 159
+     - 208
+     - 175
      - 13
      - 14
      - 6
@@ -741,7 +741,7 @@ The sweep made 309 runs, and about 30 more runs reduced the failures. The builds
      - 0
      - 0
 
-By test the runs were ``rand_mixed`` 111, ``stress`` 55, ``rand_errors`` 39, ``rand_maint`` 33, ``rand_core_reset`` 12, ``trace_particle`` 11, ``rand_apb_reset`` 10, ``queue_sig_collision`` 9 and 29 of the queue, ordering and corner tests. The runs not taken to the end are four ``trace_particle`` runs started outside the repository root, which found no trace file, two ``order_directed`` runs of every case in one run, stopped after 521 s and 121 s, and one run stopped when its sweep was moved. The tests of the sweep in ``dv/tests.list`` are the runs named ``top_sweep_*``, each with the seed and plusargs that passed.
+By test the runs were ``rand_mixed`` 111, ``stress`` 55, ``rand_maint`` 45, ``rand_errors`` 39, ``rand_core_reset`` 16, ``trace_particle`` 11, ``rand_apb_reset`` 10, ``queue_sig_collision`` 9 and 29 of the queue, ordering and corner tests. The runs not taken to the end are four ``trace_particle`` runs started outside the repository root, which found no trace file, two ``order_directed`` runs of every case in one run, stopped after 521 s and 121 s, and one run stopped when its sweep was moved. The tests of the sweep in ``dv/tests.list`` are the runs named ``top_sweep_*``, each with the seed and plusargs that passed.
 
 A run counted under testbench failed because of the harness or a check of the test, not of the design. Four runs with a timing set shorter than the default reported tRREFD while the apply ran, before the device model checked the looser set during an apply. Eight ``rand_maint`` runs with one kind of event failed its check for every kind, which now covers only the kinds selected, and one run at a longer first default of ``+event_gap`` ended before every kind had occurred. With ``rfm_threshold`` 3 and ``rfm_ref_decrement`` 2, ``dr10_rfm_no_guard`` finds the refresh that the decrement pulls in before its head miss and not between the two misses, and ``queue_sig_collision`` expects the guard, so it fails in the build without it. ``stress`` checks the credits 200 cycles after the last completion, which is too early when RFMpb follows every fourth activation or when all-bank refresh runs at a short tREFI, so it now takes ``+settle``. With a scrub read every cycle and bits flipped in flight, ``rand_errors`` also flips bits in patrol-scrub reads, which the transaction model expects on upstream lines, and never sees the channels quiet.
 
