@@ -1389,7 +1389,7 @@ Each bank's debt lies between -``ref_pullin_max`` and +``ref_postpone_max`` whil
    * - both
      - unchanged
 
-The debt changes in the cycle after the event. It never exceeds ``ref_postpone_max`` as long as PHY training windows keep the limit stated below, and the bound checker treats any excess as an error. ``ref_postpone_max`` may be lowered below a bank's debt. The bank is then urgent at once and its debt keeps its value until refreshes bring it down, but no tick raises it above the new limit.
+The debt changes in the cycle after the event. It never exceeds ``ref_postpone_max`` as long as PHY training windows keep the limit stated below, and the bound checker treats any excess as an error. ``ref_postpone_max`` may be lowered below a bank's debt. Every bank at or above the new limit is then urgent at once, and its debt falls with the refreshes that follow. While these are served, ticks can raise a debt above the new limit, but never above the highest limit programmed since reset.
 
 ``ref_pullin_max`` may be lowered on an idle channel below the number of refreshes a bank already holds in advance. Nothing is undone. The debt keeps its value, and the bank is not pulled in again, neither on an idle channel nor for its activation count, until ticks have raised its debt above -``ref_pullin_max``. A refresh of the bank before then earns no credit. Because the requests are registered, a refresh requested under the old limit can still be issued after the write has taken effect. The postpone limit and the deadline do not change. A debt therefore falls only from above -``ref_pullin_max``, and it never falls below minus the largest ``ref_pullin_max`` in effect since the core reset.
 

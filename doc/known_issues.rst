@@ -25,11 +25,13 @@ Missed targets
 Failing tests
 -------------
 
-No test of ``dv/tests.list`` is known to fail.
+- ``top_rl_set_after_init`` applies a timing set with RL 16 after initialization, while the device keeps the RL 15 written at initialization. The read return takes the new RL at once, so the first read started in slot 1 is taken as a read fault and completes with the error flag (no data is returned wrong). The specification says that such a set takes effect at the next initialization, but a core reset makes the reset timing set active again, and an apply requested during initialization is served only after the mode registers are written. A timing set with other mode-register latencies therefore cannot reach the device. The fix is either a re-initialization that keeps the active set or a read return timed by the latencies written to the device, together with a specification of how software changes them.
 
 Weaknesses
 ----------
 
+- With the patrol scrubber at a short interval, ``rand_maint`` saw no self-refresh entry, because each scrub read ends the idle time that self-refresh waits for.
+- ``TopEnv::apply_timing`` in ``dv/tests/top/top_env.h`` checks the new timing set from the start of an apply, while the harness checks the looser of the two sets until the apply ends. This is safe for ``corner_train_tfaw``, which only lengthens tFAW, and would report false violations for a set with shorter intervals.
 - A PHY whose read latency changes, for example after a training window, takes one read fault, and the reads outstanding at that moment return with the error flag.
 - ``top_first_line_scrub`` places one read line directly behind the patrol read, but the next one follows only after a gap. A shifted stream would then end in a fault at that read line, which returns with the flag, so the test would pass even if the first line did not return alone.
 - The ``top_first_line_recovery_*`` tests take the first line after a recovery to be the first RD after 20 cycles without one, with ``T_RDLAT_MAX`` at 24. A gap of that length in a saturating stream for another reason would move the drop to a line that is not the first after a recovery.

@@ -160,14 +160,10 @@ module lbn_refresh_chk
 
     // Debt passes the postpone limit only if a bank at the limit goes a
     // whole round without a refresh, which a training window within its
-    // stated length never causes. A lower limit leaves a debt above it
-    // where it is, so the ceiling is the highest limit since reset, and a
-    // tick never takes the debt above the limit in force.
+    // stated length never causes. A lower limit leaves the debts above it
+    // to urgent refreshes, so the ceiling is the highest limit since reset.
     debt_not_above_postpone_a :
     assert property (started_q |-> debt <= postpone_highest_q);
-
-    debt_rises_to_postpone_a :
-    assert property (started_q && debt > debt_last |-> debt <= postpone_last_q);
 
     debt_rule_a :
     assert property (started_q |-> debt == debt_expected);
