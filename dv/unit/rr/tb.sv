@@ -1073,10 +1073,23 @@ module tb;
     $display("[%0d] %s done: %0d checks, %0d errors", cycle, name, checks, errors);
   endtask
 
+  // A line lost whole, so that the return offset is unknown again.
+  task automatic lost_lead_line(string name);
+    Op ops[$];
+    Op op;
+    ops = {};
+    op = directed_read(OpRead, 0);
+    op.drop[0] = 1'b1;
+    op.drop[1] = 1'b1;
+    op.fault_from = 0;
+    ops.push_back(op);
+    fault_case({name, ", lost lead line"}, ops, 1);
+  endtask
+
   // The lines ahead of the lost beat return clean, and every line behind it that started before
   // the recovery ended returns with the error flag.
-  task automatic stream_fault(string name, int timeout, int lost_line, int lost_beat,
-                              int late = 0, int lines = StreamLines);
+  task automatic stream_fault(string name, int timeout, int lost_line, int lost_beat, int late = 0,
+                              int lines = StreamLines);
     Op ops[$];
     Op op;
     logic [7:0] timeout_saved;
@@ -1084,15 +1097,7 @@ module tb;
     grp_chn_cfg.rd_timeout = 8'(timeout);
 
     // a slow phy is measured again after a recovery
-    if (late > 0) begin
-      ops = {};
-      op = directed_read(OpRead, 0);
-      op.drop[0] = 1'b1;
-      op.drop[1] = 1'b1;
-      op.fault_from = 0;
-      ops.push_back(op);
-      fault_case({name, ", lost line"}, ops, 1);
-    end
+    if (late > 0) lost_lead_line(name);
 
     // a clean line first, so the return offset is known
     ops = {};
@@ -1130,14 +1135,7 @@ module tb;
     timeout_saved = grp_chn_cfg.rd_timeout;
     grp_chn_cfg.rd_timeout = 8'(timeout);
 
-    // a lost line first, so the return offset is unknown again
-    ops = {};
-    op = directed_read(OpRead, 0);
-    op.drop[0] = 1'b1;
-    op.drop[1] = 1'b1;
-    op.fault_from = 0;
-    ops.push_back(op);
-    fault_case({name, ", lost lead line"}, ops, 1);
+    lost_lead_line(name);
 
     line = 0;
     if (kind == OpRmw) begin
@@ -1174,13 +1172,7 @@ module tb;
     timeout_saved = grp_chn_cfg.rd_timeout;
     grp_chn_cfg.rd_timeout = 8'd64;
 
-    ops = {};
-    op = directed_read(OpRead, 0);
-    op.drop[0] = 1'b1;
-    op.drop[1] = 1'b1;
-    op.fault_from = 0;
-    ops.push_back(op);
-    fault_case({name, ", lost lead line"}, ops, 1);
+    lost_lead_line(name);
 
     line = 0;
     if (kind == OpRmw) begin
@@ -1216,13 +1208,7 @@ module tb;
     timeout_saved = grp_chn_cfg.rd_timeout;
     grp_chn_cfg.rd_timeout = 8'd64;
 
-    ops = {};
-    op = directed_read(OpRead, 0);
-    op.drop[0] = 1'b1;
-    op.drop[1] = 1'b1;
-    op.fault_from = 0;
-    ops.push_back(op);
-    fault_case({name, ", lost lead line"}, ops, 1);
+    lost_lead_line(name);
 
     ops = {};
     op = directed_read(OpRead, 0);
@@ -1397,7 +1383,7 @@ module tb;
     generate_ops = 1'b0;
     @(negedge clk);
     running = 1'b0;
-    rst_n   = 1'b0;
+    rst_n = 1'b0;
     // the bank engine is reset with the datapath
     bke_dp_rd_start_valid = 1'b0;
     bke_dp_wr_start_valid = 1'b0;
