@@ -27,30 +27,6 @@ Counts counts(Harness& h) {
   return total;
 }
 
-// Random traffic on every channel until it completes and every write has
-// reached the device, so that the settings can be changed on idle channels.
-void run_traffic(TopEnv& env, uint64_t ops, unsigned rows, int read_percent, uint64_t seed) {
-  Harness& h = env.h();
-  std::vector<std::unique_ptr<MixedSource>> sources;
-  for (int ch = 0; ch < kChannels; ++ch) {
-    sources.push_back(std::make_unique<MixedSource>(env, seed * 977 + static_cast<uint64_t>(ch), ops, rows));
-    MixedSource* source = sources.back().get();
-    source->read_percent = read_percent;
-    h.up(ch).generator = [source](UpOp& op) { return source->next(op); };
-  }
-  h.wait_until(
-      [&] {
-        for (const auto& source : sources) {
-          if (!source->done()) return false;
-        }
-        return env.quiet();
-      },
-      200 * ops + 40000, "refresh-phase traffic");
-  h.wait_until([&] { return env.credits_home(); }, 4 * static_cast<uint64_t>(h.cfg().wq_age_max) + 2000,
-               "every write to reach the device");
-  for (int ch = 0; ch < kChannels; ++ch) h.up(ch).generator = nullptr;
-}
-
 // Misses on one bank of channel ch, so that its activation count climbs.
 void hammer_bank(TopEnv& env, int ch, unsigned bank, int count) {
   for (int i = 0; i < count; ++i) {
@@ -74,7 +50,7 @@ LBN_TEST(cov_refresh) {
   for (TempRate rate : {TEMP_HALF, TEMP_2X, TEMP_4X, TEMP_1X}) {
     Counts before = counts(h);
     for (int ch = 0; ch < kChannels; ++ch) h.phy(ch).set_temp_rate(rate);
-    run_traffic(env, ops, 32, 55, seed + rate);
+    run_mixed_traffic(env, ops, 32, 55, (seed + rate) * 977, "refresh-phase traffic");
     h.step(3000);
     if (counts(h).ref_pb == before.ref_pb) h.error("no REFpb at rate " + std::to_string(rate));
   }
@@ -83,7 +59,7 @@ LBN_TEST(cov_refresh) {
   Counts before = counts(h);
   h.cfg().ref_pb_en = 0;
   env.write_ctrl();
-  run_traffic(env, ops, 32, 60, seed + 11);
+  run_mixed_traffic(env, ops, 32, 60, (seed + 11) * 977, "refresh-phase traffic");
   h.step(4000);
   if (counts(h).ref_ab == before.ref_ab) h.error("no REFab in all-bank mode");
   h.cfg().ref_pb_en = 1;
@@ -95,7 +71,7 @@ LBN_TEST(cov_refresh) {
   h.cfg().ref_early_debt = 1;
   env.write_ctrl();
   for (int ch = 0; ch < kChannels; ++ch) h.phy(ch).set_temp_rate(TEMP_4X);
-  run_traffic(env, ops, 64, 30, seed + 12);
+  run_mixed_traffic(env, ops, 64, 30, (seed + 12) * 977, "refresh-phase traffic");
   for (int ch = 0; ch < kChannels; ++ch) h.phy(ch).set_temp_rate(TEMP_1X);
   h.cfg().ref_postpone_max = 8;
   h.cfg().ref_early_debt = 2;
@@ -105,11 +81,11 @@ LBN_TEST(cov_refresh) {
   h.cfg().ref_en = 0;
   env.write_ctrl();
   before = counts(h);
-  run_traffic(env, ops / 2, 16, 50, seed + 13);
+  run_mixed_traffic(env, ops / 2, 16, 50, (seed + 13) * 977, "refresh-phase traffic");
   if (counts(h).ref_pb + counts(h).ref_ab != before.ref_pb + before.ref_ab) h.error("refresh issued while off");
   h.cfg().ref_en = 1;
   env.write_ctrl();
-  run_traffic(env, ops / 2, 16, 50, seed + 14);
+  run_mixed_traffic(env, ops / 2, 16, 50, (seed + 14) * 977, "refresh-phase traffic");
 
   // refresh management on one bank of each channel, below the pull-in count
   if (h.build().rfm) {

@@ -210,23 +210,7 @@ LBN_TEST(refresh_pullin_lower) {
   // traffic at the new limit, then idle again
   uint64_t ops = static_cast<uint64_t>(h.options().get("ops", 400));
   unsigned rows = std::min(64u, env.data_rows());
-  std::vector<std::unique_ptr<MixedSource>> sources;
-  for (int ch = 0; ch < kChannels; ++ch) {
-    sources.push_back(std::make_unique<MixedSource>(env, h.options().seed * 613 + static_cast<uint64_t>(ch), ops, rows));
-    MixedSource* source = sources.back().get();
-    h.up(ch).generator = [source](UpOp& op) { return source->next(op); };
-  }
-  h.wait_until(
-      [&] {
-        for (const auto& source : sources) {
-          if (!source->done()) return false;
-        }
-        return env.quiet();
-      },
-      200 * ops + 40000, "traffic at the lower limit");
-  h.wait_until([&] { return env.credits_home(); }, 4 * static_cast<uint64_t>(h.cfg().wq_age_max) + 2000,
-               "every write to reach the device");
-  for (int ch = 0; ch < kChannels; ++ch) h.up(ch).generator = nullptr;
+  run_mixed_traffic(env, ops, rows, 55, h.options().seed * 613, "traffic at the lower limit");
   h.step(2 * round);
   if (!pulled_in_to(count, low)) h.error("the debt did not return to the new limit after traffic");
 

@@ -431,6 +431,32 @@ class MixedSource {
   std::vector<uint32_t> recent_;
 };
 
+// Mixed traffic on every channel until it completes and every write has
+// reached the device, so that settings can be changed on idle channels.
+// Channel ch draws from seed_base + ch.
+inline void run_mixed_traffic(TopEnv& env, uint64_t ops, unsigned rows, int read_percent,
+                              uint64_t seed_base, const char* what) {
+  Harness& h = env.h();
+  std::vector<std::unique_ptr<MixedSource>> sources;
+  for (int ch = 0; ch < kChannels; ++ch) {
+    sources.push_back(std::make_unique<MixedSource>(env, seed_base + static_cast<uint64_t>(ch), ops, rows));
+    MixedSource* source = sources.back().get();
+    source->read_percent = read_percent;
+    h.up(ch).generator = [source](UpOp& op) { return source->next(op); };
+  }
+  h.wait_until(
+      [&] {
+        for (const auto& source : sources) {
+          if (!source->done()) return false;
+        }
+        return env.quiet();
+      },
+      200 * ops + 40000, what);
+  h.wait_until([&] { return env.credits_home(); }, 4 * static_cast<uint64_t>(h.cfg().wq_age_max) + 2000,
+               "every write to reach the device");
+  for (int ch = 0; ch < kChannels; ++ch) h.up(ch).generator = nullptr;
+}
+
 inline std::string percent(double value) {
   char text[32];
   std::snprintf(text, sizeof text, "%.1f%%", 100.0 * value);
