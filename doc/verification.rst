@@ -275,22 +275,22 @@ Proof runs
      - ``GUARD_EN`` = 1, settings free
      - ``abc pdr``
      - unbounded, every property except the drain run
-     - 175 s
+     - 79 s
    * - ``prove_no_guard``
      - ``GUARD_EN`` = 0, settings free
      - ``abc pdr``
      - unbounded, as above without the guard properties
-     - 142 s
+     - 68 s
    * - ``prove_drain``
      - ``GUARD_EN`` = 1, settings fixed after reset
      - ``smtbmc yices``, k-induction of depth 4
      - unbounded, ``write_run_a`` with three invariants of the drain counter
-     - 4 s
+     - 2 s
    * - ``cover``
      - ``GUARD_EN`` = 1, settings fixed after reset
      - ``smtbmc yices``, 24 cycles
      - all 28 cover statements reached
-     - 76 s
+     - 40 s
 
 The drain run is proved on its own by k-induction, because ``abc pdr`` did not decide it within ten minutes with free or with fixed settings. The cover statements show that the properties are exercised and that the environment rules leave the cases of interest reachable:
 

@@ -67,9 +67,9 @@ Measured in this tree with refresh on at the default rate and the default timing
 
 | target | required | measured | measured by |
 | --- | --- | --- | --- |
-| data-bus utilization, full-row streaming reads over all banks | at least 88% | 96.2% | `top_perf_streaming` |
-| data-bus utilization, uniform random 128 B reads | at least 60% | 67.9% | `top_perf_gups` |
-| SPMV-like bytes per activate against full-window FR-FCFS | at least 95% | 99.6% | `top_perf_spmv` |
+| data-bus utilization, full-row streaming reads over all banks | at least 88% | 98.4% | `top_perf_streaming` |
+| data-bus utilization, uniform random 128 B reads | at least 60% | 69.0% | `top_perf_gups` |
+| SPMV-like bytes per activate against full-window FR-FCFS | at least 95% | 99.7% | `top_perf_spmv` |
 | unloaded closed-bank read, first data beat after tRCD + RL | at most 10 cycles | 10 cycles (25 from the request) | `top_perf_latency` |
 | cells per channel, every feature built in, macros excluded | at most 20,000 | 29,634 (missed) | `make synth TOP=lbn_channel` |
 | controller clock on ASAP7, slow corner, one channel | 450 MHz | worst setup slack +11.3 ps | `make synth TOP=lbn_channel` |
