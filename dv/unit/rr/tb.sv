@@ -1073,6 +1073,15 @@ module tb;
     $display("[%0d] %s done: %0d checks, %0d errors", cycle, name, checks, errors);
   endtask
 
+  // write-buffer line of the first line: a partial line for an rmw, none for a read
+  function automatic int first_line_of(string name, int kind);
+    int line;
+    if (kind != OpRmw) return 0;
+    line = pick_line(1'b0, 1'b1, 1'b1);
+    if (line < 0) fail({name, ": no partial line"});
+    return line;
+  endfunction
+
   // A line lost whole, so that the return offset is unknown again.
   task automatic lost_lead_line(string name);
     Op ops[$];
@@ -1137,14 +1146,8 @@ module tb;
 
     lost_lead_line(name);
 
-    line = 0;
-    if (kind == OpRmw) begin
-      line = pick_line(1'b0, 1'b1, 1'b1);
-      if (line < 0) begin
-        fail({name, ": no partial line"});
-        return;
-      end
-    end
+    line = first_line_of(name, kind);
+    if (line < 0) return;
     ops = {};
     for (int index = 0; index < StreamLines; index++) begin
       op = directed_read(index == 0 ? kind : OpRead, index == 0 ? line : 0);
@@ -1174,14 +1177,8 @@ module tb;
 
     lost_lead_line(name);
 
-    line = 0;
-    if (kind == OpRmw) begin
-      line = pick_line(1'b0, 1'b1, 1'b1);
-      if (line < 0) begin
-        fail({name, ": no partial line"});
-        return;
-      end
-    end
+    line = first_line_of(name, kind);
+    if (line < 0) return;
     ops = {};
     op = directed_read(kind, line);
     op.delay[0] = 3;
