@@ -314,7 +314,7 @@ Mode registers
      - ``MR_REF``
      - refresh options, written 0
 
-The device uses the latencies of its mode registers. The controller writes them from the active timing set during initialization, so a timing set whose RL, WL or tWR differs from the device's takes effect at the next initialization.
+The device uses the latencies of its mode registers. The controller writes them from the active timing set during initialization, and a timing-set update writes again each of ``MR_RL``, ``MR_WL`` and ``MR_WR`` whose value in the new set differs from the value last written (see Timing-set update).
 
 Timing
 ~~~~~~
@@ -1464,7 +1464,7 @@ A PHY training request (``dfi_phymstr_req``), a timing-set update (``grp_chn_tse
 
 The reason is taken when the channel is quiet, in the order training, timing-set update, self-refresh. If the request has gone by then, the channel returns to normal operation without an acknowledge. Step 3 takes at most about ``ref_postpone_max`` REFab after the last line has finished (1,368 cycles at the defaults).
 
-While ``dfi_phymstr_ack`` or ``chn_grp_tset_ack`` is high, ``mnt_bke_hold`` and ``mnt_txq_stop`` are high and no command is issued. Every timer keeps running, so ticks go on falling due. The acknowledge falls in the cycle after the request falls, and normal operation resumes with it.
+While ``dfi_phymstr_ack`` or ``chn_grp_tset_ack`` is high, ``mnt_bke_hold`` and ``mnt_txq_stop`` are high and no command is issued but the mode-register writes of a timing-set update. Every timer keeps running, so ticks go on falling due, and no refresh is issued until the acknowledge falls. ``dfi_phymstr_ack`` falls in the cycle after ``dfi_phymstr_req`` falls, and normal operation resumes with it. ``chn_grp_tset_ack`` falls as given below.
 
 Training window
 ^^^^^^^^^^^^^^^
@@ -1478,7 +1478,13 @@ DRAM clocks, which is 5,232 tCK or 2,616 cycles at the defaults. The limit follo
 Timing-set update
 ^^^^^^^^^^^^^^^^^
 
-The group raises ``grp_chn_tset_req``, and the channel quiesces and raises ``chn_grp_tset_ack``. While every channel acknowledges, the group switches the timing set and pulses ``grp_chn_tset_load``, then drops the request. The channel drops its acknowledge in the next cycle and resumes with the new set. A new refresh interval makes a tick at once (see above).
+The group raises ``grp_chn_tset_req``, and the channel quiesces and raises ``chn_grp_tset_ack``. While every channel acknowledges, the group switches the timing set and pulses ``grp_chn_tset_load`` in cycle L, then drops the request in cycle L + 1. The channel takes every interval and latency from the new set from cycle L, with the restart of running intervals given under Timing-set load in the microarchitecture. A new refresh interval makes a tick at once (see above).
+
+The channel keeps the values it last wrote to ``MR_RL``, ``MR_WL`` and ``MR_WR``. At the load it compares them with ``t_rl``, ``t_wl`` and ``t_wr`` of the new set and writes each register that differs, in the order ``MR_RL``, ``MR_WL``, ``MR_WR``, on the maintenance command port. The writes go out as in initialization. The first waits for the hold that the load starts (no command before slot 2(L + 3) plus the OR of the new lengths), and each further write waits tMRD after the previous one. No other command is issued between the load and the last write, so the scheduler, the read return and the write data path change their latencies together with the device, from a point at which no line is in flight. The command after the last write waits tMRD.
+
+``chn_grp_tset_ack`` falls in cycle L + 2 when no register differs, and otherwise in the cycle after the scheduler has taken the last write. Normal operation resumes with it. The first read line after the update returns alone and measures the return offset again (see Read return), because the PHY's read timing moves with RL.
+
+The acknowledge is high for the time the other channels take to quiesce, plus two cycles, plus the writes. The writes take at most 3 + ceil((H + 2 x ``t_mrd``) / 2) cycles after L, where H is the OR of the new lengths plus 4 (at most 1,027 DRAM clocks), and at the default timing set about 270 cycles. Like a training window, the whole acknowledge must stay within W of Training window, or a bank can pass its refresh deadline. Software that applies a set with long refresh or self-refresh intervals while the channels carry a heavy refresh debt must therefore keep ``ref_postpone_max`` high enough.
 
 Power states
 ~~~~~~~~~~~~
@@ -1755,9 +1761,11 @@ Read return
 
 ``bke_dp_rd_start_valid`` in cycle c pushes the line into the issued-read FIFO together with the expected cycle of its beat 0. It also sets ``dfi_rddata_en`` for cycles c + ``dfi_t_rddata_en`` and c + ``dfi_t_rddata_en`` + 1 through a second schedule shift register. ``dfi_t_rddata_en`` must be at least 1.
 
-The expected cycle of beat 0 is c + 1 + ceil((RL + s + 2) / 2), the PHY read latency of the slot s in which the line's first RD went (``rd_issue_t.start_p1``). The first line after reset or after a read fault recovery is accepted when its beat 0 arrives in that cycle or up to ``rd_timeout`` cycles later. The number of cycles by which it came late is kept as the return offset, and every later line must deliver its beat 0 exactly that many cycles after its expected cycle. Beat 1 must follow in the next cycle. The oldest issued line is the only one that can match a beat, because the PHY returns lines in issue order.
+The expected cycle of beat 0 is c + 1 + ceil((RL + s + 2) / 2), the PHY read latency of the slot s in which the line's first RD went (``rd_issue_t.start_p1``). The first line after a restart is accepted when its beat 0 arrives in that cycle or up to ``rd_timeout`` cycles later. The number of cycles by which it came late is kept as the return offset, and every later line must deliver its beat 0 exactly that many cycles after its expected cycle. Beat 1 must follow in the next cycle. The oldest issued line is the only one that can match a beat, because the PHY returns lines in issue order.
 
-The first line returns alone. ``dp_bke_rd_block`` is high from the cycle of its ``bke_dp_rd_start_valid`` up to and including its settle cycle, the cycle after its beat 1 has arrived, so no other read line starts behind it. Writes are not held. The line stays at the head of the issued-read FIFO through the settle cycle, and its completion, its ``dp_bke_rmw_done_*``, its scrub result and its ECC log are given only if no beat arrives in that cycle. The bank engine sees the block in the cycle in which it decides a line start, so the next ``bke_dp_rd_start_valid`` comes two cycles after the settle cycle at the earliest. ``dp_bke_rd_block`` is also high while the issued-read FIFO (32 lines) is full, which only a PHY far later than RL brings about.
+A restart is a core reset, a read fault recovery, a PHY training window or a timing-set update. The channel notes a training window or an update when it raises ``dfi_phymstr_ack`` or ``chn_grp_tset_ack``, which it does only with no read line outstanding, because the PHY's read timing may change during a window and RL may change with an update.
+
+The first line after a restart returns alone. ``dp_bke_rd_block`` is high from the cycle of its ``bke_dp_rd_start_valid`` up to and including its settle cycle, the cycle after its beat 1 has arrived, so no other read line starts behind it. Writes are not held. The line stays at the head of the issued-read FIFO through the settle cycle, and its completion, its ``dp_bke_rmw_done_*``, its scrub result and its ECC log are given only if no beat arrives in that cycle. The bank engine sees the block in the cycle in which it decides a line start, so the next ``bke_dp_rd_start_valid`` comes two cycles after the settle cycle at the earliest. ``dp_bke_rd_block`` is also high while the issued-read FIFO (32 lines) is full, which only a PHY far later than RL brings about.
 
 An accepted beat is decoded straight from ``dfi_rddata`` and ``dfi_rddata_ecc`` and written in its arrival cycle, depending on its kind. Only its FIFO entry and the OR of its single-bit and double-bit flags are registered, and the line results follow from them.
 
@@ -1777,7 +1785,7 @@ An accepted beat is decoded straight from ``dfi_rddata`` and ``dfi_rddata_ecc`` 
      - nothing
      - result to the scrubber
 
-Because the writes happen in the arrival cycle, both are announced a cycle ahead. In every cycle the datapath takes the beat that can arrive next: beat 1 after an accepted beat 0, the entry behind the FIFO output after an accepted beat 1, and otherwise beat 0 of the oldest line once its due position is at most one cycle away. During a recovery every cycle counts. For an RMW line the mask word of that beat is read, so it is at the RAM output in the arrival cycle, and the write-data RAM port is reserved for the next cycle. For a read line no copy into the read buffer is issued. Until the return offset is known, the first line after reset or a recovery can keep these reservations for up to ``rd_timeout`` cycles, and it keeps them through its settle cycle. A word whose mask bytes are not all set and that decoded as uncorrectable gets its poison bit set, and every other word gets it cleared. Words that the write covers completely are not changed, because their bytes are masked from the merge. The merge mask of a scrub correction on line 31 is read from the mask RAM like any other. The ingress writes it as zero when it accepts the correction, and a later write that coalesces into line 31 adds its own bytes.
+Because the writes happen in the arrival cycle, both are announced a cycle ahead. In every cycle the datapath takes the beat that can arrive next: beat 1 after an accepted beat 0, the entry behind the FIFO output after an accepted beat 1, and otherwise beat 0 of the oldest line once its due position is at most one cycle away. During a recovery every cycle counts. For an RMW line the mask word of that beat is read, so it is at the RAM output in the arrival cycle, and the write-data RAM port is reserved for the next cycle. For a read line no copy into the read buffer is issued. Until the return offset is known, the first line after a restart can keep these reservations for up to ``rd_timeout`` cycles, and it keeps them through its settle cycle. A word whose mask bytes are not all set and that decoded as uncorrectable gets its poison bit set, and every other word gets it cleared. Words that the write covers completely are not changed, because their bytes are masked from the merge. The merge mask of a scrub correction on line 31 is read from the mask RAM like any other. The ingress writes it as zero when it accepts the correction, and a later write that coalesces into line 31 adds its own bytes.
 
 The completion FIFO takes one entry per cycle. A DRAM completion wins, and ``dp_ing_fwd_ready`` is low in its cycle. It holds 64 entries, one per tag, so it cannot overflow. A push into an empty FIFO reaches its output register in the next cycle.
 
@@ -1827,29 +1835,29 @@ Read fault
 
 The channel has a read fault when, while no recovery runs:
 
-- a beat arrives with no read outstanding, or before the oldest read's expected beat 0 cycle plus the return offset (its expected cycle for the first line after reset or a recovery);
-- the oldest read's beat 0 has not arrived when due, which is its expected cycle plus the return offset, or for the first line after reset or a recovery, ``rd_timeout`` cycles after its expected cycle;
+- a beat arrives with no read outstanding, or before the oldest read's expected beat 0 cycle plus the return offset (its expected cycle for the first line after a restart);
+- the oldest read's beat 0 has not arrived when due, which is its expected cycle plus the return offset, or for the first line after a restart, ``rd_timeout`` cycles after its expected cycle;
 - beat 1 does not arrive in the cycle after beat 0;
-- a beat arrives in the settle cycle of the first line after reset or a recovery.
+- a beat arrives in the settle cycle of the first line after a restart.
 
 The beat that shows the fault is dropped. Recovery then runs in three steps.
 
 1. ``dp_bke_rd_block`` is asserted in the next cycle and stays high until recovery ends. A line that the bank engine decided in the fault cycle still starts in the first cycle of the block, and none starts later. The datapath drops every beat while it waits. The wait lasts ``dfi_t_rdlat_max`` cycles, restarting the count at a line start that still arrives, and at least until the last cycle in which a beat of an issued line may arrive has passed. That cycle is the line's expected beat 0 cycle plus the return offset plus 1, or plus ``rd_timeout`` + 1 for a line issued while the offset was not known, so a late beat of a faulted line is never taken for a line issued after the recovery.
-2. Every line still in the issued-read FIFO is completed in order, one beat per cycle, through the normal write path with every word marked uncorrectable. A read completes upstream with the error flag set and its tag is released as usual. An RMW writes its merge with the poison bit set in every word that its mask does not fully cover and reports ``dp_bke_rmw_done_*``. A scrub read is dropped. A line whose beat 0 had already been accepted completes only its beat 1 this way. A fault taken while the first line after reset or a recovery is out, up to and including its settle cycle, completes both beats of that line this way, because a beat accepted as its beat 0 may have been its beat 1 or a stray beat. Nothing of that line has been given before.
+2. Every line still in the issued-read FIFO is completed in order, one beat per cycle, through the normal write path with every word marked uncorrectable. A read completes upstream with the error flag set and its tag is released as usual. An RMW writes its merge with the poison bit set in every word that its mask does not fully cover and reports ``dp_bke_rmw_done_*``. A scrub read is dropped. A line whose beat 0 had already been accepted completes only its beat 1 this way. A fault taken while the first line after a restart is out, up to and including its settle cycle, completes both beats of that line this way, because a beat accepted as its beat 0 may have been its beat 1 or a stray beat. Nothing of that line has been given before.
 3. When the FIFO is empty, ``dp_crg_rd_fault`` pulses and ``dp_bke_rd_block`` falls.
 
 The data of a beat completed this way is unspecified, and only its error flag and poison bits are defined.
 
 A late beat of a faulted read arrives during the wait and is dropped. One that arrives after recovery is a stray beat and starts another recovery.
 
-Because every line after the first must keep the return offset, a beat lost or shifted inside a stream of back-to-back lines is a fault at the line it belongs to, and that line and every line issued behind it complete with the error flag. The first line after reset or a recovery is measured against the whole window, and because it returns alone, a beat lost or added there is a fault at that line too:
+Because every line after the first must keep the return offset, a beat lost or shifted inside a stream of back-to-back lines is a fault at the line it belongs to, and that line and every line issued behind it complete with the error flag. The first line after a restart is measured against the whole window, and because it returns alone, a beat lost or added there is a fault at that line too:
 
 - a lost beat 0 makes beat 1 look like beat 0, and the missing second beat is the fault;
 - a lost beat 1 is a fault in the cycle after beat 0;
 - two lost beats are a time-out, ``rd_timeout`` cycles after the expected cycle;
 - a stray beat just ahead of beat 0 inside the window makes the line's beat 1 arrive in the settle cycle.
 
-A PHY whose read latency is longer than the programmed one by 1 to ``rd_timeout`` cycles runs without faults once the first line has given the offset. A PHY whose read latency changes (for example after training) takes one read fault, and the offset is measured again on the next line.
+A PHY whose read latency is longer than the programmed one by 1 to ``rd_timeout`` cycles runs without faults once the first line has given the offset. The offset is measured again after every training window and timing-set update, so a PHY may change its read latency within the same range during a window. A PHY whose read latency changes at any other time takes one read fault, and the offset is measured again on the next line.
 
 After a fault, RMW lines are poisoned and scrub reads are dropped. A line whose two beats were both accepted before the fault completes normally, except the first line in its settle cycle, and so does every line issued after the recovery. ``CHN_IRQ_STATUS.RD_FAULT`` is set and every tag is released. No line returns wrong data without the error flag.
 
@@ -2118,8 +2126,9 @@ naming that set and ``APPLY`` set, and polls ``BUSY``. The apply runs as follows
 3. When every acknowledge is high, the group copies the selected set to ``grp_chn_timing`` and, in
    the next cycle, pulses ``grp_chn_tset_load`` for one cycle with the new values present.
 4. In the cycle after the load pulse the group lowers ``grp_chn_tset_req``. Each channel restarts
-   every running interval with the larger of its remaining time and the new value, resumes and
-   lowers its acknowledge.
+   every running interval with the larger of its remaining time and the new value, writes each of
+   ``MR_RL``, ``MR_WL`` and ``MR_WR`` whose value differs in the new set, then resumes and lowers
+   its acknowledge.
 5. When every acknowledge is low, ``BUSY`` falls, ``ACTIVE`` shows the new set and
    ``IRQ_STATUS.TSET_DONE`` is set.
 
