@@ -102,6 +102,7 @@ module lbn_channel
   logic                       txq_ing_wr_dep_valid_s1;
   wbidx_t                     txq_ing_wr_dep_idx_s1;
   logic                       txq_ing_wr_full_s1;
+  logic                       txq_ing_wr_granted_s1;
   logic                       txq_ing_rd_space;
   logic                       txq_ing_rd_free;
   logic                       txq_bke_push_valid;
@@ -210,6 +211,7 @@ module lbn_channel
       .txq_ing_wr_dep_valid_s1(txq_ing_wr_dep_valid_s1),
       .txq_ing_wr_dep_idx_s1  (txq_ing_wr_dep_idx_s1),
       .txq_ing_wr_full_s1     (txq_ing_wr_full_s1),
+      .txq_ing_wr_granted_s1  (txq_ing_wr_granted_s1),
       .txq_ing_rd_space       (txq_ing_rd_space),
       .txq_ing_rd_free        (txq_ing_rd_free),
       .ing_txq_ins_valid_s1   (ing_txq_ins_valid_s1),
@@ -256,6 +258,7 @@ module lbn_channel
       .txq_ing_wr_dep_valid_s1(txq_ing_wr_dep_valid_s1),
       .txq_ing_wr_dep_idx_s1  (txq_ing_wr_dep_idx_s1),
       .txq_ing_wr_full_s1     (txq_ing_wr_full_s1),
+      .txq_ing_wr_granted_s1  (txq_ing_wr_granted_s1),
       .txq_ing_rd_space       (txq_ing_rd_space),
       .txq_ing_rd_free        (txq_ing_rd_free),
       .ing_txq_ins_valid_s1   (ing_txq_ins_valid_s1),

@@ -17,6 +17,7 @@ module lbn_hazard
     input logic [RQ_DEPTH-1:0] txq_ing_rd_match_s1,
     input logic [WQ_DEPTH-1:0] txq_ing_wr_match_s1,
     input logic                txq_ing_wr_full_s1,
+    input logic                txq_ing_wr_granted_s1,
     input logic                txq_ing_rd_space,
 
     // pin release
@@ -71,7 +72,7 @@ module lbn_hazard
   always_comb begin
     action = HZ_HOLD;
     if (ing_hz_valid_s1 && !ing_hz_write_s1) begin
-      if (ing_hz_tag_busy_s1) begin
+      if (ing_hz_tag_busy_s1 || txq_ing_wr_granted_s1) begin
         action = HZ_HOLD;
       end else if (!write_hit) begin
         if (txq_ing_rd_space) action = HZ_READ_NEW;
@@ -83,7 +84,7 @@ module lbn_hazard
         action = HZ_READ_LINK;
       end
     end else if (ing_hz_valid_s1) begin
-      if (read_hit) begin
+      if (read_hit || txq_ing_wr_granted_s1) begin
         action = HZ_HOLD;
       end else if (!ing_hz_scrub_s1 && !ing_hz_wrsp_space_s1) begin
         action = HZ_HOLD;

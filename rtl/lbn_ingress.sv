@@ -32,6 +32,7 @@ module lbn_ingress
     input  logic                      txq_ing_wr_dep_valid_s1,
     input  wbidx_t                    txq_ing_wr_dep_idx_s1,
     input  logic                      txq_ing_wr_full_s1,
+    input  logic                      txq_ing_wr_granted_s1,
     input  logic                      txq_ing_rd_space,
     input  logic                      txq_ing_rd_free,
     output logic                      ing_txq_ins_valid_s1,
@@ -164,7 +165,20 @@ module lbn_ingress
     end
   end
 
-  assign ing_txq_lookup_s1 = s1_req_q.addr;
+  // The lookup reads its own copy of the address, kept apart from the request
+  // register, because the compares in every queue entry would otherwise share
+  // one buffer tree with the insert fields.
+  (* keep *) line_addr_t lookup_addr_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_addr_q <= '0;
+    end else if (s1_load) begin
+      lookup_addr_q <= s1_req_next.addr;
+    end
+  end
+
+  assign ing_txq_lookup_s1 = lookup_addr_q;
 
   // free write-buffer line
   logic fill_q;
@@ -202,25 +216,26 @@ module lbn_ingress
   assign fwd_space = !fwd_valid_q || dp_ing_fwd_ready;
 
   lbn_hazard u_hazard (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .ing_hz_valid_s1     (hz_valid),
-      .ing_hz_write_s1     (s1_req_q.write),
-      .ing_hz_scrub_s1     (s1_req_q.scrub),
-      .ing_hz_tag_busy_s1  (tag_busy_s1),
-      .ing_hz_fwd_space_s1 (fwd_space),
-      .ing_hz_line_free_s1 (line_free_s1),
-      .ing_hz_wrsp_space_s1(wrsp_in_ready),
-      .txq_ing_rd_match_s1 (txq_ing_rd_match_s1),
-      .txq_ing_wr_match_s1 (txq_ing_wr_match_s1),
-      .txq_ing_wr_full_s1  (txq_ing_wr_full_s1),
-      .txq_ing_rd_space    (txq_ing_rd_space),
-      .dp_ing_unpin_valid  (dp_ing_unpin_valid),
-      .dp_ing_unpin_line   (dp_ing_unpin_line),
-      .hz_ing_action_s1    (hz_action),
-      .hz_ing_match_s1     (hz_match),
-      .hz_ing_match_line_s1(hz_match_line),
-      .hz_ing_unpinned     (hz_unpinned)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .ing_hz_valid_s1      (hz_valid),
+      .ing_hz_write_s1      (s1_req_q.write),
+      .ing_hz_scrub_s1      (s1_req_q.scrub),
+      .ing_hz_tag_busy_s1   (tag_busy_s1),
+      .ing_hz_fwd_space_s1  (fwd_space),
+      .ing_hz_line_free_s1  (line_free_s1),
+      .ing_hz_wrsp_space_s1 (wrsp_in_ready),
+      .txq_ing_rd_match_s1  (txq_ing_rd_match_s1),
+      .txq_ing_wr_match_s1  (txq_ing_wr_match_s1),
+      .txq_ing_wr_full_s1   (txq_ing_wr_full_s1),
+      .txq_ing_wr_granted_s1(txq_ing_wr_granted_s1),
+      .txq_ing_rd_space     (txq_ing_rd_space),
+      .dp_ing_unpin_valid   (dp_ing_unpin_valid),
+      .dp_ing_unpin_line    (dp_ing_unpin_line),
+      .hz_ing_action_s1     (hz_action),
+      .hz_ing_match_s1      (hz_match),
+      .hz_ing_match_line_s1 (hz_match_line),
+      .hz_ing_unpinned      (hz_unpinned)
   );
 
   logic   read_go;

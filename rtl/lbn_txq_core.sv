@@ -36,6 +36,7 @@ module lbn_txq_core #(
     output logic                    txq_ing_wr_dep_valid_s1,
     output logic [WqIndexWidth-1:0] txq_ing_wr_dep_idx_s1,
     output logic                    txq_ing_wr_full_s1,
+    output logic                    txq_ing_wr_granted_s1,
     output logic                    txq_ing_rd_space,
     output logic                    txq_ing_rd_free,
 
@@ -156,6 +157,7 @@ module lbn_txq_core #(
   logic                     read_lookup_dep_valid_unused;
   logic  [WqIndexWidth-1:0] read_lookup_dep_index_unused;
   logic                     read_lookup_full_unused;
+  logic                     read_lookup_granted_unused;
   logic  [    RQ_DEPTH-1:0] read_fill_pending_unused;
   logic                     read_selected_full_unused;
   logic  [    WQ_DEPTH-1:0] write_valid_unused;
@@ -328,6 +330,7 @@ module lbn_txq_core #(
       .lookup_dep_valid  (read_lookup_dep_valid_unused),
       .lookup_dep_index  (read_lookup_dep_index_unused),
       .lookup_full       (read_lookup_full_unused),
+      .lookup_granted    (read_lookup_granted_unused),
       .insert_valid      (read_insert),
       .insert_index      (read_free_index),
       .insert_row        (ing_txq_ins_row_s1),
@@ -386,6 +389,7 @@ module lbn_txq_core #(
       .lookup_dep_valid  (txq_ing_wr_dep_valid_s1),
       .lookup_dep_index  (txq_ing_wr_dep_idx_s1),
       .lookup_full       (txq_ing_wr_full_s1),
+      .lookup_granted    (txq_ing_wr_granted_s1),
       .insert_valid      (write_insert),
       .insert_index      (ing_txq_ins_wr_line_s1),
       .insert_row        (ing_txq_ins_row_s1),

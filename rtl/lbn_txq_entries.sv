@@ -22,6 +22,7 @@ module lbn_txq_entries #(
     output logic                 lookup_dep_valid,
     output logic [    DEP_W-1:0] lookup_dep_index,
     output logic                 lookup_full,
+    output logic                 lookup_granted,
 
     input logic                  insert_valid,
     input logic [IndexWidth-1:0] insert_index,
@@ -103,7 +104,6 @@ module lbn_txq_entries #(
   logic    [    DEPTH-1:0] pushing;
   logic    [    DEPTH-1:0] leaving;
   logic                    dep_clear_valid;
-  logic    [    DEPTH-1:0] live;
   logic    [    DEPTH-1:0] waiting;
   logic    [    DEPTH-1:0] valid_next;
   logic    [    DEPTH-1:0] fill_next;
@@ -140,7 +140,6 @@ module lbn_txq_entries #(
   assign leaving = grant_q & {DEPTH{push_try}};
   assign pushing = leaving & {DEPTH{push_go}};
   assign dep_clear_valid = dep_clear_try && push_go;
-  assign live = valid_q & ~pushing;
 
   // per-entry state
   for (genvar entry = 0; entry < DEPTH; entry++) begin : g_entry
@@ -335,10 +334,12 @@ module lbn_txq_entries #(
   end
 
   // Write entries compare the whole line. Read entries compare bank, column
-  // and signature, so a read of another row can hold a write.
+  // and signature, so a read of another row can hold a write. The granted
+  // entry still matches in its push cycle, which keeps the push decision off
+  // the lookup, and lookup_granted tells the ingress to hold the request.
   always_comb begin
     for (int unsigned index = 0; index < DEPTH; index++) begin
-      lookup_match[index] = live[index] && newest_q[index] &&
+      lookup_match[index] = valid_q[index] && newest_q[index] &&
           key_q[index] == lookup_row[KeyWidth-1:0] && bank_q[index] == lookup_bank &&
           col_q[index] == lookup_col;
     end
@@ -353,6 +354,7 @@ module lbn_txq_entries #(
 
   assign lookup_dep_valid = |(lookup_match & dep_valid_q);
   assign lookup_full = |(lookup_match & full_q);
+  assign lookup_granted = |(lookup_match & grant_q);
 
   // bank of the scan pick, one-hot for the grant register
   always_comb begin

@@ -15,6 +15,7 @@ module lbn_hazard_chk
     input logic       [RQ_DEPTH-1:0]                txq_ing_rd_match_s1,
     input logic       [WQ_DEPTH-1:0]                txq_ing_wr_match_s1,
     input logic                                     txq_ing_wr_full_s1,
+    input logic                                     txq_ing_wr_granted_s1,
     input logic                                     txq_ing_rd_space,
     input logic                                     dp_ing_unpin_valid,
     input wbidx_t                                   dp_ing_unpin_line,
@@ -32,6 +33,7 @@ module lbn_hazard_chk
   logic write_hit;
   logic match_pinned;
   logic match_at_limit;
+  logic match_granted;
   logic read_request;
   logic write_request;
 
@@ -50,6 +52,7 @@ module lbn_hazard_chk
   assign write_hit = |txq_ing_wr_match_s1;
   assign match_pinned = |(txq_ing_wr_match_s1 & line_pinned);
   assign match_at_limit = |(txq_ing_wr_match_s1 & line_at_limit);
+  assign match_granted = txq_ing_wr_granted_s1;
   assign read_request = ing_hz_valid_s1 && !ing_hz_write_s1;
   assign write_request = ing_hz_valid_s1 && ing_hz_write_s1;
 
@@ -93,18 +96,24 @@ module lbn_hazard_chk
   pin_limit_hold_a :
   assert property (read_request && match_at_limit |-> hz_ing_action_s1 == HZ_HOLD);
 
+  granted_matched_a :
+  assert property (txq_ing_wr_granted_s1 |-> write_hit);
+
+  granted_hold_a :
+  assert property (ing_hz_valid_s1 && match_granted |-> hz_ing_action_s1 == HZ_HOLD);
+
   read_new_a :
   assert property (read_request && !ing_hz_tag_busy_s1 && !write_hit
                    |-> hz_ing_action_s1 == (txq_ing_rd_space ? HZ_READ_NEW : HZ_HOLD));
 
   read_forward_a :
-  assert property (read_request && !ing_hz_tag_busy_s1 && write_hit && !match_at_limit
-                   && txq_ing_wr_full_s1
+  assert property (read_request && !ing_hz_tag_busy_s1 && write_hit && !match_granted
+                   && !match_at_limit && txq_ing_wr_full_s1
                    |-> hz_ing_action_s1 == (ing_hz_fwd_space_s1 ? HZ_READ_FWD : HZ_HOLD));
 
   read_link_a :
-  assert property (read_request && !ing_hz_tag_busy_s1 && write_hit && !match_at_limit
-                   && !txq_ing_wr_full_s1
+  assert property (read_request && !ing_hz_tag_busy_s1 && write_hit && !match_granted
+                   && !match_at_limit && !txq_ing_wr_full_s1
                    |-> hz_ing_action_s1 == (txq_ing_rd_space ? HZ_READ_LINK : HZ_HOLD));
 
   write_after_read_hold_a :
@@ -116,11 +125,12 @@ module lbn_hazard_chk
 
   write_merge_a :
   assert property (write_request && !read_hit && (ing_hz_scrub_s1 || ing_hz_wrsp_space_s1)
-                   && write_hit && !match_pinned |-> hz_ing_action_s1 == HZ_WRITE_MERGE);
+                   && write_hit && !match_granted && !match_pinned
+                   |-> hz_ing_action_s1 == HZ_WRITE_MERGE);
 
   write_new_a :
   assert property (write_request && !read_hit && (ing_hz_scrub_s1 || ing_hz_wrsp_space_s1)
-                   && !(write_hit && !match_pinned)
+                   && !match_granted && !(write_hit && !match_pinned)
                    |-> hz_ing_action_s1 == (ing_hz_line_free_s1 ? HZ_WRITE_NEW : HZ_HOLD));
 
   // cover points
@@ -139,27 +149,34 @@ module lbn_hazard_chk
   pin_limit_c :
   cover property (read_request && match_at_limit);
 
+  granted_read_hold_c :
+  cover property (read_request && !ing_hz_tag_busy_s1 && match_granted);
+
+  granted_write_hold_c :
+  cover property (write_request && !read_hit && match_granted);
+
 endmodule
 
 bind lbn_hazard lbn_hazard_chk #(
     .PIN_WIDTH(PinWidth)
 ) hazard_chk (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .ing_hz_valid_s1     (ing_hz_valid_s1),
-    .ing_hz_write_s1     (ing_hz_write_s1),
-    .ing_hz_scrub_s1     (ing_hz_scrub_s1),
-    .ing_hz_tag_busy_s1  (ing_hz_tag_busy_s1),
-    .ing_hz_fwd_space_s1 (ing_hz_fwd_space_s1),
-    .ing_hz_line_free_s1 (ing_hz_line_free_s1),
-    .ing_hz_wrsp_space_s1(ing_hz_wrsp_space_s1),
-    .txq_ing_rd_match_s1 (txq_ing_rd_match_s1),
-    .txq_ing_wr_match_s1 (txq_ing_wr_match_s1),
-    .txq_ing_wr_full_s1  (txq_ing_wr_full_s1),
-    .txq_ing_rd_space    (txq_ing_rd_space),
-    .dp_ing_unpin_valid  (dp_ing_unpin_valid),
-    .dp_ing_unpin_line   (dp_ing_unpin_line),
-    .hz_ing_action_s1    (hz_ing_action_s1),
-    .hz_ing_unpinned     (hz_ing_unpinned),
-    .pin_count_q         (pin_count_q)
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .ing_hz_valid_s1      (ing_hz_valid_s1),
+    .ing_hz_write_s1      (ing_hz_write_s1),
+    .ing_hz_scrub_s1      (ing_hz_scrub_s1),
+    .ing_hz_tag_busy_s1   (ing_hz_tag_busy_s1),
+    .ing_hz_fwd_space_s1  (ing_hz_fwd_space_s1),
+    .ing_hz_line_free_s1  (ing_hz_line_free_s1),
+    .ing_hz_wrsp_space_s1 (ing_hz_wrsp_space_s1),
+    .txq_ing_rd_match_s1  (txq_ing_rd_match_s1),
+    .txq_ing_wr_match_s1  (txq_ing_wr_match_s1),
+    .txq_ing_wr_full_s1   (txq_ing_wr_full_s1),
+    .txq_ing_wr_granted_s1(txq_ing_wr_granted_s1),
+    .txq_ing_rd_space     (txq_ing_rd_space),
+    .dp_ing_unpin_valid   (dp_ing_unpin_valid),
+    .dp_ing_unpin_line    (dp_ing_unpin_line),
+    .hz_ing_action_s1     (hz_ing_action_s1),
+    .hz_ing_unpinned      (hz_ing_unpinned),
+    .pin_count_q          (pin_count_q)
 );

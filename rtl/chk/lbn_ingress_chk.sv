@@ -13,6 +13,7 @@ module lbn_ingress_chk
     input logic       [         1:0] up_rd_credit,
     input logic       [         1:0] up_wr_credit,
     input logic                      mnt_ing_busy,
+    input logic                      txq_ing_wr_granted_s1,
     input logic                      ing_txq_ins_valid_s1,
     input logic                      ing_txq_ins_write_s1,
     input wbidx_t                    ing_txq_ins_wr_line_s1,
@@ -177,6 +178,11 @@ module lbn_ingress_chk
   scrub_mask_a :
   assert property (ing_dp_wr_valid && s1_scrub_q |-> ing_dp_wr_mask == '0);
 
+  // nothing is decided against a write in its push cycle
+  granted_no_decision_a :
+  assert property (txq_ing_wr_granted_s1
+                   |-> !ing_txq_ins_valid_s1 && !ing_txq_fill_set_valid && line_pin == '0);
+
   // write responses
   response_space_a :
   assert property (wrsp_push |-> wrsp_in_ready && s1_valid_q && !s1_scrub_q);
@@ -237,6 +243,7 @@ bind lbn_ingress lbn_ingress_chk ingress_chk (
     .up_rd_credit           (up_rd_credit),
     .up_wr_credit           (up_wr_credit),
     .mnt_ing_busy           (mnt_ing_busy),
+    .txq_ing_wr_granted_s1  (txq_ing_wr_granted_s1),
     .ing_txq_ins_valid_s1   (ing_txq_ins_valid_s1),
     .ing_txq_ins_write_s1   (ing_txq_ins_s1.write),
     .ing_txq_ins_wr_line_s1 (ing_txq_ins_s1.wr_line),

@@ -35,6 +35,7 @@ module tb;
   logic                      txq_ing_wr_dep_valid_s1;
   wbidx_t                    txq_ing_wr_dep_idx_s1;
   logic                      txq_ing_wr_full_s1;
+  logic                      txq_ing_wr_granted_s1;
   logic                      txq_ing_rd_space;
   logic                      txq_ing_rd_free;
   logic                      ing_txq_ins_valid_s1;
@@ -90,6 +91,7 @@ module tb;
       .txq_ing_wr_dep_valid_s1(txq_ing_wr_dep_valid_s1),
       .txq_ing_wr_dep_idx_s1  (txq_ing_wr_dep_idx_s1),
       .txq_ing_wr_full_s1     (txq_ing_wr_full_s1),
+      .txq_ing_wr_granted_s1  (txq_ing_wr_granted_s1),
       .txq_ing_rd_space       (txq_ing_rd_space),
       .txq_ing_rd_free        (txq_ing_rd_free),
       .ing_txq_ins_valid_s1   (ing_txq_ins_valid_s1),
@@ -137,6 +139,7 @@ module tb;
     int         id;
     hz_action_e action;
     int         line;
+    int         cycle;
   } decision_t;
 
   // stand-in for the transaction queues
@@ -213,6 +216,7 @@ module tb;
   int p_wdata;
   int p_grant_read;
   int p_grant_write;
+  int p_write_cancel;
   int p_drain;
   int p_return;
   int p_wr_ready;
@@ -231,10 +235,17 @@ module tb;
   int inject_drain;
   int inject_return;
   int inject_grant_read;
+  int inject_push_write;
+  bit inject_push_cancel;
+  int inject_cycle;
 
-  // cycle choices made in the drive phase
+  // cycle choices made in the drive phase. A write picked in one cycle
+  // (grant_write_line) is in its push cycle in the next (push_write_line),
+  // where a push_cancel stands for the guard refusing it.
   int grant_read_slot;
   int grant_write_line;
+  int push_write_line;
+  bit push_cancel;
   int drain_index;
   int return_index;
 
@@ -248,6 +259,8 @@ module tb;
   int scrub_checked;
   int read_credit_pairs;
   int cancelled_grants;
+  int refused_pushes;
+  int granted_holds;
 
   int errors;
   int checks;
@@ -313,7 +326,9 @@ module tb;
     force_drain.delete();
     force_return.delete();
     inject_armed = 1'b0;
-    idle_cycles  = 0;
+    idle_cycles = 0;
+    push_write_line = -1;
+    push_cancel = 1'b0;
   endfunction
 
   // request builders
@@ -383,7 +398,8 @@ module tb;
   endfunction
 
   function automatic bit write_eligible(int line);
-    return write_queue[line].valid && !write_queue[line].fill && !write_queue[line].dep_valid;
+    return write_queue[line].valid && !write_queue[line].fill && !write_queue[line].dep_valid
+        && line != push_write_line;
   endfunction
 
   function automatic int pick_read_grant();
@@ -449,8 +465,9 @@ module tb;
     end
 
     // grants
-    grant_read_slot  = -1;
+    grant_read_slot = -1;
     grant_write_line = -1;
+    push_cancel = push_write_line >= 0 && chance(p_write_cancel);
     if (force_grant_read.size() > 0) begin
       grant_read_slot = force_grant_read[0];
     end else if (force_grant_write.size() > 0 && write_eligible(force_grant_write[0])) begin
@@ -485,6 +502,11 @@ module tb;
         grant_read_slot  = inject_grant_read;
         grant_write_line = -1;
       end
+      if (inject_push_write >= 0) begin
+        push_write_line = inject_push_write;
+        push_cancel = inject_push_cancel;
+        inject_cycle = cycle;
+      end
     end
 
     txq_ing_rd_free = grant_read_slot >= 0;
@@ -512,6 +534,7 @@ module tb;
     txq_ing_wr_dep_valid_s1 = 1'b0;
     txq_ing_wr_dep_idx_s1 = '0;
     txq_ing_wr_full_s1 = 1'b0;
+    txq_ing_wr_granted_s1 = match >= 0 && match == push_write_line;
     if (match >= 0) begin
       txq_ing_wr_match_s1[match] = 1'b1;
       txq_ing_wr_dep_valid_s1 = write_queue[match].dep_valid;
@@ -532,6 +555,7 @@ module tb;
         && !(dp_ing_tag_free_valid && dp_ing_tag_free == request.tag);
     view.read_queued = read_queued(request.addr);
     view.write_found = match >= 0;
+    view.write_granted = match >= 0 && match == push_write_line;
     view.write_line = match;
     view.write_full = match >= 0 && write_queue[match].full;
     view.write_pins = match >= 0 ? ref_pins[match] : 0;
@@ -563,6 +587,7 @@ module tb;
     view = make_view(head);
     expected = decide(view);
     action = dut.hz_action;
+    if (view.write_granted) granted_holds++;
     checks++;
     if (action != expected) begin
       fail($sformatf("request %0d: action %s, expected %s", head.id, action.name(), expected.name()
@@ -690,7 +715,7 @@ module tb;
       head = pending_list.pop_front();
       head_logged = 1'b0;
       idle_cycles = 0;
-      decision_log.push_back('{head.id, action, line});
+      decision_log.push_back('{head.id, action, line, cycle});
       case (action)
         HZ_READ_NEW, HZ_READ_LINK, HZ_READ_FWD: begin
           tag_set = int'(head.tag);
@@ -860,25 +885,31 @@ module tb;
       if (force_grant_read.size() > 0 && force_grant_read[0] == grant_read_slot)
         void'(force_grant_read.pop_front());
     end
-    // a coalesce into the write granted in the same cycle cancels that grant
-    if (grant_write_line >= 0 && ing_txq_fill_set_valid && int'(ing_txq_fill_set_idx) == grant_write_line) begin
-      cancelled_grants++;
-      grant_write_line = -1;
-    end
-    if (grant_write_line >= 0) begin
-      write_queue[grant_write_line].valid = 1'b0;
-      drain_list.push_back(grant_write_line);
-      foreach (write_queue[other]) begin
-        if (write_queue[other].dep_valid && int'(write_queue[other].dep) == grant_write_line) begin
-          write_queue[other].dep_valid = 1'b0;
+    // A write coalesced into in its pick cycle is fill-pending in its push
+    // cycle and loses the push, as does one that the guard refuses.
+    if (push_write_line >= 0) begin
+      if (ing_txq_fill_set_valid && int'(ing_txq_fill_set_idx) == push_write_line)
+        fail("coalesce into a write in its push cycle");
+      if (write_queue[push_write_line].fill) begin
+        cancelled_grants++;
+      end else if (push_cancel) begin
+        refused_pushes++;
+      end else begin
+        write_queue[push_write_line].valid = 1'b0;
+        drain_list.push_back(push_write_line);
+        foreach (write_queue[other]) begin
+          if (write_queue[other].dep_valid && int'(write_queue[other].dep) == push_write_line) begin
+            write_queue[other].dep_valid = 1'b0;
+          end
         end
+        if (force_grant_write.size() > 0 && force_grant_write[0] == push_write_line)
+          void'(force_grant_write.pop_front());
       end
-      if (force_grant_write.size() > 0 && force_grant_write[0] == grant_write_line)
-        void'(force_grant_write.pop_front());
     end
+    push_write_line = grant_write_line;
 
     // datapath stand-in: drains and returns
-    unpin_line   = -1;
+    unpin_line = -1;
     drained_line = -1;
     if (drain_index >= 0) begin
       drained_line = drain_list[drain_index];
@@ -959,6 +990,7 @@ module tb;
     txq_ing_wr_full_s1 = 1'b0;
     txq_ing_rd_space = 1'b0;
     txq_ing_rd_free = 1'b0;
+    txq_ing_wr_granted_s1 = 1'b0;
     dp_ing_wr_ready = 1'b0;
     dp_ing_fwd_ready = 1'b0;
     dp_ing_tag_free_valid = 1'b0;
@@ -971,6 +1003,8 @@ module tb;
     dp_ing_scrub_addr = '0;
     grant_read_slot = -1;
     grant_write_line = -1;
+    push_write_line = -1;
+    push_cancel = 1'b0;
     drain_index = -1;
     return_index = -1;
   endtask
@@ -1040,6 +1074,7 @@ module tb;
     p_wdata = 100;
     p_grant_read = 0;
     p_grant_write = 0;
+    p_write_cancel = 0;
     p_drain = 0;
     p_return = 0;
     p_wr_ready = 100;
@@ -1155,6 +1190,7 @@ module tb;
     p_wdata = 100;
     p_grant_read = 50;
     p_grant_write = 50;
+    p_write_cancel = 0;
     p_drain = 50;
     p_return = 50;
     p_wr_ready = 100;
@@ -1363,6 +1399,7 @@ module tb;
     inject_drain = line_b;
     inject_return = 50;
     inject_grant_read = -1;
+    inject_push_write = -1;
     inject_armed = 1'b1;
     send_expect(make_write(addr_of(20), 15, '1, partial_mask()), HZ_WRITE_MERGE, line);
     expect_credits("release, release and coalesce", '{3});
@@ -1375,6 +1412,7 @@ module tb;
     inject_drain = -1;
     inject_return = -1;
     inject_grant_read = slot;
+    inject_push_write = -1;
     inject_armed = 1'b1;
     send_expect(make_read(addr_of(22), 52), HZ_READ_FWD, line);
     repeat (3) @(posedge clk);
@@ -1382,6 +1420,51 @@ module tb;
     if (read_credit_pairs != 1)
       fail("grant and forward in one cycle did not return two read credits");
     drain_everything("credit counts");
+  endtask
+
+  // A request that finds a write in its push cycle waits one cycle and is then
+  // decided against the queue without it, or with it after a refused push.
+  task automatic granted_case(string name, request_t request, int line, bit cancel,
+                              hz_action_e action);
+    int index;
+    int found;
+    inject_addr = request.addr;
+    inject_drain = -1;
+    inject_return = -1;
+    inject_grant_read = -1;
+    inject_push_write = line;
+    inject_push_cancel = cancel;
+    inject_armed = 1'b1;
+    send_expect(request, action, found);
+    index = find_decision(request.id);
+    checks++;
+    if (inject_armed) fail($sformatf("%s: push never injected", name));
+    else if (index >= 0 && decision_log[index].cycle != inject_cycle + 1)
+      fail($sformatf(
+           "%s: decided %0d cycles after the push", name, decision_log[index].cycle - inject_cycle
+           ));
+  endtask
+
+  task automatic test_granted_hold();
+    int line_a;
+    int line;
+    $display("test: write in its push cycle");
+    directed_knobs();
+
+    // pushed: the read finds no write and the write takes a line of its own
+    send_expect(make_write(addr_of(30), 20, '1, '1), HZ_WRITE_NEW, line_a);
+    granted_case("read, pushed", make_read(addr_of(30), 56), line_a, 1'b0, HZ_READ_NEW);
+    send_expect(make_write(addr_of(31), 21, partial_mask(), '1), HZ_WRITE_NEW, line_a);
+    granted_case("write, pushed", make_write(addr_of(31), 22, '1, '1), line_a, 1'b0, HZ_WRITE_NEW);
+    drain_everything("write in its push cycle");
+
+    // refused: the request is decided against the write that stays
+    send_expect(make_write(addr_of(32), 23, '1, '1), HZ_WRITE_NEW, line_a);
+    granted_case("read, refused", make_read(addr_of(32), 57), line_a, 1'b1, HZ_READ_FWD);
+    send_expect(make_write(addr_of(33), 24, partial_mask(), '1), HZ_WRITE_NEW, line_a);
+    granted_case("write, refused", make_write(addr_of(33), 25, '1, '1), line_a, 1'b1,
+                 HZ_WRITE_MERGE);
+    drain_everything("refused push");
   endtask
 
   // scrub corrections on line 31
@@ -1499,6 +1582,7 @@ module tb;
     p_wdata = 30 + $urandom % 71;
     p_grant_read = 5 + $urandom % 60;
     p_grant_write = 5 + $urandom % 60;
+    p_write_cancel = $urandom % 30;
     p_drain = 10 + $urandom % 60;
     p_return = 10 + $urandom % 60;
     p_wr_ready = 40 + $urandom % 61;
@@ -1537,6 +1621,8 @@ module tb;
     scrub_checked = 0;
     read_credit_pairs = 0;
     cancelled_grants = 0;
+    refused_pushes = 0;
+    granted_holds = 0;
     directed_knobs();
     wait (reset_cycles == 0 && rst_n === 1'b1);
     repeat (3) @(posedge clk);
@@ -1550,6 +1636,7 @@ module tb;
     test_response_order();
     test_credit_counts();
     test_scrub();
+    test_granted_hold();
     for (int phase = 0; phase < phases; phase++) test_random(phase, 1500);
 
     begin
@@ -1557,6 +1644,8 @@ module tb;
       foreach (decision_log[index]) histogram[decision_log[index].action]++;
       foreach (histogram[action]) $display("  %s: %0d", action.name(), histogram[action]);
       $display("  grants cancelled by a coalesce: %0d", cancelled_grants);
+      $display("  pushes refused: %0d", refused_pushes);
+      $display("  requests held by a write in its push cycle: %0d", granted_holds);
     end
     if (errors == 0 && checks > 0) begin
       $display("PASS: %0d checks in %0d cycles, %0d decisions", checks, cycle, decision_log.size());
