@@ -30,6 +30,7 @@ module lbn_txq_core_formal_chk #(
     input logic [       COL_W-1:0] lookup_col,
     input logic [    RQ_DEPTH-1:0] read_match,
     input logic [    WQ_DEPTH-1:0] write_match,
+    input logic                    write_match_granted,
     input logic                    fill_set_valid,
     input logic [WqIndexWidth-1:0] fill_set_index,
     input logic                    fill_done_valid,
@@ -267,12 +268,12 @@ module lbn_txq_core_formal_chk #(
 
   always_comb begin
     for (int entry = 0; entry < RQ_DEPTH; entry++) begin
-      read_match_expected[entry] = read_valid[entry] && !read_pushed[entry] &&
+      read_match_expected[entry] = read_valid[entry] &&
           read_row_q[entry][SIG_W-1:0] == lookup_row[SIG_W-1:0] &&
           read_bank_q[entry] == lookup_bank && read_col_q[entry] == lookup_col;
     end
     for (int entry = 0; entry < WQ_DEPTH; entry++) begin
-      write_match_expected[entry] = write_valid[entry] && !write_pushed[entry] &&
+      write_match_expected[entry] = write_valid[entry] &&
           write_newest_q[entry] && write_row_q[entry] == lookup_row &&
           write_bank_q[entry] == lookup_bank && write_col_q[entry] == lookup_col;
     end
@@ -283,6 +284,9 @@ module lbn_txq_core_formal_chk #(
 
   write_match_a :
   assert property (write_match == write_match_expected);
+
+  write_match_granted_a :
+  assert property (write_match_granted == |(write_match_expected & grant_write_onehot_q));
 
   // no push ahead of the write it depends on or of its own write data
   read_push_dep_a :
@@ -485,6 +489,7 @@ bind lbn_txq_core lbn_txq_core_formal_chk #(
     .lookup_col          (ing_txq_lookup_col_s1),
     .read_match          (txq_ing_rd_match_s1),
     .write_match         (txq_ing_wr_match_s1),
+    .write_match_granted (txq_ing_wr_granted_s1),
     .fill_set_valid      (ing_txq_fill_set_valid),
     .fill_set_index      (ing_txq_fill_set_idx),
     .fill_done_valid     (ing_txq_fill_done_valid),

@@ -73,6 +73,7 @@ module lbn_txq_formal #(
   logic                    txq_ing_wr_dep_valid_s1;
   logic [WqIndexWidth-1:0] txq_ing_wr_dep_idx_s1;
   logic                    txq_ing_wr_full_s1;
+  logic                    txq_ing_wr_granted_s1;
   logic                    txq_ing_rd_space;
   logic                    txq_ing_rd_free;
   logic                    txq_bke_push_valid;
@@ -117,6 +118,7 @@ module lbn_txq_formal #(
       .txq_ing_wr_dep_valid_s1 (txq_ing_wr_dep_valid_s1),
       .txq_ing_wr_dep_idx_s1   (txq_ing_wr_dep_idx_s1),
       .txq_ing_wr_full_s1      (txq_ing_wr_full_s1),
+      .txq_ing_wr_granted_s1   (txq_ing_wr_granted_s1),
       .txq_ing_rd_space        (txq_ing_rd_space),
       .txq_ing_rd_free         (txq_ing_rd_free),
       .ing_txq_ins_valid_s1    (ing_txq_ins_valid_s1),
@@ -455,13 +457,13 @@ module lbn_txq_formal #(
 
   always_comb begin
     for (int entry = 0; entry < RQ_DEPTH; entry++) begin
-      read_match_expected[entry] = read_owned_q[entry] && !read_pushed[entry] &&
+      read_match_expected[entry] = read_owned_q[entry] &&
           read_row_q[entry][SIG_W-1:0] == ing_txq_lookup_row_s1[SIG_W-1:0] &&
           read_bank_q[entry] == ing_txq_lookup_bank_s1 &&
           read_col_q[entry] == ing_txq_lookup_col_s1;
     end
     for (int entry = 0; entry < WQ_DEPTH; entry++) begin
-      write_match_expected[entry] = write_owned_q[entry] && !write_pushed[entry] &&
+      write_match_expected[entry] = write_owned_q[entry] &&
           write_newest_q[entry] && write_row_q[entry] == ing_txq_lookup_row_s1 &&
           write_bank_q[entry] == ing_txq_lookup_bank_s1 &&
           write_col_q[entry] == ing_txq_lookup_col_s1;
@@ -472,6 +474,8 @@ module lbn_txq_formal #(
     if (dut_rst_n) begin
       read_match_a : assert (txq_ing_rd_match_s1 == read_match_expected);
       write_match_a : assert (txq_ing_wr_match_s1 == write_match_expected);
+      write_match_granted_a :
+      assert (txq_ing_wr_granted_s1 == |(write_match_expected & grant_write_onehot_q));
     end
   end
 

@@ -33,6 +33,7 @@ module tb;
   logic                       wr_dep_valid;
   wbidx_t                     wr_dep_idx;
   logic                       wr_full;
+  logic                       wr_granted;
   logic                       rd_space;
   logic                       rd_free;
   logic                       ins_valid;
@@ -68,6 +69,7 @@ module tb;
       .txq_ing_wr_dep_valid_s1(wr_dep_valid),
       .txq_ing_wr_dep_idx_s1  (wr_dep_idx),
       .txq_ing_wr_full_s1     (wr_full),
+      .txq_ing_wr_granted_s1  (wr_granted),
       .txq_ing_rd_space       (rd_space),
       .txq_ing_rd_free        (rd_free),
       .ing_txq_ins_valid_s1   (ins_valid),
@@ -261,6 +263,7 @@ module tb;
   // answer; returns 0 when the request must wait
   function automatic bit decide(request_t request);
     int match = write_match_index();
+    if (model.match_granted) return 1'b0;
     if (!request.write) begin
       if (match >= 0 && model.match_full) begin
         forwarded++;
@@ -328,6 +331,7 @@ module tb;
     expect_equal("wr_dep_valid", wr_dep_valid, model.match_dep_valid);
     if (model.match_dep_valid) expect_equal("wr_dep_idx", wr_dep_idx, model.match_dep_index);
     expect_equal("wr_full", wr_full, model.match_full);
+    expect_equal("wr_granted", wr_granted, model.match_granted);
     expect_equal("rd_space", rd_space, model.read_space);
     expect_equal("rd_free", rd_free, model.push_valid && model.grant_q_queue == ReadQueue);
     expect_equal("rq_count", rq_count, model.count[ReadQueue]);

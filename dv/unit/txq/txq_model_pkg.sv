@@ -75,6 +75,7 @@ package txq_model_pkg;
     bit                    match_dep_valid;
     int                    match_dep_index;
     bit                    match_full;
+    bit                    match_granted;
     int                    match_count;
     bit        [Banks-1:0] pend_hit;
     bit        [Banks-1:0] pend_miss;
@@ -135,10 +136,6 @@ package txq_model_pkg;
       return push_valid && grant_q_queue == q && grant_q_index == i;
     endfunction
 
-    function bit is_live(int q, int i);
-      return queue[q][i].valid && !is_pushed(q, i);
-    endfunction
-
     function int round_robin(int q);
       for (int k = 0; k < Depth; k++) begin
         int i = (pointer[q] + k) % Depth;
@@ -186,21 +183,22 @@ package txq_model_pkg;
       match_dep_valid = 0;
       match_dep_index = 0;
       match_full = 0;
+      match_granted = 0;
       match_count = 0;
       for (int i = 0; i < Depth; i++) begin
-        if (is_live(ReadQueue, i) && queue[ReadQueue][i].addr.bank == in.lookup.bank &&
+        if (queue[ReadQueue][i].valid && queue[ReadQueue][i].addr.bank == in.lookup.bank &&
             queue[ReadQueue][i].addr.col == in.lookup.col &&
             same_signature(queue[ReadQueue][i].addr.row, in.lookup.row)) begin
           read_match[i] = 1;
         end
-        if (is_live(
-                WriteQueue, i
-            ) && queue[WriteQueue][i].newest && queue[WriteQueue][i].addr == in.lookup) begin
+        if (queue[WriteQueue][i].valid && queue[WriteQueue][i].newest &&
+            queue[WriteQueue][i].addr == in.lookup) begin
           write_match[i] = 1;
           match_count++;
           match_dep_valid = queue[WriteQueue][i].dep_valid;
           match_dep_index = match_dep_valid ? queue[WriteQueue][i].dep_index : 0;
           match_full = queue[WriteQueue][i].full;
+          match_granted = is_granted(WriteQueue, i);
         end
       end
 
