@@ -181,10 +181,17 @@ begin
   return true;
 end;
 
+-- The compare sees the entries as they stand before the edge, so a request
+-- that finds the write in stage 3 waits for that cycle.
 function held(r: request_t): boolean;
 var w: wb_ref_t;
 begin
   w := match(r.line);
+  if w != WB_LINES & s3_grant.kind = GRANT_WRITE then
+    if s3_grant.wb = w then
+      return true;
+    end;
+  end;
   if r.op = OP_READ then
     return w != WB_LINES & wb[w].pins = PIN_MAX;
   end;
