@@ -34,11 +34,11 @@ Units
 Request pipeline
 ----------------
 
-A request is taken into the ingress register in stage 0. In stage 1 its line address is driven on ``ing_txq_lookup_s1`` and the transaction queues answer in the same cycle from their entry flops. ``txq_ing_rd_match_s1`` has one bit per valid read entry with the same bank, line column and row signature. ``txq_ing_wr_match_s1`` has one bit per valid write entry with the same line address and its newest-for-line bit set, so at most one bit is set. ``txq_ing_wr_dep_valid_s1``, ``txq_ing_wr_dep_idx_s1`` and ``txq_ing_wr_full_s1`` are the dependency and full-mask bit of that entry, and zero without a match. Each write entry keeps its full line address (row, bank and the two column bits) in flops, and each read entry only its bank, column and signature. A read of another row that matches holds a new write as a read of the line would.
+A request is taken into the ingress register in stage 0. In stage 1 its line address is driven on ``ing_txq_lookup_s1`` and the transaction queues answer in the same cycle from their entry flops. The address comes from a copy of the request register, so the compares in the 64 entries do not share a buffer tree with the insert fields. ``txq_ing_rd_match_s1`` has one bit per valid read entry with the same bank, line column and row signature. ``txq_ing_wr_match_s1`` has one bit per valid write entry with the same line address and its newest-for-line bit set, so at most one bit is set. ``txq_ing_wr_dep_valid_s1``, ``txq_ing_wr_dep_idx_s1`` and ``txq_ing_wr_full_s1`` are the dependency and full-mask bit of that entry, and zero without a match. ``txq_ing_wr_granted_s1`` is set when that entry is in its push cycle. The compares read only entry flops, so an entry being pushed still matches, and the hazard logic holds a request that finds a granted write for that cycle. The push decision, which waits for the slot-memory row and the guard compare, therefore never reaches the lookup or the ingress decision. Each write entry keeps its full line address (row, bank and the two column bits) in flops, and each read entry only its bank, column and signature. A read of another row that matches holds a new write as a read of the line would.
 
 The hazard logic in the ingress decides the action (``hz_action_e``) and, unless it holds the request, inserts it with ``ing_txq_ins_valid_s1`` and ``ing_txq_ins_s1``. A read is inserted into a read entry that the queue allocates, and ``txq_ing_rd_space`` tells whether one is free. A write is inserted into the write entry whose index is its write-buffer line (``wr_line``). A new write entry starts fill-pending. A coalescing write makes its target fill-pending with ``ing_txq_fill_set_valid`` in the cycle of the decision. When both beats of a write and their masks are in the write buffer, ``ing_txq_fill_done_valid`` clears fill-pending and ``ing_txq_fill_done_full`` is ORed into the entry's full-mask bit. A write that is not full is granted as an RMW in ECC builds.
 
-An entry's dependency on write entry W clears when W is pushed into its bank queue, and a cancelled push clears nothing. The queue guarantees this for an entry inserted in any cycle, including the cycle in which W is granted and the cycle after it, so the ingress never looks at grants. A read that links to W is inserted with W's own dependency.
+An entry's dependency on write entry W clears when W is pushed into its bank queue, and a cancelled push clears nothing. The queue guarantees this for an entry inserted in any cycle, including the cycle in which W is granted and the cycle after it, so the ingress needs no grant state beyond ``txq_ing_wr_granted_s1``. A read that links to W is inserted with W's own dependency.
 
 Write beats go to the write buffer on ``ing_dp_wr_*`` (valid-ready, one beat per transfer). ``ing_dp_wr_mask`` is the byte mask. With ``ing_dp_wr_merge`` low the mask word of the beat is replaced by the mask, and with it high the mask is ORed into the stored mask word. Data bytes are written only where the mask is set. A forwarded read is passed to the completion FIFO on ``ing_dp_fwd_*``.
 

@@ -483,11 +483,18 @@ A read is compared against the write queue. A write, and a scrub correction,
 is compared against both queues. Every compare against the write queue is
 qualified by the newest-for-line bit, so at most one write entry per line can
 match. A write entry is *granting* in the cycle in which the scan grants it
-(stage 2) and *granted* in the following cycle (stage 3) when its push goes
-ahead, after which it leaves the write queue. A push that the queues cancel
-(see the transaction queues) leaves the entry queued and not granted, and
-every rule below then treats it as a queued entry. An unpinned write that
-coalesces into a granting entry cancels its push.
+(stage 2) and *granted* in the following cycle (stage 3), whether its push
+goes ahead or the queues cancel it (see the transaction queues). The entry
+leaves the write queue at the end of a push that goes ahead and stays queued
+after a cancelled one. An unpinned write that coalesces into a granting entry
+cancels its push.
+
+The compare sees the queues as they stand at the start of the cycle, so a
+granted entry still matches in its push cycle. A request that finds a granted
+write W is held in stage 1 for exactly that cycle. In the next cycle it is
+decided without W if the push went ahead, or with W as a queued entry if it
+was cancelled. Likewise a read in its push cycle still holds a write to its
+line for that cycle.
 
 .. list-table:: Outcome of the hazard decision
    :header-rows: 1
@@ -516,19 +523,22 @@ coalesces into a granting entry cancels its push.
    * - write
      - a read in the read queue with the same bank, column and row signature
      - Held in stage 1 until no such read is left in the read queue.
+   * - any
+     - a granted write W
+     - Held in stage 1 for one cycle.
    * - write
-     - W unpinned, neither granting nor granted
+     - W unpinned and not granting
      - Coalesced into W under its own mask. The write-buffer credit is
        returned at once.
    * - write
-     - W pinned, granting or granted
-     - New entry. It depends on W when W is pinned and neither granting nor
-       granted, and has no dependency otherwise.
+     - W pinned, or granting
+     - New entry. It depends on W when W is pinned and not granting, and has
+       no dependency otherwise.
    * - write
      - no write to the line
      - New entry with no dependency.
    * - scrub correction
-     - W unpinned, neither granting nor granted
+     - W unpinned and not granting
      - Dropped, because W rewrites the line with fresh check bits.
    * - scrub correction
      - any other case
@@ -595,7 +605,7 @@ write in the bank queue.
 Ingress holds
 ~~~~~~~~~~~~~
 
-Three conditions stop a request at the ingress. Stage 0 keeps the next request
+Four conditions stop a request at the ingress. Stage 0 keeps the next request
 while stage 1 is held.
 
 .. list-table:: Ingress holds
@@ -612,6 +622,8 @@ while stage 1 is held.
    * - a write or scrub correction that finds a read in the read queue with
        its bank, column and row signature
      - no such read remains in the read queue
+   * - a request that finds a granted write (stage 3)
+     - the next cycle
 
 The first hold means that no hazard decision ever meets an entry whose data is
 outstanding, so the full-mask bit is always final when a read is decided. Data
@@ -619,7 +631,9 @@ beats of a write are accepted from the cycle after its hazard decision. The
 second hold can always end, because linked and forwarded reads release their
 pins without passing the ingress. The third hold keeps a later write from
 reaching the device, or the buffer line of a linked read, before an older read
-of the line.
+of the line. The fourth hold lasts one cycle, because the scan never grants
+an entry of the bank whose entry is in stage 3, so the same entry cannot be in
+stage 3 again in the next cycle.
 
 Bank queue order and read-modify-write
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -769,7 +783,9 @@ its hit may have been predicted from a signature only. The entry then stays
 queued, and the dependency clear, the granting test of the insert path and the
 newest-for-line update act only on an accepted push. A write that coalesces
 into the entry picked in the same cycle makes it fill-pending, which refuses
-its push. Each read is given at its request a signature that either differs
+its push. As in the queues, a request whose compare finds the write in stage 3
+is held for that cycle, and a read in stage 3 still holds a write to its
+line. Each read is given at its request a signature that either differs
 from the other line's or equals it. A read whose signature equals the other
 line's holds writes to both lines, as a false WAR match does.
 
@@ -843,12 +859,13 @@ takes the pipeline model's run close to the five-minute limit of
      - 3,690,001
    * - run time, two threads
      - 89 s
-     - 82 s
+     - 227 s
 
 ``make model`` generates each verifier with rumur, compiles it with
 ``cc -O2 -mcx16`` and runs it. A model passes when the verifier reports no
 error and exits with status zero. The run times above were taken with the
-verifier limited to two threads (``rumur --threads 2``).
+verifier limited to two threads (``rumur --threads 2``), the pipeline model's
+on the shared build machine at a load average of about 45.
 
 Each amended rule has a constant at the top of its model. Setting it back
 restores the earlier rule, and the checker then reports the
@@ -967,7 +984,7 @@ Request acceptance
 Decisions
 ~~~~~~~~~
 
-The queue answers the lookup in the same cycle. ``txq_ing_rd_match_s1`` shows the reads in the read queue with the line's bank, column and row signature, and ``txq_ing_wr_match_s1`` shows the newest write W to the line in the write queue with its full-mask bit and dependency. The decision uses the pin counts, tag vector, free list and response count as they stand at the start of the cycle. The one exception is a tag released on ``dp_ing_tag_free`` in the same cycle, which counts as free.
+The queue answers the lookup in the same cycle from the entries as they stand at the start of the cycle. ``txq_ing_rd_match_s1`` shows the reads in the read queue with the line's bank, column and row signature, and ``txq_ing_wr_match_s1`` shows the newest write W to the line in the write queue with its full-mask bit and dependency. Entries in their push cycle are included, and ``txq_ing_wr_granted_s1`` is set when W is in its push cycle (stage 3), whether or not the push goes ahead. The decision uses the pin counts, tag vector, free list and response count as they stand at the start of the cycle. The one exception is a tag released on ``dp_ing_tag_free`` in the same cycle, which counts as free.
 
 .. list-table::
    :header-rows: 1
@@ -978,6 +995,9 @@ The queue answers the lookup in the same cycle. ``txq_ing_rd_match_s1`` shows th
    * - read
      - its tag is busy
      - ``HZ_HOLD``, protocol error
+   * - any
+     - W is in its push cycle (``txq_ing_wr_granted_s1``)
+     - ``HZ_HOLD``
    * - read
      - no W, read queue has space
      - ``HZ_READ_NEW``
@@ -1218,7 +1238,7 @@ A cancelled grant clears no dependency and changes no newest-for-line bit, and t
 Lookup, insert and dependencies
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The lookup in stage 1 matches valid entries other than the one being pushed in that cycle. An entry whose push is cancelled still matches. A write entry matches on its whole line address and only with its newest-for-line bit set. A read entry matches on bank, column and row signature, so ``txq_ing_rd_match_s1`` can show a read of another row, and the ingress then holds the write as it would for a read of the same line. The newest-for-line bit is set when the entry is inserted. A write inserted with a dependency clears the bit of the entry it names.
+The lookup in stage 1 matches the valid entries as they stand at the start of the cycle, so the entry in its push cycle (stage 3) matches whether or not its push goes ahead. This keeps the push decision, which settles late in the cycle, off the lookup. ``txq_ing_wr_granted_s1`` is set when the matching write entry is the granted one, and the ingress then holds the request for that cycle. A write entry matches on its whole line address and only with its newest-for-line bit set. A read entry matches on bank, column and row signature, so ``txq_ing_rd_match_s1`` can show a read of another row, and the ingress then holds the write as it would for a read of the same line. The newest-for-line bit is set when the entry is inserted. A write inserted with a dependency clears the bit of the entry it names.
 
 A new write entry starts fill-pending with its full-mask bit clear. ``ing_txq_fill_set_valid`` sets fill-pending and ``ing_txq_fill_done_valid`` clears it and ORs ``ing_txq_fill_done_full`` into the full-mask bit. A set and a done for the same entry in one cycle leave it fill-pending.
 

@@ -10,7 +10,7 @@ The measurement tests run the committed traces in ``dv/tests/cases/`` (written b
 
 Ingress
 -------
-The testbench in ``dv/unit/ingress`` drives the ingress with stand-ins for the transaction queues and the datapath and checks every decision against a reference of the decision table, written from this specification. The queue stand-in answers the lookup, takes inserts and fill updates, grants at random (cancelling a write grant that meets a coalesce), and clears dependencies. The datapath stand-in keeps the mask words, drains granted writes and returns reads with their tags and pins. Credits, write responses, protocol errors, beat fields, mask contents and line allocation are checked in every cycle, and every credit must be back at the end of each test. The bound checkers ``lbn_ingress_chk`` and ``lbn_hazard_chk`` run in the same simulation.
+The testbench in ``dv/unit/ingress`` drives the ingress with stand-ins for the transaction queues and the datapath and checks every decision against a reference of the decision table, written from this specification. The queue stand-in answers the lookup, takes inserts and fill updates, grants reads at random, and picks writes at random to push them in the next cycle. A coalesce in the pick cycle or a random refusal cancels the push, and every push clears the dependencies on its write. Directed cases decide a read and a write in the push cycle of their write, with the push going ahead and refused, and check that each waits exactly one cycle. The datapath stand-in keeps the mask words, drains granted writes and returns reads with their tags and pins. Credits, write responses, protocol errors, beat fields, mask contents and line allocation are checked in every cycle, and every credit must be back at the end of each test. The bound checkers ``lbn_ingress_chk`` and ``lbn_hazard_chk`` run in the same simulation.
 
 .. list-table::
    :header-rows: 1
@@ -212,9 +212,9 @@ The wrapper assertion names are listed with their counterparts in simulation. Na
    * - A push carries the row, bank and column inserted, a read its payload, and a write its own index and the full-mask bit of its fills.
      - ``read_push_*_a``, ``write_push_*_a``
      - ``read_push_fields_a``, ``write_push_fields_a``
-   * - The line compare matches exactly the occupied entries with the lookup address that are not being pushed, and for writes only the newest for the line.
-     - ``read_match_a``, ``write_match_a``
-     - ``read_match_a``, ``write_match_a``
+   * - The line compare matches exactly the occupied entries with the lookup address, the one being pushed included, and for writes only the newest for the line. The granted flag is set exactly when the matching write is in its push cycle.
+     - ``read_match_a``, ``write_match_a``, ``write_match_granted_a``
+     - ``read_match_a``, ``write_match_a``, ``write_match_granted_a``
    * - No entry is pushed before the write it depends on, and no write before its fill is done.
      - ``*_push_dep_a``, ``write_push_filled_a``
      - ``*_push_dep_a``, ``write_push_filled_a``
