@@ -645,6 +645,7 @@ module tb;
             "streak",
             "streak_urgent",
             "cancel",
+            "refused",
             "full_empty",
             "drain_marks",
             "age",

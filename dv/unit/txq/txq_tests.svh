@@ -443,6 +443,28 @@
     drain_all(200);
   endtask
 
+  // A push refused by the guard clears the false hit, so the entry then waits
+  // as a miss for its bank queue to empty.
+  task automatic test_refused();
+    int release_cycle;
+
+    // rows 1 and 5 share a signature, so the push of row 1 marks row 5 a hit
+    bank_hold[2] = 1;
+    issue(make_request(1'b0, 2, 1, 0));
+    issue(make_request(1'b0, 2, 5, 0));
+    run_script(10);
+    run(20);
+    expect_equal("refused pushes", cancelled, 1);
+    checks++;
+    if (find_push(1'b0, 2, 5, 0, 0) >= 0) fail("false hit pushed behind a queued line");
+
+    release_cycle = cycle;
+    bank_hold[2]  = 0;
+    run(20);
+    expect_pushed("refused read", find_push(1'b0, 2, 5, 0, release_cycle));
+    drain_all(200);
+  endtask
+
   // without the guard a miss joins a non-empty bank queue
   task automatic test_no_guard();
     int hold_cycle;
@@ -473,6 +495,7 @@
       "age": test_age();
       "drain_limit": test_drain_limit();
       "cancel": test_cancel();
+      "refused": test_refused();
       "no_guard": test_no_guard();
       default: fail({"unknown test ", name});
     endcase
