@@ -124,12 +124,12 @@ The channel must fit in 20,000 standard cells after synthesis with every feature
      - request register, 32-line free list, 64-bit tag vector, two-bit pin counts (a fourth linked read waits at the ingress), write-response FIFO, credits, decision
      - 2,900
      - 900 (first count, one cell a flop)
-     - 2,363
+     - 2,362
    * - transaction queues
      - recounted at two cells a flop: entry flops of bank, hit, age, dependency and status bits, read columns and signatures and write line addresses (about 3,300), tail rows, counters and grant registers (about 500), 64 lookup compares (about 1,250), per-entry eligibility, broadcast and per-bank summaries (about 2,200), dependency clear (about 550), two 32-entry scans (about 500), ten row comparators (about 330), state updates and control (about 1,000), row, column and payload in the slot macro
      - 5,000
      - 9,680
-     - 11,258
+     - 11,207
    * - bank engine, scheduler and timing
      - recounted at two cells per flop: 16 bank-queue entries of 32 bits (1,024), 24 bank timers of 8 or 10 bits and 8 channel timers, each with a slot bit, and the bank tRCD flags (700), bank state, request and block flops, age order, datapath starts and DFI command registers (560), about three gates per timer bit (900), queue reads and the push and admission row compares (520), picks, slot packing and control (1,340)
      - 4,000
@@ -154,7 +154,7 @@ The channel must fit in 20,000 standard cells after synthesis with every feature
      -
      - 20,000
      - 25,310
-     - 29,634
+     - 29,115
 
 The maintenance and register rows are recounted at two cells per flop. Both units stay over their lines of 1,400 and 1,200 cells. The registers hold 294 counter flops (588 cells) at the widths that the specification needs, and the activation and debt counters of the eight banks alone take about 1,000 cells.
 
@@ -298,17 +298,17 @@ The queues alone were synthesized for ASAP7 at the slow corner and 450 MHz (``ma
      - macros
      - worst setup slack
    * - default
-     - 11,258
+     - 11,207
      - 1,955
      - 1
-     - +90.3 ps
+     - +80.2 ps
    * - ``GUARD_EN`` = 0 (``PARAMS="GUARD_EN=0"``)
-     - 9,883
+     - 10,018
      - 1,915
      - 1
-     - +113.4 ps
+     - +94.7 ps
 
-The channel alone (``make synth TOP=lbn_channel``, 29,634 cells) meets the clock with 11.3 ps to spare, on a register read port. Synthesized whole (``make synth TOP=lbn_group``, 238,425 cells), the group misses by 201.8 ps. Its worst paths are the queue scan, from the registered grant bank through the per-bank summaries and the admission masks to the ready vector of the write entries, the push decision, which still reaches the insert of the next request through the lookup and the ingress decision, and the interval adder of the refresh unit (149.1 ps short in an earlier run of the same design). The guard compare and the bank engine's same-cycle ACT are no longer among its worst paths. The synthesis tool's own layout estimate, which counts the buffer trees that placement builds, calls the clock met with 19 ps to spare, but the reported path slack is the figure of record until the layout is run. The group result varies by over 100 ps between runs of RTL that differs only in structure, so a single run does not rank small changes.
+The channel alone (``make synth TOP=lbn_channel``, 29,115 cells) misses the clock by 29.5 ps, on the queue scan from the bank field of a write entry to the registered grant bank, which the queues alone meet with 80.2 ps to spare. Synthesized whole (``make synth TOP=lbn_group``, 238,617 cells), the group misses by 260.2 ps. Its worst paths are the interval adder of the refresh unit and the slot-memory read of the push into the rest counters of the timing unit (-223.4 ps). The lookup compares only registered entries, so the push decision no longer reaches the lookup or the ingress decision, and the paths from the queues into the ingress keep 176.6 ps in the group. Next comes the path from the lookup address register through the decision and the insert to the ready vector of the write entries (-218.7 ps), whose address fan-out to the 64 entries alone takes about 490 ps. The guard compare and the bank engine's same-cycle ACT are no longer among the worst paths. The synthesis tool's own layout estimate, which counts the buffer trees that placement builds, calls the clock met with 0 ps to spare, but the reported path slack is the figure of record until the layout is run. The group result varies by over 100 ps between runs of RTL that differs only in structure, so a single run does not rank small changes.
 
 The queues miss their line of 5,000 cells by about 6,000. The flops that the entries must keep come to 1,632 (about 3,300 cells at two cells a flop), and with the tail rows, counters and grant registers the queues hold about 1,900 flops. The rest is the logic that each of the 64 entries needs every cycle: the lookup compares, the bank-indexed eligibility, broadcast and tail-clear selects, the per-bank summaries and the dependency clear. The write line addresses and read signatures with their compares (about 2,500 cells) were counted with the ingress in the budget, but the port interface between the units keeps them in the queues, and the ingress line of 2,900 would not hold them beside its own 2,380 cells either. The front end (queues and ingress) therefore comes to about 13,500 cells against 7,900.
 

@@ -14,13 +14,13 @@ Missed targets
      - make target
      - reason
    * - at most 20,000 cells per channel with every feature built in, macros excluded
-     - 29,634 cells
+     - 29,115 cells
      - ``make synth TOP=lbn_channel``
-     - Every unit but the ingress is over its budget line when synthesized alone: transaction queues 11,258 against 5,000, datapath 7,317 against 5,300, bank engine 5,346 against 4,000, maintenance 2,081 against 1,400, channel registers 1,386 against 1,200. The queues' entry flops alone need about 3,300 cells. The read buffer's two rows of 64x64 macros, which the layout needs, add a 512-bit row multiplexer to the datapath. Two area passes were made on each unit, and the savings not taken are listed in ``channel.rst``.
-   * - 450 MHz on ASAP7 at the slow corner, for the group
-     - worst setup slack -201.8 ps (238,425 cells)
-     - ``make synth TOP=lbn_group``
-     - The channel alone meets the clock with 11.3 ps to spare (``make synth TOP=lbn_channel``), and so do the queues alone in both guard builds. In the group the worst paths run from the queues' registered grant bank (``grant_bank_onehot_q``) through the per-bank summaries to the registered ready vector of the write entries, from the push decision through the lookup to the ingress decision, and through the refresh unit's interval adder. No port lies on these paths. The group figure moves by over 100 ps between versions of the RTL that differ only in structure (-117.6 ps to -344.6 ps in this round of changes), and the synthesis tool's layout estimate calls the clock met. Two attempts were made on these paths. Storing each queue entry's bank one-hot and taking the lookup off the same-cycle push are the next steps.
+     - Every unit but the ingress is over its budget line when synthesized alone: transaction queues 11,207 against 5,000, datapath 7,317 against 5,300, bank engine 5,346 against 4,000, maintenance 2,081 against 1,400, channel registers 1,386 against 1,200. The queues' entry flops alone need about 3,300 cells. The read buffer's two rows of 64x64 macros, which the layout needs, add a 512-bit row multiplexer to the datapath. Two area passes were made on each unit, and the savings not taken are listed in ``channel.rst``.
+   * - 450 MHz on ASAP7 at the slow corner, for the channel and the group
+     - worst setup slack -29.5 ps for the channel (29,115 cells) and -260.2 ps for the group (238,617 cells)
+     - ``make synth TOP=lbn_channel``, ``make synth TOP=lbn_group``
+     - The channel misses on the queue scan, from the bank field of a write entry to the registered grant bank (``grant_bank_onehot_q``). The queues alone meet the clock with 80.2 ps to spare in the default build and 94.7 ps without the guard (``make synth TOP=lbn_txn_queue``), and the same path met it in the channel before the lookup was taken off the push, a change that did not touch it. In the group the worst paths run through the refresh unit's interval adder (-260.2 ps) and from the slot-memory read of the push to the rest counters of the timing unit (-223.4 ps). The push decision no longer reaches the lookup. Timed on the netlists of these two targets, the paths from the queues into the ingress keep 499.8 ps in the channel and 176.6 ps in the group. The next path through the lookup runs from its address register through the ingress decision and the insert to the ready vector of the write entries, with 40.2 ps to spare in the channel and -218.7 ps in the group. No port lies on these paths. The group figure moves by over 100 ps between versions of the RTL that differ only in structure (-117.6 ps to -344.6 ps in an earlier round of changes), and the synthesis tool's layout estimate calls the clock met. Storing each queue entry's bank one-hot, a lookup address register for each queue, and keeping the insert off the ready vector of the write entries, which a new write entry never sets because it starts fill-pending, are the next steps.
 
 Failing tests
 -------------

@@ -545,12 +545,6 @@ Results
      - data
      - ``sched_fourstate``
      - equivalent
-   * - m019
-     - ``lbn_txq_entries.sv:117``
-     - ``off_by_one``
-     - control
-     - ``txq_fourstate``
-     - killed
    * - m020
      - ``lbn_txq_entries.sv:129``
      - ``swap_constant``
@@ -629,14 +623,20 @@ Results
      - data
      - ``rr_no_ecc_fourstate``
      - killed
+   * - m038
+     - ``lbn_txq_entries.sv:185``
+     - ``off_by_one``
+     - control
+     - ``txq_fourstate``
+     - killed
 
-Every row is killed but m016 and m018, which are equivalent, and m027, which is waived. ``make mutants`` took 51 s with eight jobs on the shared build machine.
+Every row is killed but m016 and m018, which are equivalent, and m027, which is waived. ``make mutants`` took 51 s with eight jobs on the shared build machine. After the lookup was taken off the push, the rows of the queues and the ingress (m001, m004 to m012, m020 and m038) were run again with ``make mutants IDS=...`` and all were killed. The other rows were not run again.
 
 m016 and m018 set the auto-precharge flag on the first and second atom of a line, and the flag is read only on the fourth, so the netlists are equal. m027 fills the unused fields of a scrub admission (tag, write-buffer line and link) with ones. The bank engine is the only reader of ``mnt_bke_adm`` and keeps only the kind and the address of a scrub line, so no output of the channel shows the change, and a proof over the whole channel did not finish within 10 minutes.
 
-Three rows were dropped. m002 and m003 lost their lines when the queue entries were moved into the slot memory and the scan was changed to start above its pointer, and m019 and m020 replaced them. m021 (an enum state plus one) does not build, and m027 replaced it. m026 completed the maintenance share after the first draw found no data line in those files.
+Four rows were dropped. m002 and m003 lost their lines when the queue entries were moved into the slot memory and the scan was changed to start above its pointer, and m019 and m020 replaced them. m019 lost its line in turn when the lookup stopped leaving out the entry being pushed, and m038 replaced it. m021 (an enum state plus one) does not build, and m027 replaced it. m026 completed the maintenance share after the first draw found no data line in those files.
 
-m033 lies in the branch of ``lbn_dfi_data`` that is built without ECC, so its test is the no-ECC run of the datapath testbench. m015 survived ``sched_fourstate``, whose random hold windows never end while an all-bank refresh waits with every bank closed, and is killed by ``sched_mut_fourstate``.
+m033 lies in the branch of ``lbn_dfi_data`` that is built without ECC, so its test is the no-ECC run of the datapath testbench. m015 survived ``sched_fourstate``, whose random hold windows never end while an all-bank refresh waits with every bank closed, and is killed by ``sched_mut_fourstate``. m038 sets the hit bit of an entry whose push the guard refuses, where it must be cleared. It survived the first run of ``txq_fourstate``, whose traffic seldom makes the guard refuse a false hit, and is killed by the ``refused`` case of the queue testbench. There a push of row 1 marks a queued read of row 5 (same signature) as a hit, and its push is refused while the bank queue is held. The testbench's model then shows a miss for the bank, so the case went into that testbench rather than one of its own.
 
 Coverage
 --------
