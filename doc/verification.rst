@@ -261,7 +261,7 @@ For reads there is a bound at every bank count. While a read is eligible, a writ
 Proof runs
 ~~~~~~~~~~
 
-``make formal`` runs every task of every ``.sby`` file under ``dv/formal/``, one after another, into ``build/formal/<job>_<task>/`` with the log beside it. The target fails unless every task ends in PASS, so a counterexample, an unknown result and a timeout (900 s in SymbiYosys) all fail it. The run times below were taken on the shared eight-core build machine under load.
+``make formal`` runs every task of every ``.sby`` file under ``dv/formal/``, one after another, into ``build/formal/<job>_<task>/`` with the log beside it. The target fails unless every task ends in PASS, so a counterexample, an unknown result and a timeout (900 s in SymbiYosys) all fail it. The run times below were taken on the shared eight-core build machine at a load average of about 35, where the two unbounded proofs took 125 s and 183 s of process time.
 
 .. list-table::
    :header-rows: 1
@@ -275,12 +275,12 @@ Proof runs
      - ``GUARD_EN`` = 1, settings free
      - ``abc pdr``
      - unbounded, every property except the drain run
-     - 79 s
+     - 342 s
    * - ``prove_no_guard``
      - ``GUARD_EN`` = 0, settings free
      - ``abc pdr``
      - unbounded, as above without the guard properties
-     - 68 s
+     - 585 s
    * - ``prove_drain``
      - ``GUARD_EN`` = 1, settings fixed after reset
      - ``smtbmc yices``, k-induction of depth 4
@@ -290,7 +290,7 @@ Proof runs
      - ``GUARD_EN`` = 1, settings fixed after reset
      - ``smtbmc yices``, 24 cycles
      - all 28 cover statements reached
-     - 40 s
+     - 27 s
 
 The drain run is proved on its own by k-induction, because ``abc pdr`` did not decide it within ten minutes with free or with fixed settings. The cover statements show that the properties are exercised and that the environment rules leave the cases of interest reachable:
 
