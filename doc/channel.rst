@@ -34,11 +34,11 @@ Units
 Request pipeline
 ----------------
 
-A request is taken into the ingress register in stage 0. In stage 1 its line address is driven on ``ing_txq_lookup_s1`` and the transaction queues answer in the same cycle from their entry flops. ``txq_ing_rd_match_s1`` has one bit per valid read entry with the same bank, line column and row signature. ``txq_ing_wr_match_s1`` has one bit per valid write entry with the same line address and its newest-for-line bit set, so at most one bit is set. ``txq_ing_wr_dep_valid_s1``, ``txq_ing_wr_dep_idx_s1`` and ``txq_ing_wr_full_s1`` are the dependency and full-mask bit of that entry, and zero without a match. Each write entry keeps its full line address (row, bank and the two column bits) in flops, and each read entry only its bank, column and signature. A read of another row that matches holds a new write as a read of the line would.
+A request is taken into the ingress register in stage 0. In stage 1 its line address is driven on ``ing_txq_lookup_s1`` and the transaction queues answer in the same cycle from their entry flops. The address comes from a copy of the request register, so the compares in the 64 entries do not share a buffer tree with the insert fields. ``txq_ing_rd_match_s1`` has one bit per valid read entry with the same bank, line column and row signature. ``txq_ing_wr_match_s1`` has one bit per valid write entry with the same line address and its newest-for-line bit set, so at most one bit is set. ``txq_ing_wr_dep_valid_s1``, ``txq_ing_wr_dep_idx_s1`` and ``txq_ing_wr_full_s1`` are the dependency and full-mask bit of that entry, and zero without a match. ``txq_ing_wr_granted_s1`` is set when that entry is in its push cycle. The compares read only entry flops, so an entry being pushed still matches, and the hazard logic holds a request that finds a granted write for that cycle. The push decision, which waits for the slot-memory row and the guard compare, therefore never reaches the lookup or the ingress decision. Each write entry keeps its full line address (row, bank and the two column bits) in flops, and each read entry only its bank, column and signature. A read of another row that matches holds a new write as a read of the line would.
 
 The hazard logic in the ingress decides the action (``hz_action_e``) and, unless it holds the request, inserts it with ``ing_txq_ins_valid_s1`` and ``ing_txq_ins_s1``. A read is inserted into a read entry that the queue allocates, and ``txq_ing_rd_space`` tells whether one is free. A write is inserted into the write entry whose index is its write-buffer line (``wr_line``). A new write entry starts fill-pending. A coalescing write makes its target fill-pending with ``ing_txq_fill_set_valid`` in the cycle of the decision. When both beats of a write and their masks are in the write buffer, ``ing_txq_fill_done_valid`` clears fill-pending and ``ing_txq_fill_done_full`` is ORed into the entry's full-mask bit. A write that is not full is granted as an RMW in ECC builds.
 
-An entry's dependency on write entry W clears when W is pushed into its bank queue, and a cancelled push clears nothing. The queue guarantees this for an entry inserted in any cycle, including the cycle in which W is granted and the cycle after it, so the ingress never looks at grants. A read that links to W is inserted with W's own dependency.
+An entry's dependency on write entry W clears when W is pushed into its bank queue, and a cancelled push clears nothing. The queue guarantees this for an entry inserted in any cycle, including the cycle in which W is granted and the cycle after it, so the ingress needs no grant state beyond ``txq_ing_wr_granted_s1``. A read that links to W is inserted with W's own dependency.
 
 Write beats go to the write buffer on ``ing_dp_wr_*`` (valid-ready, one beat per transfer). ``ing_dp_wr_mask`` is the byte mask. With ``ing_dp_wr_merge`` low the mask word of the beat is replaced by the mask, and with it high the mask is ORed into the stored mask word. Data bytes are written only where the mask is set. A forwarded read is passed to the completion FIFO on ``ing_dp_fwd_*``.
 
@@ -124,12 +124,12 @@ The channel must fit in 20,000 standard cells after synthesis with every feature
      - request register, 32-line free list, 64-bit tag vector, two-bit pin counts (a fourth linked read waits at the ingress), write-response FIFO, credits, decision
      - 2,900
      - 900 (first count, one cell a flop)
-     - 2,363
+     - 2,362
    * - transaction queues
      - recounted at two cells a flop: entry flops of bank, hit, age, dependency and status bits, read columns and signatures and write line addresses (about 3,300), tail rows, counters and grant registers (about 500), 64 lookup compares (about 1,250), per-entry eligibility, broadcast and per-bank summaries (about 2,200), dependency clear (about 550), two 32-entry scans (about 500), ten row comparators (about 330), state updates and control (about 1,000), row, column and payload in the slot macro
      - 5,000
      - 9,680
-     - 11,258
+     - 11,207
    * - bank engine, scheduler and timing
      - recounted at two cells per flop: 16 bank-queue entries of 32 bits (1,024), 24 bank timers of 8 or 10 bits and 8 channel timers, each with a slot bit, and the bank tRCD flags (700), bank state, request and block flops, age order, datapath starts and DFI command registers (560), about three gates per timer bit (900), queue reads and the push and admission row compares (520), picks, slot packing and control (1,340)
      - 4,000
@@ -154,7 +154,7 @@ The channel must fit in 20,000 standard cells after synthesis with every feature
      -
      - 20,000
      - 25,310
-     - 29,634
+     - 29,115
 
 The maintenance and register rows are recounted at two cells per flop. Both units stay over their lines of 1,400 and 1,200 cells. The registers hold 294 counter flops (588 cells) at the widths that the specification needs, and the activation and debt counters of the eight banks alone take about 1,000 cells.
 
@@ -298,17 +298,17 @@ The queues alone were synthesized for ASAP7 at the slow corner and 450 MHz (``ma
      - macros
      - worst setup slack
    * - default
-     - 11,258
+     - 11,207
      - 1,955
      - 1
-     - +90.3 ps
+     - +80.2 ps
    * - ``GUARD_EN`` = 0 (``PARAMS="GUARD_EN=0"``)
-     - 9,883
+     - 10,018
      - 1,915
      - 1
-     - +113.4 ps
+     - +94.7 ps
 
-The channel alone (``make synth TOP=lbn_channel``, 29,634 cells) meets the clock with 11.3 ps to spare, on a register read port. Synthesized whole (``make synth TOP=lbn_group``, 238,425 cells), the group misses by 201.8 ps. Its worst paths are the queue scan, from the registered grant bank through the per-bank summaries and the admission masks to the ready vector of the write entries, the push decision, which still reaches the insert of the next request through the lookup and the ingress decision, and the interval adder of the refresh unit (149.1 ps short in an earlier run of the same design). The guard compare and the bank engine's same-cycle ACT are no longer among its worst paths. The synthesis tool's own layout estimate, which counts the buffer trees that placement builds, calls the clock met with 19 ps to spare, but the reported path slack is the figure of record until the layout is run. The group result varies by over 100 ps between runs of RTL that differs only in structure, so a single run does not rank small changes.
+The channel alone (``make synth TOP=lbn_channel``, 29,115 cells) misses the clock by 29.5 ps, on the queue scan from the bank field of a write entry to the registered grant bank, which the queues alone meet with 80.2 ps to spare. Synthesized whole (``make synth TOP=lbn_group``, 238,617 cells), the group misses by 260.2 ps. Its worst paths are the interval adder of the refresh unit and the slot-memory read of the push into the rest counters of the timing unit (-223.4 ps). The lookup compares only registered entries, so the push decision no longer reaches the lookup or the ingress decision, and the paths from the queues into the ingress keep 176.6 ps in the group. Next comes the path from the lookup address register through the decision and the insert to the ready vector of the write entries (-218.7 ps), whose address fan-out to the 64 entries alone takes about 490 ps. The guard compare and the bank engine's same-cycle ACT are no longer among the worst paths. The synthesis tool's own layout estimate, which counts the buffer trees that placement builds, calls the clock met with 0 ps to spare, but the reported path slack is the figure of record until the layout is run. The group result varies by over 100 ps between runs of RTL that differs only in structure, so a single run does not rank small changes.
 
 The queues miss their line of 5,000 cells by about 6,000. The flops that the entries must keep come to 1,632 (about 3,300 cells at two cells a flop), and with the tail rows, counters and grant registers the queues hold about 1,900 flops. The rest is the logic that each of the 64 entries needs every cycle: the lookup compares, the bank-indexed eligibility, broadcast and tail-clear selects, the per-bank summaries and the dependency clear. The write line addresses and read signatures with their compares (about 2,500 cells) were counted with the ingress in the budget, but the port interface between the units keeps them in the queues, and the ingress line of 2,900 would not hold them beside its own 2,380 cells either. The front end (queues and ingress) therefore comes to about 13,500 cells against 7,900.
 

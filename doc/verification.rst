@@ -10,7 +10,7 @@ The measurement tests run the committed traces in ``dv/tests/cases/`` (written b
 
 Ingress
 -------
-The testbench in ``dv/unit/ingress`` drives the ingress with stand-ins for the transaction queues and the datapath and checks every decision against a reference of the decision table, written from this specification. The queue stand-in answers the lookup, takes inserts and fill updates, grants at random (cancelling a write grant that meets a coalesce), and clears dependencies. The datapath stand-in keeps the mask words, drains granted writes and returns reads with their tags and pins. Credits, write responses, protocol errors, beat fields, mask contents and line allocation are checked in every cycle, and every credit must be back at the end of each test. The bound checkers ``lbn_ingress_chk`` and ``lbn_hazard_chk`` run in the same simulation.
+The testbench in ``dv/unit/ingress`` drives the ingress with stand-ins for the transaction queues and the datapath and checks every decision against a reference of the decision table, written from this specification. The queue stand-in answers the lookup, takes inserts and fill updates, grants reads at random, and picks writes at random to push them in the next cycle. A coalesce in the pick cycle or a random refusal cancels the push, and every push clears the dependencies on its write. Directed cases decide a read and a write in the push cycle of their write, with the push going ahead and refused, and check that each waits exactly one cycle. The datapath stand-in keeps the mask words, drains granted writes and returns reads with their tags and pins. Credits, write responses, protocol errors, beat fields, mask contents and line allocation are checked in every cycle, and every credit must be back at the end of each test. The bound checkers ``lbn_ingress_chk`` and ``lbn_hazard_chk`` run in the same simulation.
 
 .. list-table::
    :header-rows: 1
@@ -212,9 +212,9 @@ The wrapper assertion names are listed with their counterparts in simulation. Na
    * - A push carries the row, bank and column inserted, a read its payload, and a write its own index and the full-mask bit of its fills.
      - ``read_push_*_a``, ``write_push_*_a``
      - ``read_push_fields_a``, ``write_push_fields_a``
-   * - The line compare matches exactly the occupied entries with the lookup address that are not being pushed, and for writes only the newest for the line.
-     - ``read_match_a``, ``write_match_a``
-     - ``read_match_a``, ``write_match_a``
+   * - The line compare matches exactly the occupied entries with the lookup address, the one being pushed included, and for writes only the newest for the line. The granted flag is set exactly when the matching write is in its push cycle.
+     - ``read_match_a``, ``write_match_a``, ``write_match_granted_a``
+     - ``read_match_a``, ``write_match_a``, ``write_match_granted_a``
    * - No entry is pushed before the write it depends on, and no write before its fill is done.
      - ``*_push_dep_a``, ``write_push_filled_a``
      - ``*_push_dep_a``, ``write_push_filled_a``
@@ -261,7 +261,7 @@ For reads there is a bound at every bank count. While a read is eligible, a writ
 Proof runs
 ~~~~~~~~~~
 
-``make formal`` runs every task of every ``.sby`` file under ``dv/formal/``, one after another, into ``build/formal/<job>_<task>/`` with the log beside it. The target fails unless every task ends in PASS, so a counterexample, an unknown result and a timeout (900 s in SymbiYosys) all fail it. The run times below were taken on the shared eight-core build machine under load.
+``make formal`` runs every task of every ``.sby`` file under ``dv/formal/``, one after another, into ``build/formal/<job>_<task>/`` with the log beside it. The target fails unless every task ends in PASS, so a counterexample, an unknown result and a timeout (900 s in SymbiYosys) all fail it. The run times below were taken on the shared eight-core build machine at a load average of about 35, where the two unbounded proofs took 125 s and 183 s of process time.
 
 .. list-table::
    :header-rows: 1
@@ -275,12 +275,12 @@ Proof runs
      - ``GUARD_EN`` = 1, settings free
      - ``abc pdr``
      - unbounded, every property except the drain run
-     - 79 s
+     - 342 s
    * - ``prove_no_guard``
      - ``GUARD_EN`` = 0, settings free
      - ``abc pdr``
      - unbounded, as above without the guard properties
-     - 68 s
+     - 585 s
    * - ``prove_drain``
      - ``GUARD_EN`` = 1, settings fixed after reset
      - ``smtbmc yices``, k-induction of depth 4
@@ -290,7 +290,7 @@ Proof runs
      - ``GUARD_EN`` = 1, settings fixed after reset
      - ``smtbmc yices``, 24 cycles
      - all 28 cover statements reached
-     - 40 s
+     - 27 s
 
 The drain run is proved on its own by k-induction, because ``abc pdr`` did not decide it within ten minutes with free or with fixed settings. The cover statements show that the properties are exercised and that the environment rules leave the cases of interest reachable:
 
@@ -545,12 +545,6 @@ Results
      - data
      - ``sched_fourstate``
      - equivalent
-   * - m019
-     - ``lbn_txq_entries.sv:117``
-     - ``off_by_one``
-     - control
-     - ``txq_fourstate``
-     - killed
    * - m020
      - ``lbn_txq_entries.sv:129``
      - ``swap_constant``
@@ -629,14 +623,20 @@ Results
      - data
      - ``rr_no_ecc_fourstate``
      - killed
+   * - m038
+     - ``lbn_txq_entries.sv:185``
+     - ``off_by_one``
+     - control
+     - ``txq_fourstate``
+     - killed
 
-Every row is killed but m016 and m018, which are equivalent, and m027, which is waived. ``make mutants`` took 51 s with eight jobs on the shared build machine.
+Every row is killed but m016 and m018, which are equivalent, and m027, which is waived. ``make mutants`` took 51 s with eight jobs on the shared build machine. After the lookup was taken off the push, the rows of the queues and the ingress (m001, m004 to m012, m020 and m038) were run again with ``make mutants IDS=...`` and all were killed. The other rows were not run again.
 
 m016 and m018 set the auto-precharge flag on the first and second atom of a line, and the flag is read only on the fourth, so the netlists are equal. m027 fills the unused fields of a scrub admission (tag, write-buffer line and link) with ones. The bank engine is the only reader of ``mnt_bke_adm`` and keeps only the kind and the address of a scrub line, so no output of the channel shows the change, and a proof over the whole channel did not finish within 10 minutes.
 
-Three rows were dropped. m002 and m003 lost their lines when the queue entries were moved into the slot memory and the scan was changed to start above its pointer, and m019 and m020 replaced them. m021 (an enum state plus one) does not build, and m027 replaced it. m026 completed the maintenance share after the first draw found no data line in those files.
+Four rows were dropped. m002 and m003 lost their lines when the queue entries were moved into the slot memory and the scan was changed to start above its pointer, and m019 and m020 replaced them. m019 lost its line in turn when the lookup stopped leaving out the entry being pushed, and m038 replaced it. m021 (an enum state plus one) does not build, and m027 replaced it. m026 completed the maintenance share after the first draw found no data line in those files.
 
-m033 lies in the branch of ``lbn_dfi_data`` that is built without ECC, so its test is the no-ECC run of the datapath testbench. m015 survived ``sched_fourstate``, whose random hold windows never end while an all-bank refresh waits with every bank closed, and is killed by ``sched_mut_fourstate``.
+m033 lies in the branch of ``lbn_dfi_data`` that is built without ECC, so its test is the no-ECC run of the datapath testbench. m015 survived ``sched_fourstate``, whose random hold windows never end while an all-bank refresh waits with every bank closed, and is killed by ``sched_mut_fourstate``. m038 sets the hit bit of an entry whose push the guard refuses, where it must be cleared. It survived the first run of ``txq_fourstate``, whose traffic seldom makes the guard refuse a false hit, and is killed by the ``refused`` case of the queue testbench. There a push of row 1 marks a queued read of row 5 (same signature) as a hit, and its push is refused while the bank queue is held. The testbench's model then shows a miss for the bank, so the case went into that testbench rather than one of its own.
 
 Coverage
 --------
