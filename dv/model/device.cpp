@@ -49,16 +49,30 @@ int scaled_interval(int interval, TempRate rate) {
 DeviceModel::DeviceModel(int ch, Reporter& reporter, uint64_t seed, const Build& build)
     : ch_(ch), reporter_(reporter), seed_(seed), build_(build) {
   mode_.fill(-1);
+  written_.fill(-1);
 }
 
 void DeviceModel::need(bool ok, const char* rule, const std::string& detail) {
   if (!ok) reporter_.violation(ch_, cycle_, slot_, cmd_text_, rule, detail);
 }
 
-void DeviceModel::need_after(Time last, int interval, const char* rule, const char* what) {
+// An interval that began before a timing-set load ran on the old length, and
+// one still running at p0 of cycle L + 2 ends no earlier than the new length
+// after that slot.
+void DeviceModel::need_after(Time last, int interval, int interval_before, const char* rule, const char* what) {
   if (last == kNever) return;
-  Time gap = now_ - last;
-  if (gap < interval) need(false, rule, format("%lld tCK after the last %s, %lld required", gap, what, interval));
+  Time end = last + interval;
+  if (switch_time_ != kNever && last < switch_time_) {
+    end = last + interval_before;
+    if (end > restart_) end = std::max<Time>(end, restart_ + interval);
+  }
+  if (now_ < end) {
+    need(false, rule, format("%lld tCK after the last %s, %lld required", now_ - last, what, end - last));
+  }
+}
+
+void DeviceModel::need_after(Time last, int Timing::*field, const char* rule, const char* what) {
+  need_after(last, timing_.*field, before_.*field, rule, what);
 }
 
 void DeviceModel::reset_device() {
@@ -76,6 +90,8 @@ void DeviceModel::reset_device() {
   init_done_ = false;
   refresh_due_ = 0.0;
   mode_.fill(-1);
+  written_.fill(-1);
+  switch_time_ = kNever;
   ++epoch_;
 }
 
@@ -140,18 +156,19 @@ bool DeviceModel::accepts_command(const char* name, bool is_exit) {
     default:
       break;
   }
-  need_after(last_mrw_, timing_.t_mrd, "tMRD", "MRW");
-  need_after(last_ref_ab_, timing_.t_rfc_ab, "tRFCab", "REFab");
-  need_after(last_pdx_, timing_.t_xp, "tXP", "PDX");
-  need_after(last_srx_, timing_.t_xs, "tXS", "SRX");
+  need_after(last_mrw_, &Timing::t_mrd, "tMRD", "MRW");
+  need_after(last_ref_ab_, &Timing::t_rfc_ab, "tRFCab", "REFab");
+  need_after(last_pdx_, &Timing::t_xp, "tXP", "PDX");
+  need_after(last_srx_, &Timing::t_xs, "tXS", "SRX");
   return true;
 }
 
 void DeviceModel::check_precharge(unsigned bank) {
   const Bank& k = bank_[bank];
-  need_after(k.act, timing_.t_ras, "tRAS", "ACT");
-  need_after(k.rd, timing_.t_rtp, "tRTP", "RD");
-  need_after(k.wr, write_latency() + 1 + write_recovery(), "tWR", "WR");
+  need_after(k.act, &Timing::t_ras, "tRAS", "ACT");
+  need_after(k.rd, &Timing::t_rtp, "tRTP", "RD");
+  need_after(k.wr, write_latency() + 1 + write_recovery(), before_write_latency() + 1 + before_write_recovery(), "tWR",
+             "WR");
 }
 
 void DeviceModel::close_bank(unsigned bank, Time when) {
@@ -172,6 +189,8 @@ void DeviceModel::row_command(int slot, const RowCmd& cmd) {
   slot_ = slot;
   now_ = 2 * static_cast<Time>(cycle_) + slot;
   cmd_text_ = row_cmd_text(cmd);
+  bool in_init = state_ == State::kReset || state_ == State::kPowerUp || state_ == State::kModeRegs;
+  note_update_command(cmd.op == RowOp::MRW && !in_init);
   bool is_exit = cmd.op == RowOp::PDX || cmd.op == RowOp::SRX;
   if (!accepts_command(row_op_name(cmd.op), is_exit)) return;
   if (state_ == State::kModeRegs && cmd.op != RowOp::MRW) {
@@ -183,13 +202,13 @@ void DeviceModel::row_command(int slot, const RowCmd& cmd) {
     case RowOp::ACT: {
       need(!refab_owed_, "selfrefresh", "ACT after SRX before the REFab that follows self-refresh");
       need(!k.open, "bank_state", "ACT to an open bank");
-      need_after(k.pre, timing_.t_rp, "tRP", "PRE");
-      need_after(k.act, timing_.t_rc, "tRC", "ACT");
-      need_after(last_act_, timing_.t_rrd, "tRRD", "ACT");
-      if (act_window_.size() >= 4) need_after(act_window_[act_window_.size() - 4], timing_.t_faw, "tFAW", "ACT");
-      need_after(k.ref, timing_.t_rfc_pb, "tRFCpb", "REFpb");
-      need_after(k.rfm, timing_.t_rfm_pb, "tRFMpb", "RFMpb");
-      if (last_ref_pb_bank_ != cmd.bank) need_after(last_ref_pb_, timing_.t_rrefd, "tRREFD", "REFpb");
+      need_after(k.pre, &Timing::t_rp, "tRP", "PRE");
+      need_after(k.act, &Timing::t_rc, "tRC", "ACT");
+      need_after(last_act_, &Timing::t_rrd, "tRRD", "ACT");
+      if (act_window_.size() >= 4) need_after(act_window_[act_window_.size() - 4], &Timing::t_faw, "tFAW", "ACT");
+      need_after(k.ref, &Timing::t_rfc_pb, "tRFCpb", "REFpb");
+      need_after(k.rfm, &Timing::t_rfm_pb, "tRFMpb", "RFMpb");
+      if (last_ref_pb_bank_ != cmd.bank) need_after(last_ref_pb_, &Timing::t_rrefd, "tRREFD", "REFpb");
       k.open = true;
       k.row = cmd.row;
       k.act = now_;
@@ -231,10 +250,10 @@ void DeviceModel::row_command(int slot, const RowCmd& cmd) {
       bool is_ref = cmd.op == RowOp::REFPB;
       if (!is_ref) need(build_.rfm, "rfm_build", "RFMpb from a build without refresh management");
       need(!k.open, "bank_state", is_ref ? "REFpb to an open bank" : "RFMpb to an open bank");
-      need_after(k.pre, timing_.t_rp, "tRP", "PRE");
-      need_after(k.ref, timing_.t_rfc_pb, "tRFCpb", "REFpb");
-      need_after(k.rfm, timing_.t_rfm_pb, "tRFMpb", "RFMpb");
-      if (is_ref && last_ref_pb_bank_ != cmd.bank) need_after(last_ref_pb_, timing_.t_rrefd, "tRREFD", "REFpb");
+      need_after(k.pre, &Timing::t_rp, "tRP", "PRE");
+      need_after(k.ref, &Timing::t_rfc_pb, "tRFCpb", "REFpb");
+      need_after(k.rfm, &Timing::t_rfm_pb, "tRFMpb", "RFMpb");
+      if (is_ref && last_ref_pb_bank_ != cmd.bank) need_after(last_ref_pb_, &Timing::t_rrefd, "tRREFD", "REFpb");
       if (is_ref) {
         refresh_bank(cmd.bank);
         k.ref = now_;
@@ -253,9 +272,9 @@ void DeviceModel::row_command(int slot, const RowCmd& cmd) {
       for (unsigned b = 0; b < kBanks; ++b) {
         const Bank& other = bank_[b];
         need(!other.open, "bank_state", format("REFab with bank %lld open", b));
-        need_after(other.pre, timing_.t_rp, "tRP", "PRE");
-        need_after(other.ref, timing_.t_rfc_pb, "tRFCpb", "REFpb");
-        need_after(other.rfm, timing_.t_rfm_pb, "tRFMpb", "RFMpb");
+        need_after(other.pre, &Timing::t_rp, "tRP", "PRE");
+        need_after(other.ref, &Timing::t_rfc_pb, "tRFCpb", "REFpb");
+        need_after(other.rfm, &Timing::t_rfm_pb, "tRFMpb", "RFMpb");
       }
       for (unsigned b = 0; b < kBanks; ++b) refresh_bank(b);
       last_ref_ab_ = now_;
@@ -293,8 +312,13 @@ void DeviceModel::row_command(int slot, const RowCmd& cmd) {
             b.deadline_reported = false;
           }
         }
+      } else if (update_ == Update::kLoaded) {
+        update_write(addr, value);
+      } else {
+        need(false, "tset_update", "MRW outside initialization and a timing-set update");
       }
       mode_[addr] = static_cast<int>(value);
+      written_[addr] = static_cast<int>(value);
       last_mrw_ = now_;
       ++stats_.mrw;
       break;
@@ -302,8 +326,8 @@ void DeviceModel::row_command(int slot, const RowCmd& cmd) {
     case RowOp::PDE:
       for (unsigned b = 0; b < kBanks; ++b) {
         need(!bank_[b].open, "bank_state", format("PDE with bank %lld open", b));
-        need_after(bank_[b].rfm, timing_.t_rfm_pb, "tRFMpb", "RFMpb");
-        need_after(bank_[b].ref, timing_.t_rfc_pb, "tRFCpb", "REFpb");
+        need_after(bank_[b].rfm, &Timing::t_rfm_pb, "tRFMpb", "RFMpb");
+        need_after(bank_[b].ref, &Timing::t_rfc_pb, "tRFCpb", "REFpb");
       }
       need(!burst_.active, "powerdown", "PDE inside a line");
       state_ = State::kPowerDown;
@@ -318,8 +342,8 @@ void DeviceModel::row_command(int slot, const RowCmd& cmd) {
     case RowOp::SRE:
       for (unsigned b = 0; b < kBanks; ++b) {
         need(!bank_[b].open, "bank_state", format("SRE with bank %lld open", b));
-        need_after(bank_[b].ref, timing_.t_rfc_pb, "tRFCpb", "REFpb");
-        need_after(bank_[b].rfm, timing_.t_rfm_pb, "tRFMpb", "RFMpb");
+        need_after(bank_[b].ref, &Timing::t_rfc_pb, "tRFCpb", "REFpb");
+        need_after(bank_[b].rfm, &Timing::t_rfm_pb, "tRFMpb", "RFMpb");
       }
       state_ = State::kSelfRefresh;
       last_sre_ = now_;
@@ -327,7 +351,7 @@ void DeviceModel::row_command(int slot, const RowCmd& cmd) {
       break;
     case RowOp::SRX:
       need(state_ == State::kSelfRefresh, "selfrefresh", "SRX outside self-refresh");
-      need_after(last_sre_, timing_.t_xs, "tXS", "SRE");
+      need_after(last_sre_, &Timing::t_xs, "tXS", "SRE");
       if (state_ == State::kSelfRefresh) state_ = State::kReady;
       last_srx_ = now_;
       refab_owed_ = true;
@@ -358,6 +382,7 @@ DfiColEvent DeviceModel::col_command(int slot, const ColCmd& cmd) {
     need(false, "encoding", format("unknown column opcode %lld", static_cast<int>(cmd.op)));
     return event;
   }
+  note_update_command(false);
   if (!accepts_command(col_op_name(cmd.op), false)) {
     burst_.active = false;
     return event;
@@ -393,13 +418,14 @@ DfiColEvent DeviceModel::col_command(int slot, const ColCmd& cmd) {
 
   // bank state and timing
   need(k.open, "bank_state", "column command to a closed bank");
-  need_after(last_col_, timing_.t_ccd, "tCCD", "column command");
+  need_after(last_col_, &Timing::t_ccd, "tCCD", "column command");
   if (write) {
-    need_after(k.act, timing_.t_rcd_wr, "tRCD_WR", "ACT");
-    need_after(last_rd_, read_latency() + 1 + timing_.t_rtrs - write_latency(), "tRTRS", "RD");
+    need_after(k.act, &Timing::t_rcd_wr, "tRCD_WR", "ACT");
+    need_after(last_rd_, read_latency() + 1 + timing_.t_rtrs - write_latency(),
+               before_read_latency() + 1 + before_.t_rtrs - before_write_latency(), "tRTRS", "RD");
   } else {
-    need_after(k.act, timing_.t_rcd_rd, "tRCD_RD", "ACT");
-    need_after(last_wr_, write_latency() + 1 + timing_.t_wtr, "tWTR", "WR");
+    need_after(k.act, &Timing::t_rcd_rd, "tRCD_RD", "ACT");
+    need_after(last_wr_, write_latency() + 1 + timing_.t_wtr, before_write_latency() + 1 + before_.t_wtr, "tWTR", "WR");
   }
 
   if (k.open) {
@@ -427,6 +453,127 @@ DfiColEvent DeviceModel::col_command(int slot, const ColCmd& cmd) {
   ++burst_.next_atom;
   if (burst_.next_atom >= 4) burst_.active = false;
   return event;
+}
+
+namespace {
+
+int longest_interval(const Timing& t) {
+  return std::max({t.t_rc, t.t_ras, t.t_rp, t.t_rrd, t.t_faw, t.t_ccd, t.t_rcd_rd, t.t_rcd_wr, t.t_wtr, t.t_rtp,
+                   t.t_rtrs, t.t_rrefd, t.t_mrd, t.t_xp, t.t_rfc_pb, t.t_rfc_ab, t.t_rfm_pb, t.t_xs});
+}
+
+int update_value(const Timing& t, unsigned addr) {
+  switch (addr) {
+    case MR_RL: return t.t_rl;
+    case MR_WL: return t.t_wl;
+    case MR_WR: return t.t_wr;
+    default: return -1;
+  }
+}
+
+const unsigned kUpdateOrder[3] = {MR_RL, MR_WL, MR_WR};
+
+}  // namespace
+
+// Without a mode-register write nothing on the DFI shows the load, so from
+// the apply until BUSY falls every rule is held to the looser of the two sets.
+void DeviceModel::begin_update(const Timing& next, TimingLoad* load) {
+  next_ = next;
+  load_ = load;
+  update_ = Update::kBefore;
+  update_record_ = UpdateRecord{};
+  expected_writes_.clear();
+  bool differs = false;
+  for (unsigned addr : kUpdateOrder) {
+    int held = init_done_ && written_[addr] >= 0 ? written_[addr] : update_value(timing_, addr);
+    differs |= held != update_value(next, addr);
+  }
+  looser_window_ = !differs;
+  if (looser_window_) timing_ = looser_timing(timing_, next);
+}
+
+void DeviceModel::note_update_command(bool update_write) {
+  if (update_ == Update::kBefore) {
+    if (load_->placed) {
+      place_load(load_->earliest, now_);
+    } else if (update_write) {
+      uint64_t earliest = load_->apply_cycle;
+      if (load_->any_before) earliest = std::max(earliest, load_->last_before + 1);
+      load_->placed = true;
+      load_->earliest = earliest;
+      update_record_.placed_by_write = true;
+      place_load(earliest, now_);
+    } else {
+      load_->last_before = std::max(load_->last_before, cycle_);
+      load_->any_before = true;
+      return;
+    }
+  }
+  if (update_ != Update::kLoaded) return;
+  if (hold_end_ != kNever && now_ < hold_end_) {
+    need(false, "tset_update",
+         format("command at DRAM clock %lld, inside the hold of the load (to DRAM clock %lld at the earliest)", now_,
+                hold_end_));
+  }
+  if (!update_write && update_writes_left() > 0) {
+    need(false, "tset_update", "command before the mode-register writes of the timing-set update ended");
+  }
+}
+
+void DeviceModel::place_load(uint64_t earliest, Time from) {
+  before_ = timing_;
+  before_rl_ = read_latency();
+  before_wl_ = write_latency();
+  before_wr_ = write_recovery();
+  timing_ = next_;
+  switch_time_ = from;
+  restart_ = 2 * (static_cast<Time>(earliest) + 2);
+  hold_end_ = looser_window_ ? kNever : restart_ + 2 + longest_interval(next_);
+  for (unsigned addr : kUpdateOrder) {
+    if (written_[addr] != update_value(next_, addr)) expected_writes_.push_back(addr);
+  }
+  update_record_.load_earliest = earliest;
+  update_record_.expected = expected_writes_;
+  update_ = Update::kLoaded;
+}
+
+void DeviceModel::update_write(unsigned addr, unsigned value) {
+  size_t index = update_record_.writes.size();
+  update_record_.writes.push_back(ModeWrite{cycle_, slot_, addr, value});
+  if (index >= expected_writes_.size()) {
+    need(false, "tset_update", format("mode register 0x%02llx written, although the update leaves it as it was", addr));
+    return;
+  }
+  unsigned expected = expected_writes_[index];
+  need(addr == expected, "tset_update",
+       format("mode register 0x%02llx written where 0x%02llx is next", addr, expected));
+  int value_expected = update_value(next_, addr);
+  need(static_cast<int>(value) == value_expected, "tset_update",
+       format("mode register 0x%02llx value 0x%02llx, the new set gives 0x%02llx", addr, value, value_expected));
+}
+
+size_t DeviceModel::update_writes_left() const {
+  size_t done = update_record_.writes.size();
+  return done < expected_writes_.size() ? expected_writes_.size() - done : 0;
+}
+
+UpdateRecord DeviceModel::end_update() {
+  if (update_ == Update::kBefore) {
+    uint64_t earliest = load_->apply_cycle;
+    if (load_->placed) {
+      earliest = load_->earliest;
+    } else if (!looser_window_ && load_->any_before) {
+      earliest = std::max(earliest, load_->last_before + 1);
+    }
+    place_load(earliest, 2 * static_cast<Time>(cycle_ + 1));
+  }
+  for (size_t i = update_record_.writes.size(); i < expected_writes_.size(); ++i) {
+    update_record_.missing.push_back(expected_writes_[i]);
+  }
+  update_ = Update::kIdle;
+  load_ = nullptr;
+  hold_end_ = kNever;
+  return update_record_;
 }
 
 double DeviceModel::refresh_period() const {

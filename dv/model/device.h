@@ -5,6 +5,7 @@
 #include <deque>
 #include <string>
 #include <unordered_map>
+#include <vector>
 
 #include "lbn_types.h"
 #include "observer.h"
@@ -33,6 +34,35 @@ struct DeviceStats {
   int max_rfm_count = 0;
 };
 
+// The load of a timing-set update, shared by the devices of a group. The load
+// pulse is internal to the group, so it is placed from the DFI: it follows
+// every command of the quiesce on every channel and comes before the first
+// mode-register write of the update on any channel.
+struct TimingLoad {
+  bool pending = false;
+  bool placed = false;
+  uint64_t apply_cycle = 0;
+  uint64_t last_before = 0;
+  bool any_before = false;
+  uint64_t earliest = 0;
+};
+
+struct ModeWrite {
+  uint64_t cycle = 0;
+  int slot = 0;
+  unsigned addr = 0;
+  unsigned value = 0;
+};
+
+// what one device saw of a timing-set update
+struct UpdateRecord {
+  bool placed_by_write = false;
+  uint64_t load_earliest = 0;
+  std::vector<unsigned> expected;
+  std::vector<ModeWrite> writes;
+  std::vector<unsigned> missing;
+};
+
 // One DRAM channel as the controller sees it through the DFI: the array with
 // its check bytes, eight banks, mode registers, and every timing and state rule
 // at DRAM-clock (slot) resolution. Time t = 2 * cycle + slot.
@@ -40,7 +70,11 @@ class DeviceModel {
  public:
   DeviceModel(int ch, Reporter& reporter, uint64_t seed, const Build& build);
 
-  void set_timing(const Timing& timing) { timing_ = timing; }
+  // An update in progress keeps its own sets, so a settings write meanwhile
+  // changes only the set that follows it.
+  void set_timing(const Timing& timing) {
+    if (update_ == Update::kIdle) timing_ = timing;
+  }
   void set_cfg(const CtrlCfg& cfg) { cfg_ = cfg; }
   const Timing& timing() const { return timing_; }
   const CtrlCfg& cfg() const { return cfg_; }
@@ -50,6 +84,17 @@ class DeviceModel {
   void row_command(int slot, const RowCmd& cmd);
   DfiColEvent col_command(int slot, const ColCmd& cmd);
   void end_cycle();
+
+  // Timing-set update: the old set holds until the load, then the new set
+  // with the running intervals restarted, and the device latencies change
+  // at the update's own mode-register writes.
+  void begin_update(const Timing& next, TimingLoad* load);
+  UpdateRecord end_update();
+  bool updating() const { return update_ != Update::kIdle; }
+  bool update_loaded() const { return update_ == Update::kLoaded; }
+  size_t update_writes_left() const;
+  // the value the controller last wrote to a mode register, -1 before any
+  int written_mode_register(unsigned addr) const { return written_[addr & 0xff]; }
 
   // array contents
   LineData read_line(uint32_t line) const;
@@ -96,6 +141,7 @@ class DeviceModel {
   static constexpr Time kNever = INT64_MIN / 4;
 
   enum class State { kReset, kPowerUp, kModeRegs, kReady, kPowerDown, kSelfRefresh };
+  enum class Update { kIdle, kBefore, kLoaded };
 
   struct Bank {
     bool open = false;
@@ -128,7 +174,14 @@ class DeviceModel {
   };
 
   void need(bool ok, const char* rule, const std::string& detail);
-  void need_after(Time last, int interval, const char* rule, const char* what);
+  void need_after(Time last, int interval, int interval_before, const char* rule, const char* what);
+  void need_after(Time last, int Timing::*field, const char* rule, const char* what);
+  void note_update_command(bool update_write);
+  void place_load(uint64_t earliest, Time from);
+  void update_write(unsigned addr, unsigned value);
+  int before_read_latency() const { return switch_time_ == kNever ? read_latency() : before_rl_; }
+  int before_write_latency() const { return switch_time_ == kNever ? write_latency() : before_wl_; }
+  int before_write_recovery() const { return switch_time_ == kNever ? write_recovery() : before_wr_; }
   bool accepts_command(const char* name, bool is_exit);
   void check_precharge(unsigned bank);
   void close_bank(unsigned bank, Time when);
@@ -162,6 +215,22 @@ class DeviceModel {
   uint64_t last_init_mrw_cycle_ = 0;
   uint64_t epoch_ = 1;
   std::array<int, 256> mode_{};
+  std::array<int, 256> written_{};
+
+  // timing-set update
+  Update update_ = Update::kIdle;
+  Timing next_{};
+  Timing before_{};
+  TimingLoad* load_ = nullptr;
+  bool looser_window_ = false;
+  Time switch_time_ = kNever;
+  Time restart_ = kNever;
+  Time hold_end_ = kNever;
+  int before_rl_ = 0;
+  int before_wl_ = 0;
+  int before_wr_ = 0;
+  std::vector<unsigned> expected_writes_;
+  UpdateRecord update_record_;
 
   // timing state
   std::array<Bank, kBanks> bank_{};
