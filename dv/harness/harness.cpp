@@ -335,6 +335,68 @@ void Harness::write_timing_set(unsigned set, const Timing& timing) {
   }
 }
 
+void Harness::start_apply(const Timing& next) {
+  if (apply_running_) error("timing-set apply started while another runs");
+  apply_ = ApplyRecord{};
+  apply_.target = (apb_read(LBN_TSET_STATUS) & LBN_TSET_STATUS_ACTIVE_MASK) ? 0 : 1;
+  apply_.before = timing_;
+  apply_.after = next;
+  write_timing_set(apply_.target, next);
+
+  load_ = TimingLoad{};
+  load_.pending = true;
+  load_.apply_cycle = cycle_;
+  apply_.apply_cycle = cycle_;
+  for (int ch = 0; ch < kChannels; ++ch) device_[ch]->begin_update(next, &load_);
+  apply_running_ = true;
+  if (!apb_write(LBN_TSET_CTRL, (apply_.target << LBN_TSET_CTRL_SELECT_SHIFT) | LBN_TSET_CTRL_APPLY_MASK)) {
+    error("timing-set apply refused");
+  }
+}
+
+ApplyRecord Harness::finish_apply(uint64_t limit) {
+  uint64_t start = cycle_;
+  while (true) {
+    uint64_t read_cycle = cycle_;
+    uint32_t status = apb_read(LBN_TSET_STATUS);
+    bool busy = (status & LBN_TSET_STATUS_BUSY_MASK) != 0;
+    bool active = (status & LBN_TSET_STATUS_ACTIVE_MASK) != 0;
+    apply_.busy_seen |= busy;
+    if (!busy && active == (apply_.target == 1)) {
+      apply_.end_read_cycle = read_cycle;
+      break;
+    }
+    if (cycle_ - start >= limit) {
+      error("time-out after " + std::to_string(limit) + " cycles waiting for the timing-set apply");
+      fail_now();
+    }
+  }
+  apply_.end_cycle = cycle_;
+  for (int ch = 0; ch < kChannels; ++ch) apply_.channel[ch] = device_[ch]->end_update();
+  load_.pending = false;
+  apply_running_ = false;
+  timing_ = apply_.after;
+  apply_model_settings();
+  return apply_;
+}
+
+ApplyRecord Harness::apply_timing_set(const Timing& next, uint64_t limit) {
+  start_apply(next);
+  return finish_apply(limit);
+}
+
+void Harness::check_apply_writes(const ApplyRecord& record) {
+  for (int ch = 0; ch < kChannels; ++ch) {
+    for (unsigned addr : record.channel[ch].missing) {
+      char text[160];
+      std::snprintf(text, sizeof text,
+                    "ch%d: mode register 0x%02x not written by the timing-set update before BUSY fell in cycle %llu",
+                    ch, addr, static_cast<unsigned long long>(record.end_cycle));
+      error(text);
+    }
+  }
+}
+
 void Harness::start_init() {
   reset_both();
   program_fill_rows();
@@ -388,26 +450,11 @@ void Harness::apply_timing_overrides() {
   for (const auto& f : timing_fields()) changed |= timing.*(f.timing) != timing_.*(f.timing);
   if (!changed) return;
 
-  // Channels resume on the new set before BUSY falls, so the device model
-  // checks the looser of the two sets until then.
-  unsigned target = (apb_read(LBN_TSET_STATUS) & LBN_TSET_STATUS_ACTIVE_MASK) ? 0 : 1;
-  write_timing_set(target, timing);
-  timing_ = looser_timing(timing_, timing);
-  apply_model_settings();
-  if (!apb_write(LBN_TSET_CTRL, (target << LBN_TSET_CTRL_SELECT_SHIFT) | LBN_TSET_CTRL_APPLY_MASK)) {
-    error("timing-set apply refused");
-  }
-  wait_until(
-      [&] {
-        uint32_t status = apb_read(LBN_TSET_STATUS);
-        bool active = (status & LBN_TSET_STATUS_ACTIVE_MASK) != 0;
-        return !(status & LBN_TSET_STATUS_BUSY_MASK) && active == (target == 1);
-      },
-      50000, "timing-set apply");
-  std::printf("timing set %c applied at cycle %llu: %s\n", target ? 'B' : 'A',
+  ApplyRecord record = apply_timing_set(timing, 50000);
+  std::printf("timing set %c applied at cycle %llu: %s\n", record.target ? 'B' : 'A',
               static_cast<unsigned long long>(cycle_), timing_text(timing).c_str());
-  timing_ = timing;
-  apply_model_settings();
+  check_apply_writes(record);
+  if (!failure_.empty()) fail_now();
 }
 
 // +cfg_<field>=N sets one controller field once the channels are idle, and

@@ -51,6 +51,20 @@ class TestFailure : public std::exception {
   std::string reason_;
 };
 
+// One timing-set apply as the harness saw it. The apply cycle is taken before
+// the APPLY write and the end cycle after the TSET_STATUS read that showed
+// BUSY low.
+struct ApplyRecord {
+  unsigned target = 0;
+  Timing before{};
+  Timing after{};
+  uint64_t apply_cycle = 0;
+  uint64_t end_cycle = 0;
+  uint64_t end_read_cycle = 0;
+  bool busy_seen = false;
+  std::array<UpdateRecord, kChannels> channel;
+};
+
 class Harness : public Reporter {
  public:
   explicit Harness(const Options& options);
@@ -103,6 +117,15 @@ class Harness : public Reporter {
 
   // writes one timing set; the test applies it and then updates timing()
   void write_timing_set(unsigned set, const Timing& timing);
+
+  // Applies a set through the inactive one. The device models keep the old
+  // set until the load and take the new one from there.
+  void start_apply(const Timing& next);
+  ApplyRecord finish_apply(uint64_t limit = 60000);
+  ApplyRecord apply_timing_set(const Timing& next, uint64_t limit = 60000);
+  bool apply_running() const { return apply_running_; }
+  // the registers that the record shows unwritten, reported as errors
+  void check_apply_writes(const ApplyRecord& record);
   unsigned fill_rows() const { return fill_rows_; }
   void set_fill_rows(unsigned rows) { fill_rows_ = rows; }
   std::mt19937_64& rng() { return rng_; }
@@ -156,6 +179,10 @@ class Harness : public Reporter {
   std::array<std::unique_ptr<Upstream>, kChannels> up_;
   std::unique_ptr<ApbDriver> apb_;
   std::unique_ptr<EventLog> event_log_;
+
+  TimingLoad load_;
+  bool apply_running_ = false;
+  ApplyRecord apply_;
 
   std::vector<std::pair<std::string, uint64_t>> expected_errors_;
   std::string failure_;

@@ -338,21 +338,63 @@ class TopEnv {
     return value;
   }
 
-  // Loads timing into the inactive set and applies it, then lets the device
-  // model check the new values.
-  void apply_timing(const Timing& timing) {
-    uint32_t status = read_reg(LBN_TSET_STATUS);
-    unsigned target = (status & LBN_TSET_STATUS_ACTIVE_MASK) ? 0 : 1;
-    for (const auto& [addr, value] : regmap::timing_writes(target, timing)) write_reg(addr, value);
-    write_reg(LBN_TSET_CTRL, (target << LBN_TSET_CTRL_SELECT_SHIFT) | LBN_TSET_CTRL_APPLY_MASK);
-    h_.wait_until(
-        [&] {
-          uint32_t now = h_.apb_read(LBN_TSET_STATUS);
-          return !(now & LBN_TSET_STATUS_BUSY_MASK) && ((now & LBN_TSET_STATUS_ACTIVE_MASK) != 0) == (target == 1);
-        },
-        50000, "timing-set apply");
-    h_.timing() = timing;
-    h_.apply_model_settings();
+  // Applies timing through the inactive set. The update's mode-register
+  // writes are checked only by check_apply, because some tests set MR_RL of
+  // the device models themselves after the apply.
+  ApplyRecord apply_timing(const Timing& timing) { return h_.apply_timing_set(timing, 50000); }
+
+  // The writes of an apply against the registers that differ between its two
+  // sets, in the order MR_RL, MR_WL, MR_WR, each tMRD after the one before,
+  // and every one issued before BUSY was seen low. TSET_DONE must be set, and
+  // it is cleared here.
+  void check_apply(const ApplyRecord& record) {
+    std::vector<unsigned> expected;
+    if (record.after.t_rl != record.before.t_rl) expected.push_back(MR_RL);
+    if (record.after.t_wl != record.before.t_wl) expected.push_back(MR_WL);
+    if (record.after.t_wr != record.before.t_wr) expected.push_back(MR_WR);
+    h_.check_apply_writes(record);
+    for (int ch = 0; ch < kChannels; ++ch) {
+      const UpdateRecord& update = record.channel[ch];
+      std::string who = "ch" + std::to_string(ch) + ": ";
+      if (update.expected != expected) h_.error(who + "the device model expected other update writes than the sets give");
+      if (update.writes.size() != expected.size()) {
+        h_.error(who + std::to_string(update.writes.size()) + " mode-register writes in the update, " +
+                 std::to_string(expected.size()) + " expected");
+      }
+      for (size_t i = 0; i < update.writes.size(); ++i) {
+        const ModeWrite& write = update.writes[i];
+        if (i < expected.size() && write.addr != expected[i]) h_.error(who + "update writes out of order");
+        if (write.cycle >= record.end_read_cycle) {
+          h_.error(who + "an update write came after the TSET_STATUS read that showed BUSY low had started");
+        }
+        if (i == 0) continue;
+        const ModeWrite& previous = update.writes[i - 1];
+        int64_t gap = (2 * static_cast<int64_t>(write.cycle) + write.slot) -
+                      (2 * static_cast<int64_t>(previous.cycle) + previous.slot);
+        if (gap < record.after.t_mrd) h_.error(who + "update writes closer than tMRD");
+      }
+      const DeviceModel& device = h_.device(ch);
+      if (device.mode_register(MR_RL) != record.after.t_rl || device.mode_register(MR_WL) != record.after.t_wl ||
+          device.mode_register(MR_WR) != record.after.t_wr) {
+        h_.error(who + "the device latencies differ from the applied set after the update");
+      }
+    }
+    if (!record.busy_seen && !expected.empty()) h_.error("BUSY never seen high during an apply with update writes");
+    if (!(read_reg(LBN_IRQ_STATUS) & LBN_IRQ_TSET_DONE_MASK)) h_.error("TSET_DONE not set after the apply");
+    write_reg(LBN_IRQ_STATUS, LBN_IRQ_TSET_DONE_MASK);
+  }
+
+  void print_apply(const ApplyRecord& record) {
+    const UpdateRecord& update = record.channel[0];
+    std::printf("apply to set %c: APPLY at %llu, load at %llu or later, %zu writes", record.target ? 'B' : 'A',
+                static_cast<unsigned long long>(record.apply_cycle),
+                static_cast<unsigned long long>(update.load_earliest), update.writes.size());
+    if (!update.writes.empty()) {
+      std::printf(" from %llu.%d to %llu.%d", static_cast<unsigned long long>(update.writes.front().cycle),
+                  update.writes.front().slot, static_cast<unsigned long long>(update.writes.back().cycle),
+                  update.writes.back().slot);
+    }
+    std::printf(", BUSY low seen at %llu\n", static_cast<unsigned long long>(record.end_cycle));
   }
 
   // the current controller settings, written to every control register
