@@ -25,13 +25,15 @@ Missed targets
 Failing tests
 -------------
 
-- ``top_rl_set_after_init`` applies a timing set with RL 16 after initialization, while the device keeps the RL 15 written at initialization. The read return takes the new RL at once, so the first read started in slot 1 is taken as a read fault and completes with the error flag (no data is returned wrong). The specification says that such a set takes effect at the next initialization, but a core reset makes the reset timing set active again, and an apply requested during initialization is served only after the mode registers are written. A timing set with other mode-register latencies therefore cannot reach the device. The fix is either a re-initialization that keeps the active set or a read return timed by the latencies written to the device, together with a specification of how software changes them.
+- ``top_rl_set_after_init`` and the ``top_tset_*`` tests that change RL, WL or tWR (``top_tset_directed``, ``top_tset_random_1`` to ``_3``, ``top_tset_training_before``, ``_quiesce`` and ``_writes``, ``top_tset_during_init`` and ``top_tset_writes``) need the mode-register writes of a timing-set update. The channel writes none of ``MR_RL``, ``MR_WL`` and ``MR_WR`` when a set changes them, so the harness finds the registers unwritten when ``BUSY`` is seen low, and the device would keep its old latencies while the channel takes the new ones.
+- ``top_tset_training_quiesce_intervals`` needs the return offset measured again after a training window. The first read line after the window on channel 3 does not return alone, and the next line starts before its beat 1 is due.
 
 Weaknesses
 ----------
 
 - With the patrol scrubber at a short interval, ``rand_maint`` saw no self-refresh entry, because each scrub read ends the idle time that self-refresh waits for.
-- ``TopEnv::apply_timing`` in ``dv/tests/top/top_env.h`` checks the new timing set from the start of an apply, while the harness checks the looser of the two sets until the apply ends. This is safe for ``corner_train_tfaw``, which only lengthens tFAW, and would report false violations for a set with shorter intervals.
+- The load of a timing-set update is internal to the group, so the device models place it from the DFI (see the verification notes). An update that writes no mode register shows no load at the ports, and the device models hold every rule to the looser of the two sets from the ``APPLY`` write until ``BUSY`` is seen low. The hold after the load and the restart of running intervals are checked against the earliest possible load cycle, so a late violation of either can pass.
+- ``rand_maint`` applies its timing sets without the harness's apply and holds the device models to the looser of the two sets until ``BUSY`` falls, so its applies check neither the switch at the load nor the mode-register writes.
 - A PHY whose read latency changes, for example after a training window, takes one read fault, and the reads outstanding at that moment return with the error flag.
 - ``top_first_line_scrub`` places one read line directly behind the patrol read, but the next one follows only after a gap. A shifted stream would then end in a fault at that read line, which returns with the flag, so the test would pass even if the first line did not return alone.
 - The ``top_first_line_recovery_*`` tests take the first line after a recovery to be the first RD after 20 cycles without one, with ``T_RDLAT_MAX`` at 24. A gap of that length in a saturating stream for another reason would move the drop to a line that is not the first after a recovery.

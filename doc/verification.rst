@@ -135,7 +135,49 @@ Every run with a lost beat checks the following at the ports, with the expected 
    * - ``top_first_line_alone*``
      - no beat lost on the first line. The next RD must not go before beat 0 of the first line after reset, or of the first line after a recovery, is delivered by the PHY, also with a PHY 8 cycles late
 
-The mode registers are written only during the initialization that follows a core reset, which also restores the timing sets. The ``_rl16`` tests therefore apply RL 16 through timing set B after initialization and set ``MR_RL`` of the device models to match.
+The ``_rl16`` tests apply RL 16 through timing set B after initialization and then set ``MR_RL`` of the device models themselves, so they do not depend on the mode-register writes of the update.
+
+Timing-set updates
+------------------
+
+The harness applies a set with ``Harness::apply_timing_set``, which the tests reach through ``TopEnv::apply_timing``. It writes the inactive set and ``TSET_CTRL``, then reads ``TSET_STATUS`` until ``BUSY`` is low and ``ACTIVE`` names the new set. Each device model keeps the old set until the load and takes the new one from there. An interval that began before the load keeps its old end, and one still running at p0 of cycle L + 2 ends no earlier than its new length after that slot. RL, WL and tWR of the device change at the update's own writes to ``MR_RL``, ``MR_WL`` and ``MR_WR``, and the PHY model takes RL from the device when a read line starts.
+
+The load pulse (``grp_chn_tset_load``) is internal to the group, and the testbench top probes no internal signal, so the harness places the load from the DFI. A channel issues nothing between its acknowledge and the load, and nothing but the update writes between the load and its last write. Every command before the first update write on any channel therefore ran on the old set, and every command from that write on runs on the new set. A check that needs L takes its earliest cycle, which is the cycle after the last command before the load or the cycle of the ``APPLY`` write if that is later. Such a check can pass a late violation but never reports a false one.
+
+When no register differs, nothing at the ports shows the load. The device models then hold every rule to the looser of the two sets (the shorter interval and the longer refresh interval) from the ``APPLY`` write until ``BUSY`` is seen low, and to the new set after that.
+
+While an update runs, the device model reports these as rule ``tset_update``:
+
+- a write to a register whose value the new set does not change, a write out of the order ``MR_RL``, ``MR_WL``, ``MR_WR``, or a value other than the new set's;
+- a write or any other command before slot 2(L + 3) plus the longest new interval, which is no longer than the OR of the new lengths;
+- a command other than an update write between the load and the last write;
+- a mode-register write outside initialization and an update.
+
+tMRD after each write is checked like every other interval. The harness reports every register that was still unwritten when ``BUSY`` was seen low. ``TopEnv::check_apply`` also compares the writes with the registers that differ between the two sets, checks their tMRD spacing and the device latencies after the update, and requires ``BUSY`` to have been seen high when writes are due and ``IRQ_STATUS.TSET_DONE`` to be set. ``TopEnv::apply_timing`` alone does not require the writes, because the ``_rl16`` tests stand in for them. The ``+tim_<field>`` and ``+random_timing`` settings of the harness do require them.
+
+``tset_directed`` and ``tset_training`` also check that the first read line after an update with writes returns alone, taking the first RD after the last write. The next read line must not start before the third cycle after the first line's beat 1 is due, which is the earliest start two cycles after its settle cycle. An update without writes shows no end at the ports, so its first line is not checked. ``tset_training`` checks the first line after the training window in the same way, from the fall of ``dfi_phymstr_ack``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - tests
+     - stimulus
+   * - ``top_tset_device_selftest``
+     - the device model alone against scripted commands around an update: the old tRCD before the load and the new one after it, a running tRFCab that keeps its old end or is restarted at a longer new length, writes out of order, with a wrong value, inside the hold, not needed or outside an update, a refresh between two writes, writes missing when ``BUSY`` falls, and RL switched at the ``MR_RL`` write
+   * - ``top_tset_directed``
+     - saturating mixed traffic on every channel, a set with every interval shorter and RL 16, WL 10 applied after 3,000 cycles, and the reset set applied again 1,500 cycles later
+   * - ``top_tset_random_*``
+     - five or eight applies at random points of a mixed run, each of a random legal set with every interval either up to half shorter or up to half longer, tREFIpb 100 tCK shorter to 40 tCK longer, RL up to 4 and WL up to 3 longer and tWR within -4 to +6, and one apply in four of the reset set. The ``_intervals`` tests keep RL, WL and tWR
+   * - ``top_tset_training_*``
+     - a training window of 300 cycles on channel 3, requested two cycles before the ``APPLY`` write (``before``), right after it while the channels quiesce (``quiesce``) or at the channel's first update write (``writes``), under mixed traffic, with the short set of ``top_tset_directed``
+   * - ``top_tset_during_init*``
+     - ``APPLY`` written 200 cycles after reset, while every channel initializes, then traffic. The first update write must follow the write of ``MR_REF`` that ends initialization
+   * - ``top_tset_writes``
+     - seven applies that change RL, WL and tWR alone, in pairs and all three, each followed by an apply of the reset set and by traffic
+   * - ``top_tset_no_change``
+     - applies of the reset set and of a set that changes intervals only, which write no mode register
+
+Against the RTL of this tree ``top_tset_device_selftest``, ``top_tset_no_change``, ``top_tset_during_init_intervals`` and both ``top_tset_random_intervals_*`` pass. The other ``top_tset_*`` tests fail and are listed in ``dv/known_fail.list``, because the channel writes no mode register at an update and the first read line after a training window does not return alone. Until the channel writes the registers, only ``top_tset_device_selftest`` places a load at an update write, and the applies of the passing top-level tests are checked against the looser set.
 
 Formal proofs
 -------------
@@ -808,7 +850,7 @@ The random top-level tests were also run with seeds and settings that ``dv/tests
    * - ``+temp=R``
      - sets the temperature rate of every PHY model (0 to 3)
 
-While an apply runs, the device model checks the shorter value of every interval and the longer refresh interval, because the channels resume on the new set before ``BUSY`` falls. ``rand_maint`` lays PHY training windows, applies of longer timing sets and power-down or self-refresh requests (on the port or in ``PSTATE_REQ``) over random traffic on every channel, and ``+events`` selects the kinds (1 training, 2 apply, 4 power request).
+An apply through these settings switches the device models as given under Timing-set updates. ``rand_maint`` writes its sets itself and holds the device models to the looser of the two sets until ``BUSY`` falls. It lays PHY training windows, applies of longer timing sets and power-down or self-refresh requests (on the port or in ``PSTATE_REQ``) over random traffic on every channel, and ``+events`` selects the kinds (1 training, 2 apply, 4 power request).
 
 The sweep made 325 runs, and about 30 more runs reduced the failures. The builds without ECC, the guard, RFM or the counters and ``narrow_sig`` ran the tests that they support, with the settings above.
 
