@@ -344,7 +344,6 @@ void Harness::start_apply(const Timing& next) {
   write_timing_set(apply_.target, next);
 
   load_ = TimingLoad{};
-  load_.pending = true;
   load_.apply_cycle = cycle_;
   apply_.apply_cycle = cycle_;
   for (int ch = 0; ch < kChannels; ++ch) device_[ch]->begin_update(next, &load_);
@@ -357,15 +356,11 @@ void Harness::start_apply(const Timing& next) {
 ApplyRecord Harness::finish_apply(uint64_t limit) {
   uint64_t start = cycle_;
   while (true) {
-    uint64_t read_cycle = cycle_;
     uint32_t status = apb_read(LBN_TSET_STATUS);
     bool busy = (status & LBN_TSET_STATUS_BUSY_MASK) != 0;
     bool active = (status & LBN_TSET_STATUS_ACTIVE_MASK) != 0;
     apply_.busy_seen |= busy;
-    if (!busy && active == (apply_.target == 1)) {
-      apply_.end_read_cycle = read_cycle;
-      break;
-    }
+    if (!busy && active == (apply_.target == 1)) break;
     if (cycle_ - start >= limit) {
       error("time-out after " + std::to_string(limit) + " cycles waiting for the timing-set apply");
       fail_now();
@@ -373,7 +368,6 @@ ApplyRecord Harness::finish_apply(uint64_t limit) {
   }
   apply_.end_cycle = cycle_;
   for (int ch = 0; ch < kChannels; ++ch) apply_.channel[ch] = device_[ch]->end_update();
-  load_.pending = false;
   apply_running_ = false;
   timing_ = apply_.after;
   apply_model_settings();

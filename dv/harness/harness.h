@@ -60,7 +60,6 @@ struct ApplyRecord {
   Timing after{};
   uint64_t apply_cycle = 0;
   uint64_t end_cycle = 0;
-  uint64_t end_read_cycle = 0;
   bool busy_seen = false;
   std::array<UpdateRecord, kChannels> channel;
 };

@@ -39,7 +39,6 @@ struct DeviceStats {
 // every command of the quiesce on every channel and comes before the first
 // mode-register write of the update on any channel.
 struct TimingLoad {
-  bool pending = false;
   bool placed = false;
   uint64_t apply_cycle = 0;
   uint64_t last_before = 0;

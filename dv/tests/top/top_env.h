@@ -364,9 +364,7 @@ class TopEnv {
       for (size_t i = 0; i < update.writes.size(); ++i) {
         const ModeWrite& write = update.writes[i];
         if (i < expected.size() && write.addr != expected[i]) h_.error(who + "update writes out of order");
-        if (write.cycle >= record.end_read_cycle) {
-          h_.error(who + "an update write came after the TSET_STATUS read that showed BUSY low had started");
-        }
+        if (write.cycle >= record.end_cycle) h_.error(who + "an update write came after BUSY was seen low");
         if (i == 0) continue;
         const ModeWrite& previous = update.writes[i - 1];
         int64_t gap = (2 * static_cast<int64_t>(write.cycle) + write.slot) -

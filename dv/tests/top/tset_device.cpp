@@ -84,7 +84,6 @@ struct UpdateScript {
     for (uint64_t c = 0; c <= end; ++c) {
       device.begin_cycle(c, c >= 455, c >= 5, TEMP_1X);
       if (c == begin_cycle) {
-        load.pending = true;
         load.apply_cycle = c;
         device.begin_update(next, &load);
       }
