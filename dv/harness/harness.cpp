@@ -87,6 +87,23 @@ Harness::Harness(const Options& options) : options_(options), rng_(options.seed)
     phy_[ch] = std::make_unique<PhyModel>(ch, *this, *device_[ch], *io_, observers_, options_.seed);
     up_[ch] = std::make_unique<Upstream>(ch, *this, *io_, observers_, options_.seed);
   }
+
+  // +train_read_latency=7,0,12 gives the extra read latency of the PHY after
+  // each training window, in turn
+  if (options_.has("train_read_latency")) {
+    std::vector<int> latencies;
+    std::string list = options_.get_string("train_read_latency", "") + ",";
+    for (size_t start = 0, comma; (comma = list.find(',', start)) != std::string::npos; start = comma + 1) {
+      std::string item = list.substr(start, comma - start);
+      if (item.empty() || item.find_first_not_of("0123456789") != std::string::npos) {
+        error("+train_read_latency takes a comma-separated list of cycle counts");
+        latencies.clear();
+        break;
+      }
+      latencies.push_back(std::stoi(item));
+    }
+    for (int ch = 0; ch < kChannels; ++ch) phy_[ch]->set_training_read_latencies(latencies);
+  }
   apb_ = std::make_unique<ApbDriver>(*io_, observers_);
   if (options_.has("log")) {
     event_log_ = std::make_unique<EventLog>(static_cast<unsigned>(options_.get("log", 0xff)),

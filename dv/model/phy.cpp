@@ -72,6 +72,13 @@ void PhyModel::schedule_read(uint64_t cycle, int slot, uint32_t line) {
     beat.drop = (drop_mask >> k) & 1;
     put_read_beat(first + k, beat);
   }
+  if (drop_mask & 4) {
+    ReadBeat stray;
+    stray.stray = true;
+    for (auto& w : stray.data.word) w = next_random();
+    stray.check = next_random();
+    put_read_beat(first - 1, stray);
+  }
   rddata_en_expected_.insert(cycle + cfg_.dfi_t_rddata_en);
   rddata_en_expected_.insert(cycle + cfg_.dfi_t_rddata_en + 1);
 }
@@ -194,6 +201,10 @@ void PhyModel::sample(uint64_t cycle) {
       if (++train_count_ >= train_window_) {
         train_state_ = Train::kRelease;
         train_current_.release_cycle = cycle + 1;
+        if (!train_latencies_.empty()) {
+          extra_read_latency_ = train_latencies_[train_latency_next_];
+          train_latency_next_ = (train_latency_next_ + 1) % train_latencies_.size();
+        }
       }
       break;
     case Train::kRelease:

@@ -58,15 +58,23 @@ class PhyModel {
   uint64_t stream_drop_cycle() const { return stream_drop_cycle_; }
   // Drops the beats in beat_mask (bit k for beat k) of the next read line
   // whose RD comes at least gap cycles after the previous read line, or that
-  // is the first read line the PHY sees.
+  // is the first read line the PHY sees. Bit 2 adds a stray beat in the cycle
+  // ahead of that line's beat 0.
   void drop_line_after_gap(unsigned beat_mask, uint64_t gap) {
-    gap_drop_mask_ = beat_mask & 3;
+    gap_drop_mask_ = beat_mask & 7;
     gap_drop_gap_ = gap;
   }
   uint64_t gap_drop_rd_cycle() const { return gap_drop_rd_cycle_; }
   // every read line returns this many cycles after the latency the
   // controller is programmed with
   void set_extra_read_latency(int cycles) { extra_read_latency_ = cycles; }
+  // Each training window ends with the next extra read latency of the list,
+  // which starts over once used up. The change is made when the PHY drops
+  // dfi_phymstr_req, while no read is in flight.
+  void set_training_read_latencies(const std::vector<int>& cycles) {
+    train_latencies_ = cycles;
+    train_latency_next_ = 0;
+  }
   // bit < 64 flips a data bit of the word, 64..71 a check bit
   void flip_read_bits(int word, const std::vector<int>& bits) {
     fault_flip_word_ = word;
@@ -148,6 +156,8 @@ class PhyModel {
   bool read_line_seen_ = false;
   uint64_t last_read_line_cycle_ = 0;
   int extra_read_latency_ = 0;
+  std::vector<int> train_latencies_;
+  size_t train_latency_next_ = 0;
   int fault_flip_word_ = -1;
   std::vector<int> fault_flip_bits_;
 };
