@@ -137,6 +137,49 @@ Every run with a lost beat checks the following at the ports, with the expected 
 
 The mode registers are written only during the initialization that follows a core reset, which also restores the timing sets. The ``_rl16`` tests therefore apply RL 16 through timing set B after initialization and set ``MR_RL`` of the device models to match.
 
+Restart after a training window
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tests in ``dv/tests/top/train_restart.cpp`` check that a PHY training window is a restart of the read return. The PHY model takes a new extra read latency when it drops ``dfi_phymstr_req``, while the acknowledge is high and no read is in flight. A test sets the latencies with ``set_training_read_latencies``, and any test can take them from ``+train_read_latency`` (for example ``+train_read_latency=7,0,12``), one per window in turn. Each test raises ``T_RDLAT_MAX`` to 16 plus the longest latency of the run and keeps ``rd_timeout`` at 64 unless its row sets it.
+
+``train_restart`` sends saturating reads (``+traffic=read``) or the mixed traffic of the top-level environment (``+traffic=mixed``, which brings read-modify-write reads in ECC builds) to the selected channels. Training windows of 300 cycles open on all of them at once, 1,500 cycles apart, and channel i ends its windows with the list of ``+latencies`` rotated by i. The test checks the following:
+
+- every read returns the data of the transaction model without the error flag, and ``CHN_IRQ_STATUS.RD_FAULT`` stays clear;
+- beat 0 of the first read line after each window reaches the DFI exactly the new latency after its expected cycle, which shows that the stimulus took effect;
+- that line returns alone. The next read line's RD may go no earlier than the line's beat 1 plus 3 cycles, which is its settle cycle plus the two cycles in which the bank engine sees ``dp_bke_rd_block`` fall.
+
+``train_restart_fault`` arms a fault on the first read line after the window while the acknowledge is high. Its reads are of distinct lines, so that every flag can be traced to its line. Exactly that line must complete with the error flag, ``RD_FAULT`` must be set, and a further 1,500 cycles of reads must return clean with no new fault.
+
+``latency_change_outside`` changes the PHY latency outside a window. A longer latency is taken in the middle of the stream and a shorter one only while no read is in flight, because the PHY returns lines in issue order. The fault cycle F is the expected beat 0 cycle of the first line with the new latency plus the lower of the two latencies, where a longer latency misses its beat 0 and a shorter one delivers it early. Every line whose RD went from that line up to F + 1, the first cycle of the block, must carry the flag, and no other line may. A second fault would flag a line issued after the first recovery, because reads stay queued through it, so the test takes the flags as evidence of exactly one fault. ``RD_FAULT`` must be set, and a further batch of reads must return clean with no new fault.
+
+.. list-table::
+   :header-rows: 1
+
+   * - tests
+     - stimulus
+   * - ``top_train_restart_0_to_7``, ``_7_to_0``, ``_3_to_12``
+     - one window on channel 2 under saturating reads, with the PHY latency changing from the first figure to the second
+   * - ``top_train_restart_same``
+     - one window with the latency kept at 4 cycles
+   * - ``top_train_restart_mixed_0_to_7``, ``_mixed_12_to_3``
+     - one window on channel 2 under mixed traffic
+   * - ``top_train_restart_windows``
+     - six windows on channel 2, the latency going 7, 0, 12, 3, 7 and 0
+   * - ``top_train_restart_all_channels``, ``_all_channels_mixed``
+     - four windows on all eight channels at once, under saturating reads and under mixed traffic
+   * - ``top_train_restart_mixed_no_ecc``
+     - two windows on channels 0 and 7 of the build without ECC
+   * - ``top_train_restart_fault_beat0``, ``_beat1``, ``_both``
+     - beat 0, beat 1 or both beats of the first line after the window lost, with the latency changing from 0 to 5
+   * - ``top_train_restart_fault_both_window0``
+     - both beats lost at ``rd_timeout`` 0, with no latency change
+   * - ``top_train_restart_fault_stray``, ``_stray_channels``
+     - a stray beat in the cycle before beat 0 of the first line, inside its acceptance window. The latency changes from 0 to 5 on channel 2, and from 9 to 1 on channels 0, 1, 4 and 5
+   * - ``top_latency_change_outside_0_to_7``, ``_7_to_0``, ``_3_to_12``
+     - the latency changed outside a window on channel 2, and from 3 to 12 on channels 2 and 3
+   * - ``top_stress_training_latency``
+     - the random traffic of ``top_stress_training``, with backpressure on all eight channels, and every window ending with the next latency of 7, 0, 12 and 3
+
 Formal proofs
 -------------
 
