@@ -27,6 +27,9 @@ Failing tests
 
 - ``top_rl_set_after_init`` applies a timing set with RL 16 after initialization, while the device keeps the RL 15 written at initialization. The read return takes the new RL at once, so the first read started in slot 1 is taken as a read fault and completes with the error flag (no data is returned wrong). The specification says that such a set takes effect at the next initialization, but a core reset makes the reset timing set active again, and an apply requested during initialization is served only after the mode registers are written. A timing set with other mode-register latencies therefore cannot reach the device. The fix is either a re-initialization that keeps the active set or a read return timed by the latencies written to the device, together with a specification of how software changes them.
 
+- The ``top_train_restart_*`` tests and ``top_stress_training_latency`` fail because the read return treats only a core reset and a read fault recovery as restarts, while the specification also makes every PHY training window and timing-set update one. After a window the first read line is measured against the return offset from before it. A PHY latency that changed in the window therefore takes a read fault, and the lines in flight complete with the error flag (``top_train_restart_0_to_7``). Without a change the first line does not return alone (``top_train_restart_same``, where the next RD went 2 cycles after the first line's RD and 18 cycles is the earliest), and a lost or stray beat on the first line also flags the four lines issued behind it (``top_train_restart_fault_*``). The tests are listed in ``dv/known_fail.list`` until the read return takes the restart after a training window.
+- ``top_latency_change_outside_0_to_7`` shows a read fault taken a cycle later than specified. The PHY latency grows from 0 to 7 cycles outside a window, beat 0 of the first late line is due in cycle 7927 and is missing, and the line started in cycle 7929 also completes with the error flag. The specification lets no line start after cycle 7928, the first cycle of the block. No data is returned wrong. A shrinking latency (``top_latency_change_outside_7_to_0``) is found in the cycle of the early beat, as specified, and ``top_latency_change_outside_3_to_12`` passes because no line started two cycles after the due cycle.
+
 Weaknesses
 ----------
 

@@ -180,6 +180,8 @@ The tests in ``dv/tests/top/train_restart.cpp`` check that a PHY training window
    * - ``top_stress_training_latency``
      - the random traffic of ``top_stress_training``, with backpressure on all eight channels, and every window ending with the next latency of 7, 0, 12 and 3
 
+The present read return does not yet take a training window as a restart, so every test of the table but ``top_latency_change_outside_*`` fails at its first window and is listed in ``dv/known_fail.list``. ``top_latency_change_outside_7_to_0`` and ``_3_to_12`` pass, and ``_0_to_7`` fails on the timing of the fault (see the known issues). ``top_train_restart_mixed_no_ecc`` has not been run yet, because it needs the harness of the build without ECC.
+
 Formal proofs
 -------------
 
