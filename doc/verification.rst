@@ -162,7 +162,7 @@ The tests in ``dv/tests/top/train_restart.cpp`` check that a PHY training window
    * - ``top_train_restart_same``
      - one window with the latency kept at 4 cycles
    * - ``top_train_restart_mixed_0_to_7``, ``_mixed_12_to_3``
-     - one window on channel 2 under mixed traffic
+     - one window on channel 2 under mixed traffic, with the latency changing from 0 to 7 and from 12 to 3
    * - ``top_train_restart_windows``
      - six windows on channel 2, the latency going 7, 0, 12, 3, 7 and 0
    * - ``top_train_restart_all_channels``, ``_all_channels_mixed``
@@ -176,11 +176,11 @@ The tests in ``dv/tests/top/train_restart.cpp`` check that a PHY training window
    * - ``top_train_restart_fault_stray``, ``_stray_channels``
      - a stray beat in the cycle before beat 0 of the first line, inside its acceptance window. The latency changes from 0 to 5 on channel 2, and from 9 to 1 on channels 0, 1, 4 and 5
    * - ``top_latency_change_outside_0_to_7``, ``_7_to_0``, ``_3_to_12``
-     - the latency changed outside a window on channel 2, and from 3 to 12 on channels 2 and 3
+     - the latency changed outside a window from 0 to 7 and from 7 to 0 on channel 2, and from 3 to 12 on channels 2 and 3
    * - ``top_stress_training_latency``
      - the random traffic of ``top_stress_training``, with backpressure on all eight channels, and every window ending with the next latency of 7, 0, 12 and 3
 
-The present read return does not yet take a training window as a restart, so every test of the table but ``top_latency_change_outside_*`` fails at its first window and is listed in ``dv/known_fail.list``. ``top_latency_change_outside_7_to_0`` and ``_3_to_12`` pass, and ``_0_to_7`` fails on the timing of the fault (see the known issues). ``top_train_restart_mixed_no_ecc`` has not been run yet, because it needs the harness of the build without ECC.
+The present read return does not yet take a training window as a restart, so every test of the table but ``top_latency_change_outside_*`` fails at its first window and is listed in ``dv/known_fail.list``. ``top_latency_change_outside_7_to_0`` and ``_3_to_12`` pass, and ``_0_to_7`` fails on the timing of the fault (see the known issues).
 
 Formal proofs
 -------------
