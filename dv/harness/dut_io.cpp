@@ -41,6 +41,7 @@ Build DutIo::build() const {
   b.guard = bit(top_->tb_build, 1);
   b.rfm = bit(top_->tb_build, 2);
   b.counters = bit(top_->tb_build, 3);
+  b.row_sig_w = top_->tb_row_sig_w;
   return b;
 }
 

@@ -79,12 +79,20 @@ module lbn_tb_top
     // package defaults and build options
     output timing_t tb_timing_default,
     output ctrl_cfg_t tb_ctrl_default,
-    output logic [3:0] tb_build
+    output logic [3:0] tb_build,
+    output logic [4:0] tb_row_sig_w
 );
 
   assign tb_timing_default = TIMING_DEFAULT;
   assign tb_ctrl_default = CTRL_CFG_DEFAULT;
   assign tb_build = {COUNTERS_EN, RFM_EN, GUARD_EN, ECC_EN};
+
+  // builds that leave ROW_SIG_W alone run the group's default of 2
+`ifdef LBN_TB_ROW_SIG_W
+  assign tb_row_sig_w = 5'(ROW_SIG_W);
+`else
+  assign tb_row_sig_w = 5'd2;
+`endif
 
   lbn_group #(
       .ECC_EN(ECC_EN),

@@ -169,6 +169,7 @@ struct Build {
   bool guard = true;
   bool rfm = true;
   bool counters = true;
+  unsigned row_sig_w = 2;
   std::string name() const;
 };
 
