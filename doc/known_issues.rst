@@ -33,7 +33,6 @@ Weaknesses
 - With the patrol scrubber at a short interval, ``rand_maint`` saw no self-refresh entry, because each scrub read ends the idle time that self-refresh waits for.
 - ``TopEnv::apply_timing`` in ``dv/tests/top/top_env.h`` checks the new timing set from the start of an apply, while the harness checks the looser of the two sets until the apply ends. This is safe for ``corner_train_tfaw``, which only lengthens tFAW, and would report false violations for a set with shorter intervals.
 - A PHY whose read latency changes, for example after a training window, takes one read fault, and the reads outstanding at that moment return with the error flag.
-- ``top_first_line_scrub`` places one read line directly behind the patrol read, but the next one follows only after a gap. A shifted stream would then end in a fault at that read line, which returns with the flag, so the test would pass even if the first line did not return alone.
 - The ``top_first_line_recovery_*`` tests take the first line after a recovery to be the first RD after 20 cycles without one, with ``T_RDLAT_MAX`` at 24. A gap of that length in a saturating stream for another reason would move the drop to a line that is not the first after a recovery.
 - The ``top_first_line_*_rl16`` tests do not initialize the device at RL 16. They set ``MR_RL`` of the device models after a timing-set apply (see the verification notes).
 - ``top_queue_scrub_meets_miss`` checks data only. The DFI does not show whether a row miss entered the bank queue behind a patrol-scrub line, so the test reports the ACTs per meeting and does not hold them to a limit.

@@ -131,7 +131,7 @@ Every run with a lost beat checks the following at the ports, with the expected 
    * - ``top_first_line_rmw*``
      - the first read line is the read of one of eight partial writes, with beat 0 lost. The merge of every line whose RD went before the lost beat must read back with the flag, and a merge issued after the recovery with its data
    * - ``top_first_line_scrub*``
-     - the first read line is a patrol read of line 0, with beat 0 lost. The stream is sent at its ACT and starts with the other lines of its row
+     - the first read line is a patrol read of line 0, with beat 0 lost. The stream is sent at its ACT and starts with the other lines of its row, so its first line is accepted at least two cycles before the patrol RD and would follow the patrol line directly if that line did not return alone. Because the patrol line is the only read line out at the fault, every stream line must return clean with the model's data, and the first RD after the patrol line must come after the last cycle in which a beat of the patrol line could still arrive (its expected beat 0 cycle plus ``rd_timeout`` + 1)
    * - ``top_first_line_alone*``
      - no beat lost on the first line. The next RD must not go before beat 0 of the first line after reset, or of the first line after a recovery, is delivered by the PHY, also with a PHY 8 cycles late
 

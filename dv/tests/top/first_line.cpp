@@ -37,6 +37,10 @@ class ReturnWatch : public Observer {
     if (ch == ch_ && cmd.op == RowOp::ACT && !first_act) first_act = cycle;
   }
 
+  void on_up_req(int ch, uint64_t cycle, const UpReq& req) override {
+    if (ch == ch_ && !req.write) read_accepted.emplace(req.addr, cycle);
+  }
+
   void on_dfi_col(int ch, uint64_t cycle, int slot, const DfiColEvent& event) override {
     if (ch != ch_ || !event.line_valid || event.atom != 0) return;
     if (event.cmd.op != ColOp::RD && event.cmd.op != ColOp::RDA) return;
@@ -75,6 +79,7 @@ class ReturnWatch : public Observer {
   }
 
   std::vector<DfiLine> lines;
+  std::map<uint32_t, uint64_t> read_accepted;
   uint64_t first_act = 0;
   int unowned_beats = 0;
 
@@ -474,8 +479,66 @@ class FirstLineTest {
     }
     std::map<uint32_t, unsigned> flags = completions(done_from, stream_);
     report_flags(flags);
+    check_behind_patrol(flags);
     check_fault(faults, flags, 0);
     allow_flags(false);
+  }
+
+  uint64_t beat0_due(const DfiLine& line) const {
+    return line.rd_cycle + 1 + static_cast<uint64_t>((h_.timing().t_rl + line.slot + 2 + 1) / 2 + extra_);
+  }
+
+  // The patrol line returns alone, so it is the only read line out when its
+  // beat goes missing. Every later line starts after the recovery, which
+  // waits until no beat of the patrol line can still arrive, and returns
+  // clean. The first stream line hits the patrol's row and is queued before
+  // the patrol RD, so without the block it would start right behind it.
+  void check_behind_patrol(const std::map<uint32_t, unsigned>& flags) {
+    if (watch_.lines.size() < 2) fail("no read line followed the patrol read");
+    const DfiLine& patrol = watch_.lines[0];
+    const DfiLine& next = watch_.lines[1];
+    uint64_t last_beat = beat0_due(patrol) + static_cast<uint64_t>(h_.cfg().rd_timeout) + 1;
+
+    uint32_t behind = stream_.front();
+    auto accepted = watch_.read_accepted.find(behind);
+    if (accepted == watch_.read_accepted.end()) fail("the first stream line was never accepted");
+    std::printf("first_line: line 0x%06x accepted in cycle %llu, patrol RD in cycle %llu, last patrol beat in "
+                "cycle %llu, next RD in cycle %llu (line 0x%06x)\n",
+                behind, static_cast<unsigned long long>(accepted->second),
+                static_cast<unsigned long long>(patrol.rd_cycle), static_cast<unsigned long long>(last_beat),
+                static_cast<unsigned long long>(next.rd_cycle), next.line);
+
+    // inserted the cycle after its handshake and ready one cycle later, in
+    // time for the grant in the cycle after the patrol line leaves its bank queue
+    if (accepted->second + 2 > patrol.rd_cycle) {
+      fail("line " + hex(behind) + " was accepted in cycle " + std::to_string(accepted->second) +
+           ", too late to be queued directly behind the patrol RD in cycle " + std::to_string(patrol.rd_cycle));
+    }
+
+    char text[200];
+    if (next.rd_cycle <= last_beat) {
+      std::snprintf(text, sizeof text,
+                    "line 0x%06x started in cycle %llu, while a beat of the patrol line could still arrive (up to "
+                    "cycle %llu), so the patrol line did not return alone",
+                    next.line, static_cast<unsigned long long>(next.rd_cycle),
+                    static_cast<unsigned long long>(last_beat));
+      h_.error(text);
+    }
+    for (size_t i = 1; i < watch_.lines.size(); ++i) {
+      auto found = flags.find(watch_.lines[i].line);
+      if (found == flags.end() || !found->second) continue;
+      std::snprintf(text, sizeof text,
+                    "line 0x%06x (RD in cycle %llu) has the error flag, but only the patrol line was out at the fault",
+                    watch_.lines[i].line, static_cast<unsigned long long>(watch_.lines[i].rd_cycle));
+      h_.error(text);
+      break;
+    }
+  }
+
+  static std::string hex(uint32_t line) {
+    char text[16];
+    std::snprintf(text, sizeof text, "0x%06x", line);
+    return text;
   }
 
   // The first line after reset, and the first after a recovery, return
@@ -509,7 +572,7 @@ class FirstLineTest {
 
   void check_alone_at(int index, const char* what) {
     const DfiLine& line = watch_.lines[index];
-    uint64_t due = line.rd_cycle + 1 + static_cast<uint64_t>((h_.timing().t_rl + line.slot + 2 + 1) / 2 + extra_);
+    uint64_t due = beat0_due(line);
     if (static_cast<size_t>(index) + 1 >= watch_.lines.size()) fail(std::string(what) + " has no line behind it");
     const DfiLine& next = watch_.lines[index + 1];
     std::printf("first_line: %s: RD in cycle %llu, beat 0 at the PHY in cycle %llu, next RD in cycle %llu\n", what,
