@@ -137,6 +137,13 @@ Every run with a lost beat checks the following at the ports, with the expected 
 
 The mode registers are written only during the initialization that follows a core reset, which also restores the timing sets. The ``_rl16`` tests therefore apply RL 16 through timing set B after initialization and set ``MR_RL`` of the device models to match.
 
+Transaction queues at the top level
+-----------------------------------
+
+The queue cases of ``dv/tests/top/queue_cases.cpp`` run on channel 0 and check data against the transaction model and the device contents at the end.
+
+``top_queue_scrub_meets_miss`` offers a row miss, a read or a write, around the cycle in which a patrol-scrub read is admitted to the same bank, at 16 offsets from one interval after the patrol read of column 1 of a row. ``page_idle_close`` is 255, so the patrol read of column 2 hits the row that the read of column 0 opened. The guard must keep the miss out of the bank queue that holds the patrol line. The DFI timing of the miss's PRE and ACT cannot show this, because tRTP and tRP after the patrol line's last RD (19 tCK) outlast the grant and push of a miss that waits for the empty bank queue. The auto-precharge rule of the bank engine does show it. A miss that is still ready in the queues in the cycle after the patrol line starts sets ``txq_bke_pend_miss``, so the patrol line must end in ``COL_RDA`` wherever the implied precharge meets tRAS and tRC - tRP. A miss pushed behind the patrol line leaves the pending bits clear and is served by an explicit PRE. The test applies this to every meeting in which the miss was ready at least one cycle before that decision (three cycles after a read's handshake, two after a write's second data beat), the miss's ACT came after the patrol RD and no refresh of the bank fell in between. Of its 96 trials, 6 qualify at seed 1, and the test fails when fewer than four do. The last third of the trials also reads the scrubbed line behind the miss and checks data only.
+
 Formal proofs
 -------------
 

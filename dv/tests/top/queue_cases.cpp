@@ -36,17 +36,18 @@ std::vector<std::array<unsigned, 3>> row_triples(unsigned rows_used, int count) 
   return triples;
 }
 
-// ACTs and refreshes of one bank of channel 0
+// ACTs, precharges and refreshes of channel 0, a PREA with bank kBanks
 class BankActs : public Observer {
  public:
   void on_dfi_row(int ch, uint64_t cycle, int slot, const RowCmd& cmd) override {
-    (void)slot;
     if (ch != 0) return;
-    if (cmd.op == RowOp::ACT) acts.push_back({cycle, cmd.bank, cmd.row});
+    if (cmd.op == RowOp::ACT) acts.push_back({cycle, cmd.bank, cmd.row, slot});
+    if (cmd.op == RowOp::PRE) closes.push_back({cycle, cmd.bank, 0, slot});
+    if (cmd.op == RowOp::PREA) closes.push_back({cycle, kBanks, 0, slot});
     bool refresh = cmd.op == RowOp::REFPB || cmd.op == RowOp::RFMPB;
-    if (refresh) refreshes.push_back({cycle, cmd.bank, 0});
+    if (refresh) refreshes.push_back({cycle, cmd.bank, 0, slot});
     if (cmd.op == RowOp::REFAB) {
-      for (unsigned bank = 0; bank < kBanks; ++bank) refreshes.push_back({cycle, bank, 0});
+      for (unsigned bank = 0; bank < kBanks; ++bank) refreshes.push_back({cycle, bank, 0, slot});
     }
   }
 
@@ -54,8 +55,10 @@ class BankActs : public Observer {
     uint64_t cycle;
     unsigned bank;
     unsigned row;
+    int slot;
   };
   std::vector<Event> acts;
+  std::vector<Event> closes;
   std::vector<Event> refreshes;
 
   std::vector<Event> acts_of(unsigned bank, uint64_t from) const {
@@ -272,52 +275,91 @@ LBN_TEST(queue_sig_collision) {
 
 // A row miss offered around the cycle in which a patrol-scrub read is
 // admitted to the same bank. The scrubber walks the lines upward, so once
-// one scrub read is seen the next one, to the next column of the same row
-// and bank, is due one interval later. The miss, a read of row Y, and a
-// read of the scrubbed row follow it at offsets swept around that cycle.
-// Data is checked, and the ACTs of each meeting are counted and reported.
-// The DFI does not show whether the miss entered the bank queue behind the
-// scrub line, so the ACT count is not compared with a limit.
+// the read of column 1 of a row is seen, the read of column 2 is due one
+// interval later. Both hit the row that the read of column 0 opened, because
+// the idle-close time is raised. The miss, a read or write of row Y, follows
+// at offsets swept around that cycle, and in the last third of the trials a
+// read of the scrubbed line follows the miss. Data is checked throughout.
+//
+// The guard keeps the miss out of a bank queue that holds the patrol line.
+// Its PRE and ACT cannot show this, because tRTP and tRP after the patrol
+// line's last RD outlast the grant and push latency in either order. The
+// auto-precharge does: a miss still waiting in the queues when the patrol
+// line starts sets txq_bke_pend_miss, so the patrol line must end in an RDA
+// wherever tRAS allows it, and a miss pushed behind the patrol line leaves
+// a plain RD followed by a PRE.
 LBN_TEST(queue_scrub_meets_miss) {
   TopEnv env(h);
   BankActs acts;
   h.add_observer(&acts);
 
-  // DFI reads of lines that the slice never asked for
   class ScrubReads : public Observer {
    public:
+    struct Column {
+      uint64_t cycle;
+      int slot;
+      ColOp op;
+      unsigned bank;
+      uint32_t line;
+      unsigned atom;
+    };
+
     void on_up_req(int ch, uint64_t cycle, const UpReq& req) override {
-      (void)cycle;
-      if (ch == 0) requested.push_back(req.addr);
+      if (ch != 0) return;
+      requested.push_back(req.addr);
+      accepted[req.addr] = cycle;
+    }
+    void on_up_wbeat(int ch, uint64_t cycle, unsigned tag, unsigned beat, const Beat& data, uint64_t mask) override {
+      (void)tag;
+      (void)data;
+      (void)mask;
+      if (ch == 0 && beat == 1) last_wbeat = cycle;
     }
     void on_dfi_col(int ch, uint64_t cycle, int slot, const DfiColEvent& event) override {
-      (void)slot;
+      if (ch != 0 || event.cmd.op == ColOp::NOP || !event.line_valid) return;
+      columns.push_back({cycle, slot, event.cmd.op, event.cmd.bank, event.line, event.atom});
       bool read = event.cmd.op == ColOp::RD || event.cmd.op == ColOp::RDA;
-      if (ch != 0 || !read || (event.cmd.col & 3) != 0 || !event.line_valid) return;
+      if (!read || event.atom != 0) return;
       if (std::find(requested.begin(), requested.end(), event.line) == requested.end()) {
         seen.push_back({cycle, event.line});
       }
     }
+
+    // the four column commands of the line that starts at or after cycle
+    std::vector<Column> line_commands(uint32_t line, uint64_t from) const {
+      std::vector<Column> found;
+      for (const Column& c : columns) {
+        if (c.line == line && c.cycle >= from && found.size() < 4) found.push_back(c);
+      }
+      return found;
+    }
+
     std::vector<uint32_t> requested;
+    std::map<uint32_t, uint64_t> accepted;
+    uint64_t last_wbeat = 0;
+    std::vector<Column> columns;
     std::vector<std::pair<uint64_t, uint32_t>> seen;
   } scrubs;
   h.add_observer(&scrubs);
   env.bring_up();
   const int ch = 0;
+  const Timing& timing = h.timing();
 
   int interval = static_cast<int>(h.options().get("interval", 40));
   h.cfg().scrub_en = 1;
   h.cfg().scrub_interval = interval;
+  h.cfg().page_idle_close = 255;
   env.write_ctrl();
 
   int meetings = 0;
+  int checked = 0;
   uint64_t act_total = 0;
-  int trials = static_cast<int>(h.options().get("trials", 48));
+  int trials = static_cast<int>(h.options().get("trials", 96));
   for (int trial = 0; trial < trials; ++trial) {
     size_t before = scrubs.seen.size();
     h.wait_until(
         [&] {
-          return scrubs.seen.size() > before && line_col(scrubs.seen.back().second) < 3;
+          return scrubs.seen.size() > before && line_col(scrubs.seen.back().second) == 1;
         },
         static_cast<uint64_t>(interval) * 64 + 20000, "a patrol-scrub read");
     auto [seen_cycle, seen_line] = scrubs.seen.back();
@@ -327,17 +369,72 @@ LBN_TEST(queue_scrub_meets_miss) {
 
     unsigned bank = line_bank(seen_line);
     unsigned row_y = 44 + static_cast<unsigned>(trial) % 16;
+    uint32_t miss = make_line(row_y, bank, 0);
+    bool write = trial % 3 == 2;
+    bool scrubbed_read = trial >= trials * 2 / 3;
     uint64_t start = h.cycle();
-    env.push(ch, trial % 3 == 2 ? env.make_write(make_line(row_y, bank, 0)) : env.make_read(make_line(row_y, bank, 0)));
-    env.push(ch, env.make_read(make_line(line_row(seen_line), bank, line_col(seen_line))));
+    env.push(ch, write ? env.make_write(miss) : env.make_read(miss));
+    if (scrubbed_read) env.push(ch, env.make_read(make_line(line_row(seen_line), bank, line_col(seen_line))));
     h.wait_until([&] { return env.quiet(); }, 20000, "scrub meeting to complete");
+    uint64_t end = h.cycle();
     act_total += acts.acts_of(bank, start).size();
     ++meetings;
+    if (scrubbed_read) continue;
+
+    // the patrol line, the miss's ACT and the row the patrol line hit
+    uint32_t patrol = seen_line + 1;
+    std::vector<ScrubReads::Column> patrol_cmds = scrubs.line_commands(patrol, seen_cycle + 1);
+    const BankActs::Event* miss_act = nullptr;
+    for (const BankActs::Event& e : acts.acts) {
+      if (e.bank == bank && e.row == row_y && e.cycle >= start) {
+        miss_act = &e;
+        break;
+      }
+    }
+    if (patrol_cmds.size() != 4 || !miss_act) continue;
+    uint64_t patrol_rd = patrol_cmds[0].cycle;
+    if (miss_act->cycle < patrol_rd || acts.refreshed(bank, seen_cycle, end)) continue;
+    const BankActs::Event* open = nullptr;
+    for (const BankActs::Event& e : acts.acts) {
+      if (e.bank == bank && e.cycle < patrol_rd) open = &e;
+    }
+    if (!open) continue;
+
+    // ready in the queues by the cycle after the patrol line's start, with a cycle to spare
+    uint64_t ready = write ? scrubs.last_wbeat + 2 : scrubs.accepted[miss] + 3;
+    if (ready > patrol_rd) continue;
+
+    // auto-precharge allowed by tRAS and by tRC less tRP after the row's ACT
+    uint64_t last_slot = 2 * patrol_cmds[3].cycle + static_cast<uint64_t>(patrol_cmds[3].slot);
+    uint64_t act_slot = 2 * open->cycle + static_cast<uint64_t>(open->slot);
+    uint64_t close_after = static_cast<uint64_t>(std::max(timing.t_ras, timing.t_rc - timing.t_rp));
+    if (last_slot + static_cast<uint64_t>(timing.t_rtp) < act_slot + close_after) continue;
+    ++checked;
+
+    bool precharged = false;
+    for (const BankActs::Event& e : acts.closes) {
+      if ((e.bank == bank || e.bank == static_cast<unsigned>(kBanks)) && e.cycle >= patrol_rd && e.cycle <= miss_act->cycle) precharged = true;
+    }
+    if (patrol_cmds[3].op != ColOp::RDA || precharged) {
+      char text[320];
+      std::snprintf(text, sizeof text,
+                    "trial %d, bank %u: the %s of row %u, accepted in cycle %llu, waited in the queues while patrol "
+                    "line 0x%06x started in cycle %llu, so the patrol line must end in an RDA, but its last column "
+                    "command was %s%s, so the miss entered the bank queue behind the patrol line",
+                    trial, bank, write ? "write" : "read", row_y,
+                    static_cast<unsigned long long>(scrubs.accepted[miss]), patrol,
+                    static_cast<unsigned long long>(patrol_rd), col_cmd_text({patrol_cmds[3].op, bank, 0}).c_str(),
+                    precharged ? " and a PRE of the bank followed it" : "");
+      h.error(text);
+    }
   }
   h.cfg().scrub_en = 0;
   env.write_ctrl();
   env.finish();
-  std::printf("queue_scrub_meets_miss: %d meetings at scrub interval %d, %.2f ACTs per meeting\n", meetings, interval,
-              meetings ? static_cast<double>(act_total) / meetings : 0.0);
+  std::printf("queue_scrub_meets_miss: %d meetings at scrub interval %d, %.2f ACTs per meeting, %d with the miss "
+              "waiting in the queues while a patrol line started\n",
+              meetings, interval, meetings ? static_cast<double>(act_total) / meetings : 0.0, checked);
+  if (checked < 4) h.error("fewer than four meetings left the miss waiting in the queues while the patrol line started");
   report_checked(h, env, "queue_scrub_meets_miss", meetings);
 }
+
