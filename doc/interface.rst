@@ -434,7 +434,7 @@ The device also requires these fixed values, which are not programmable.
 Build options
 -------------
 
-``ECC_EN``, ``GUARD_EN``, ``RFM_EN`` and ``COUNTERS_EN`` are parameters of ``lbn_group``, all 1 by default. The build-option register reports them.
+``ECC_EN``, ``GUARD_EN``, ``RFM_EN`` and ``COUNTERS_EN`` are parameters of ``lbn_group``, all 1 by default. The build-option register reports them. ``ROW_SIG_W``, also a parameter of ``lbn_group``, sets the width of the row signature of the transaction queues (2 by default, 1 to 16). The signature of a request is the low ``ROW_SIG_W`` bits of its row. The width changes which requests take a false hit and have a push refused, and which writes are held behind a read of another row, which neither a port, a counter nor the build-option register shows. It never changes the data returned or the order of requests to one line.
 
 .. list-table::
    :header-rows: 1
@@ -1126,7 +1126,7 @@ The transaction queues (``lbn_txn_queue``) hold 32 read entries and 32 write ent
      - row and line column, newest-for-line, fill-pending, full-mask
      - exact line compare of every new request, coalesce and write order
 
-The row signature is the low ``ROW_SIG_W`` bits of the row, and a write entry takes it from its own row. Row, column, tag and link of every entry are also written to a 64-slot memory at insert and read for the granted entry, so the pushed fields come from it. A write entry's index is its write-buffer line, and a read entry is allocated by the queue (the lowest free index).
+The row signature is the low ``ROW_SIG_W`` bits of the row, which are bits ``ROW_SIG_W`` + 4 to 5 of the line address, and a write entry takes it from its own row. Row, column, tag and link of every entry are also written to a 64-slot memory at insert and read for the granted entry, so the pushed fields come from it. A write entry's index is its write-buffer line, and a read entry is allocated by the queue (the lowest free index).
 
 Every request passes three stages.
 

@@ -144,6 +144,26 @@ The queue cases of ``dv/tests/top/queue_cases.cpp`` run on channel 0 and check d
 
 ``top_queue_scrub_meets_miss`` offers a row miss, a read or a write, around the cycle in which a patrol-scrub read is admitted to the same bank, at 16 offsets from one interval after the patrol read of column 1 of a row. ``page_idle_close`` is 255, so the patrol read of column 2 hits the row that the read of column 0 opened. The guard must keep the miss out of the bank queue that holds the patrol line. The DFI timing of the miss's PRE and ACT cannot show this, because tRTP and tRP after the patrol line's last RD (19 tCK) outlast the grant and push of a miss that waits for the empty bank queue. The auto-precharge rule of the bank engine does show it. A miss that is still ready in the queues in the cycle after the patrol line starts sets ``txq_bke_pend_miss``, so the patrol line must end in ``COL_RDA`` wherever the implied precharge meets tRAS and tRC - tRP. A miss pushed behind the patrol line leaves the pending bits clear and is served by an explicit PRE. The test applies this to every meeting in which the miss was ready at least one cycle before that decision (three cycles after a read's handshake, two after a write's second data beat), the miss's ACT came after the patrol RD and no refresh of the bank fell in between. Of its 96 trials, 6 qualify at seed 1, and the test fails when fewer than four do. The last third of the trials also reads the scrubbed line behind the miss and checks data only.
 
+The narrow-signature tests run the build ``narrow_sig`` (``ROW_SIG_W`` = 1), where the signature is bit 0 of the row, and take the width from the testbench. A push refused for a false hit is not visible at the ports or in the registers, so each test computes the signature of its requests, counts the cases in which the specification predicts a refused push and fails unless cases with and without one both ran.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - predicted refused push
+     - cases with one, of all (seed)
+   * - ``top_queue_sig_collision_narrow_sig``
+     - Y after X, where rows X and Y share a signature. Y's false hit comes from the push of X, and every pattern must show exactly two ACTs, X then Y.
+     - 12 of 36 (1)
+   * - ``top_queue_dr16_cancel_narrow_sig``, pinned part
+     - W, where rows B and A share a signature. The push of A, which goes first because reads are granted first, gives W its false hit.
+     - 8 of 24 (1)
+   * - ``top_queue_dr16_cancel_narrow_sig``, sweep part
+     - as above, where W is decided before the push of A, which depends on the delay
+     - at most 64 of 192 (1)
+
+The random part of the collision test counts the requests that follow another row of the same signature in their bank (749 of 3,000 at seed 1, 508 of 2,000 in ``top_sweep_queue_sig_collision_narrow_sig``). ``top_queue_rand_mixed_four_rows_narrow_sig`` runs ``rand_mixed`` over rows 0 to 3, two pairs with a shared signature, and checks data only. ``top_sweep_rand_mixed_two_rows_narrow_sig`` uses rows 0 and 1, which never share a signature at this width. In the default build the same tests (``top_queue_guard_pattern``, ``top_queue_dr16_sequence``) use rows 40 to 43, whose 2-bit signatures all differ, so they predict no refused push.
+
 Formal proofs
 -------------
 

@@ -12,14 +12,46 @@
 
 using namespace lbn;
 
-// With ROW_SIG_W = 1 (HARNESS_BUILD=narrow_sig) rows fall into two signature
-// classes. The hash is not visible to the testbench, so every case sweeps the
-// rows of a small set over each other, and among three rows two always share
-// a class.
+// With ROW_SIG_W = 1 (HARNESS_BUILD=narrow_sig) the signature is the low bit
+// of the row, so rows 40 and 42 share one and rows 41 and 43 the other.
 
 namespace {
 
 constexpr std::array<unsigned, 4> kRows = {40, 41, 42, 43};
+
+unsigned row_signature(const Harness& h, unsigned row) {
+  unsigned width = std::min(h.build().row_sig_w, 16u);
+  return row & ((1u << width) - 1);
+}
+
+bool signature_shared(const Harness& h, unsigned rows_used) {
+  for (unsigned i = 0; i < rows_used; ++i) {
+    for (unsigned j = i + 1; j < rows_used; ++j) {
+      if (row_signature(h, kRows[i]) == row_signature(h, kRows[j])) return true;
+    }
+  }
+  return false;
+}
+
+// Cases whose rows share a signature, where the spec predicts a false hit
+// and a refused push, and cases whose rows do not. A refused push leaves no
+// trace at the ports or in the registers, so the test counts the cases it
+// predicts and makes sure that both kinds ran wherever the width allows.
+struct SignatureCases {
+  int shared = 0;
+  int distinct = 0;
+
+  void count(bool same) { ++(same ? shared : distinct); }
+
+  void check(Harness& h, const std::string& what, bool possible) const {
+    std::printf("%s: %d with a shared signature, %d without, at ROW_SIG_W %u\n", what.c_str(), shared, distinct,
+                h.build().row_sig_w);
+    if ((possible && !shared) || !distinct) {
+      h.error(what + ": " + std::to_string(shared) + " cases with a shared signature and " + std::to_string(distinct) +
+              " without, both kinds must run");
+    }
+  }
+};
 
 // row triples (P, A, B) of distinct rows, the first count of them
 std::vector<std::array<unsigned, 3>> row_triples(unsigned rows_used, int count) {
@@ -100,11 +132,14 @@ void report_checked(Harness& h, TopEnv& env, const char* name, int sequences) {
 }  // namespace
 
 // DR16. Two hits to row P fill bank queue b, a read of row A waits behind
-// them, and a write W to row B follows. Whenever B shares a signature with
-// P or A, a broadcast gives W a false hit and its push is refused while the
-// bank queue holds a line.
+// them, and a write W to row B follows. W's hit bit is exact at its
+// decision. The push of A, which goes ahead of W because reads are granted
+// first, broadcasts A's signature, so W takes a false hit when B shares A's
+// signature and W was decided before that push. Its push is then refused
+// while A holds the bank queue.
 //   pinned: W is full and a read forwarded from it pins it while the read
-//   data port is stalled, so a newer write W2 to the line depends on W.
+//   data port is stalled, so a newer write W2 to the line depends on W. W is
+//   always decided before A's push.
 //   sweep:  W is unpinned and a write W3 to the line follows 0 to 31 cycles
 //   later, so one of them is decided in the cycle W's push is refused.
 // A read of the line at the end, and the device after the run, must show
@@ -116,8 +151,11 @@ LBN_TEST(queue_dr16_cancel) {
   Upstream& up = h.up(ch);
   int sequences = 0;
   int span = static_cast<int>(h.options().get("span", 32));
+  SignatureCases pinned;
+  SignatureCases sweep;
 
   for (const auto& [p, a, b] : row_triples(4, static_cast<int>(h.options().get("triples", 24)))) {
+    pinned.count(row_signature(h, b) == row_signature(h, a));
     unsigned bank = static_cast<unsigned>(sequences % kBanks);
     uint32_t line = make_line(b, bank, 3);
     up.rdata_ready_percent = 0;
@@ -136,6 +174,7 @@ LBN_TEST(queue_dr16_cancel) {
 
   for (const auto& [p, a, b] : row_triples(3, -1)) {
     for (int delay = 0; delay < span; ++delay) {
+      sweep.count(row_signature(h, b) == row_signature(h, a));
       unsigned bank = static_cast<unsigned>(sequences % kBanks);
       unsigned col = static_cast<unsigned>(delay) % 4;
       uint32_t line = make_line(b, bank, col);
@@ -150,6 +189,10 @@ LBN_TEST(queue_dr16_cancel) {
     }
   }
   env.finish();
+  pinned.check(h, "queue_dr16_cancel pinned sequences, a refused push of W in each shared one",
+               signature_shared(h, 4));
+  sweep.check(h, "queue_dr16_cancel sweep sequences, a refused push of W in shared ones decided before A's push",
+              signature_shared(h, 3));
   report_checked(h, env, "queue_dr16_cancel", sequences);
 }
 
@@ -205,12 +248,15 @@ LBN_TEST(queue_dr17_pick_coalesce) {
 }
 
 // Forced signature collisions. Directed part: a read of row X opens bank b,
-// a read of row Y follows as a miss, and eight more reads of row X follow
-// with STREAK_MAX at 15. The hits are all reads, because a write hit does
-// not mask a read miss in read mode. The guard must keep Y out of the bank queue until
-// the hits are done, so the bank sees exactly two ACTs, X then Y; a false
-// hit of Y pushed behind a hit would open Y between the hits of X. Random
-// part: reads and writes to two banks over four rows, data checked.
+// a read or write of row Y follows as a miss, and eight more reads of row X
+// follow with STREAK_MAX at 15. The hits are all reads, because a write hit
+// does not mask a read miss in read mode. Where X and Y share a signature,
+// the push of X gives Y a false hit, and Y's push is refused when it is
+// granted while the hits hold the bank queue. Either way the bank must see
+// exactly two ACTs, X then Y, because a push of Y behind a hit would open Y
+// between the hits of X. Random part: reads and writes to two banks over
+// four rows, data checked, with the requests that follow another row of the
+// same signature in their bank counted.
 LBN_TEST(queue_sig_collision) {
   TopEnv env(h);
   BankActs acts;
@@ -222,6 +268,7 @@ LBN_TEST(queue_sig_collision) {
 
   int patterns = 0;
   int counted = 0;
+  SignatureCases cases;
   for (unsigned x = 0; x < kRows.size(); ++x) {
     for (unsigned y = 0; y < kRows.size(); ++y) {
       if (x == y) continue;
@@ -238,6 +285,7 @@ LBN_TEST(queue_sig_collision) {
         ++patterns;
         if (acts.refreshed(bank, start, end)) continue;
         ++counted;
+        cases.count(row_signature(h, row_x) == row_signature(h, row_y));
         std::vector<BankActs::Event> seen = acts.acts_of(bank, start);
         bool right = seen.size() == 2 && seen[0].row == row_x && seen[1].row == row_y;
         if (!right) {
@@ -250,14 +298,24 @@ LBN_TEST(queue_sig_collision) {
     }
   }
   if (counted < patterns / 2) h.error("refresh disturbed too many guard patterns");
+  cases.check(h, "queue_sig_collision guard patterns without refresh", signature_shared(h, kRows.size()));
 
   uint64_t ops = static_cast<uint64_t>(h.options().get("ops", 3000));
   std::mt19937_64& rng = env.rng();
   uint64_t sent = 0;
+  std::array<int, 2> last_row = {-1, -1};
+  uint64_t same_signature = 0;
   h.up(ch).generator = [&](UpOp& op) {
     if (sent >= ops) return false;
     ++sent;
     uint32_t line = make_line(kRows[rng() % kRows.size()], static_cast<unsigned>(rng() % 2), static_cast<unsigned>(rng() % 4));
+    unsigned row = line_row(line);
+    int& last = last_row[line_bank(line)];
+    if (last >= 0 && static_cast<unsigned>(last) != row &&
+        row_signature(h, static_cast<unsigned>(last)) == row_signature(h, row)) {
+      ++same_signature;
+    }
+    last = static_cast<int>(row);
     if (rng() % 100 < 55) {
       op = env.make_read(line, static_cast<int>(rng() % 2));
     } else {
@@ -270,6 +328,11 @@ LBN_TEST(queue_sig_collision) {
   h.up(ch).generator = nullptr;
   env.finish();
   std::printf("queue_sig_collision: %d guard patterns, %d without refresh, all with two ACTs\n", patterns, counted);
+  std::printf("queue_sig_collision: %llu of %llu random requests follow another row of the same signature in their bank\n",
+              static_cast<unsigned long long>(same_signature), static_cast<unsigned long long>(ops));
+  if (!same_signature && signature_shared(h, kRows.size())) {
+    h.error("no random request followed another row of the same signature in its bank");
+  }
   report_checked(h, env, "queue_sig_collision", patterns);
 }
 
