@@ -131,7 +131,7 @@ Every run with a lost beat checks the following at the ports, with the expected 
    * - ``top_first_line_rmw*``
      - the first read line is the read of one of eight partial writes, with beat 0 lost. The merge of every line whose RD went before the lost beat must read back with the flag, and a merge issued after the recovery with its data
    * - ``top_first_line_scrub*``
-     - the first read line is a patrol read of line 0, with beat 0 lost. The stream is sent at its ACT and starts with the other lines of its row
+     - the first read line is a patrol read of line 0, with beat 0 lost. The stream is sent at its ACT and starts with the other lines of its row, so its first line is accepted at least two cycles before the patrol RD and would follow the patrol line directly if that line did not return alone. Because the patrol line is the only read line out at the fault, every stream line must return clean with the model's data, and the first RD after the patrol line must come after the last cycle in which a beat of the patrol line could still arrive (its expected beat 0 cycle plus ``rd_timeout`` + 1)
    * - ``top_first_line_alone*``
      - no beat lost on the first line. The next RD must not go before beat 0 of the first line after reset, or of the first line after a recovery, is delivered by the PHY, also with a PHY 8 cycles late
 
@@ -223,6 +223,33 @@ The tests in ``dv/tests/top/train_restart.cpp`` check that a PHY training window
      - the random traffic of ``top_stress_training``, with backpressure on all eight channels, and every window ending with the next latency of 7, 0, 12 and 3
 
 The present read return does not yet take a training window as a restart, so every test of the table but ``top_latency_change_outside_*`` fails at its first window and is listed in ``dv/known_fail.list``. ``top_latency_change_outside_7_to_0`` and ``_3_to_12`` pass, and ``_0_to_7`` fails on the timing of the fault (see the known issues).
+
+Transaction queues at the top level
+-----------------------------------
+
+The queue cases of ``dv/tests/top/queue_cases.cpp`` run on channel 0 and check data against the transaction model and the device contents at the end.
+
+``top_queue_scrub_meets_miss`` offers a row miss, a read or a write, around the cycle in which a patrol-scrub read is admitted to the same bank, at 16 offsets from one interval after the patrol read of column 1 of a row. ``page_idle_close`` is 255, so the patrol read of column 2 hits the row that the read of column 0 opened. The guard must keep the miss out of the bank queue that holds the patrol line. The DFI timing of the miss's PRE and ACT cannot show this, because tRTP and tRP after the patrol line's last RD (19 tCK) outlast the grant and push of a miss that waits for the empty bank queue. The auto-precharge rule of the bank engine does show it. A miss that is still ready in the queues in the cycle after the patrol line starts sets ``txq_bke_pend_miss``, so the patrol line must end in ``COL_RDA`` wherever the implied precharge meets tRAS and tRC - tRP. A miss pushed behind the patrol line leaves the pending bits clear and is served by an explicit PRE. The test applies this to every meeting in which the miss was ready at least one cycle before that decision (three cycles after a read's handshake, two after a write's second data beat), the miss's ACT came after the patrol RD and no refresh of the bank fell in between. Of its 96 trials, 6 qualify at seed 1, and the test fails when fewer than four do. The last third of the trials also reads the scrubbed line behind the miss and checks data only.
+
+The narrow-signature tests run the build ``narrow_sig`` (``ROW_SIG_W`` = 1), where the signature is bit 0 of the row, and take the width from the testbench. A push refused for a false hit is not visible at the ports or in the registers, so each test computes the signature of its requests, counts the cases in which the specification predicts a refused push and fails unless cases with and without one both ran.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - predicted refused push
+     - cases with one, of all (seed)
+   * - ``top_queue_sig_collision_narrow_sig``
+     - Y after X, where rows X and Y share a signature. Y's false hit comes from the push of X, and every pattern must show exactly two ACTs, X then Y.
+     - 12 of 36 (1)
+   * - ``top_queue_dr16_cancel_narrow_sig``, pinned part
+     - W, where rows B and A share a signature. The push of A, which goes first because reads are granted first, gives W its false hit.
+     - 8 of 24 (1)
+   * - ``top_queue_dr16_cancel_narrow_sig``, sweep part
+     - as above, where W is decided before the push of A, which depends on the delay
+     - at most 64 of 192 (1)
+
+The random part of the collision test counts the requests that follow another row of the same signature in their bank (749 of 3,000 at seed 1, 508 of 2,000 in ``top_sweep_queue_sig_collision_narrow_sig``). ``top_queue_rand_mixed_four_rows_narrow_sig`` runs ``rand_mixed`` over rows 0 to 3, two pairs with a shared signature, and checks data only. ``top_sweep_rand_mixed_two_rows_narrow_sig`` uses rows 0 and 1, which never share a signature at this width. In the default build the same tests (``top_queue_guard_pattern``, ``top_queue_dr16_sequence``) use rows 40 to 43, whose 2-bit signatures all differ, so they predict no refused push.
 
 Formal proofs
 -------------
