@@ -45,6 +45,9 @@ set_design_rules -same_polarity
 
 # design
 read_rtl -top $top {*}$options {*}$files
+if {[info exists ::env(SYNTH_KEEP)] && [llength $::env(SYNTH_KEEP)] > 0} {
+  set_keep_hierarchy -in_place $::env(SYNTH_KEEP)
+}
 link_design $top
 read_sdc $::env(SYNTH_SDC)
 

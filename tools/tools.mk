@@ -19,9 +19,10 @@ fourstate_run = cd $(1) && $(FOURSTATE_TOOL) sim $(fourstate_options) --seed $(5
 # C++ harness builds, with Verilator's options
 FOURSTATE_VERILATE = $(FOURSTATE_TOOL) verilate
 
-# synthesis, $(1) top, $(2) file list, $(3) output folder, $(4) extra -G or +define+ words
+# synthesis, $(1) top, $(2) file list, $(3) output folder, $(4) extra -G or +define+ words,
+# $(5) modules kept with the ports of the text
 synth_run = SYNTH_TOP='$(1)' SYNTH_FILELIST='$(abspath $(2))' SYNTH_OUT='$(abspath $(3))' \
-	SYNTH_EXTRA='$(4)' SYNTH_LIBS='$(SLOW_LIB_FILES)' SYNTH_SDC='$(abspath $(SDC_FILE))' \
+	SYNTH_EXTRA='$(4)' SYNTH_KEEP='$(5)' SYNTH_LIBS='$(SLOW_LIB_FILES)' SYNTH_SDC='$(abspath $(SDC_FILE))' \
 	SYNTH_DONT_USE='$(DONT_USE_CELLS)' SYNTH_RESETS='$(RESET_PORTS)' SYNTH_THREADS='$(SYNTH_THREADS)' \
 	$(SYNTH_TOOL) $(abspath tools/synth.tcl)
 
