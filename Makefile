@@ -131,15 +131,16 @@ model:
 		test $$status -eq 0 || { echo "model $$name failed ($$status)"; exit 1; }; \
 	done
 
-# synthesis: make synth [TOP=lbn_fifo] [PARAMS="DEPTH=8 WIDTH=32"] [BUILD_NAME=no_ecc]
+# synthesis: make synth [TOP=lbn_fifo] [PARAMS="DEPTH=8 WIDTH=32"] [BUILD_NAME=no_ecc] [KEEP_UNITS=1]
 BUILD_NAME ?= default
 PARAMS ?=
+KEEP_UNITS ?=
 SYNTH_THREADS ?= $(JOBS)
 SYNTH_OUT = $(BUILD)/synth/$(SYNTH_TOP)
 
 synth:
 	@mkdir -p $(SYNTH_OUT)
-	@$(call synth_run,$(SYNTH_TOP),$(call build_filelist,$(BUILD_NAME)),$(SYNTH_OUT),$(addprefix -G,$(PARAMS))) \
+	@$(call synth_run,$(SYNTH_TOP),$(call build_filelist,$(BUILD_NAME)),$(SYNTH_OUT),$(addprefix -G,$(PARAMS)),$(if $(KEEP_UNITS),$(KEPT_UNITS_$(SYNTH_TOP)))) \
 		> $(SYNTH_OUT)/synth.log 2>&1 || { tail -n 30 $(SYNTH_OUT)/synth.log; exit 1; }
 	@! $(call synth_sdc_warnings,$(SYNTH_OUT)/synth.log) || { echo "synth: a constraint line was skipped"; exit 1; }
 	@cat $(SYNTH_OUT)/summary.txt
@@ -180,11 +181,14 @@ PNR_FINAL_FILES := 6_final.v 6_final.sdc 6_final.def 6_final.odb 6_final.gds 6_f
 PNR_LAYOUT_TARGETS := $(addprefix pnr-layout/,$(PNR_TOPS))
 
 pnr:
-	@status=0; \
-	$(MAKE) --no-print-directory pnr-layout || status=1; \
-	$(MAKE) --no-print-directory pnr-equiv || status=1; \
-	$(MAKE) --no-print-directory gls || status=1; \
-	exit $$status
+	@failed=""; \
+	for step in pnr-layout pnr-equiv gls; do \
+		start=$$SECONDS; \
+		$(MAKE) --no-print-directory $$step || failed="$$failed $$step"; \
+		echo "$$step: $$((SECONDS - start)) s"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "pnr: FAILED at$$failed"; exit 1; fi; \
+	echo "pnr: PASSED, every layout checked, every routed netlist proved equal to the RTL, gate-level run passed"
 
 # Every unit is laid out even if one fails, so that the table lists them all.
 pnr-layout:
@@ -193,16 +197,17 @@ pnr-layout:
 	python3 syn/pnr/check_layout $(addprefix $(PNR_OUT)/,$(PNR_TOPS)) || status=1; \
 	exit $$status
 
+# The layout's own synthesis goes beside it, because the channel's keeps its units.
 .PHONY: $(PNR_LAYOUT_TARGETS)
 $(PNR_LAYOUT_TARGETS): pnr-layout/%:
 	@echo "pnr-layout $*"
-	@rm -rf $(PNR_OUT)/$* && mkdir -p $(PNR_OUT)/$*/flow $(BUILD)/synth/$*
-	@$(call synth_run,$*,$(call build_filelist,default),$(BUILD)/synth/$*,) \
-		> $(BUILD)/synth/$*/synth.log 2>&1 || { tail -n 30 $(BUILD)/synth/$*/synth.log; exit 1; }
-	@! $(call synth_sdc_warnings,$(BUILD)/synth/$*/synth.log) || \
+	@rm -rf $(PNR_OUT)/$* && mkdir -p $(PNR_OUT)/$*/flow $(PNR_OUT)/$*/synth
+	@$(call synth_run,$*,$(call build_filelist,default),$(PNR_OUT)/$*/synth,,$(KEPT_UNITS_$*)) \
+		> $(PNR_OUT)/$*/synth/synth.log 2>&1 || { tail -n 30 $(PNR_OUT)/$*/synth/synth.log; exit 1; }
+	@! $(call synth_sdc_warnings,$(PNR_OUT)/$*/synth/synth.log) || \
 		{ echo "pnr-layout $*: synthesis could not run the lines of $(SDC_FILE) above"; exit 1; }
 	@start=$$SECONDS; status=0; \
-	$(call pnr_run,$*,$(BUILD)/synth/$*/$*.v,$(PNR_OUT)/$*/flow,$(NUM_CORES)) \
+	$(call pnr_run,$*,$(PNR_OUT)/$*/synth/$*.v,$(PNR_OUT)/$*/flow,$(NUM_CORES)) \
 		> $(PNR_OUT)/$*/flow.log 2>&1 || { tail -n 40 $(PNR_OUT)/$*/flow.log; status=1; }; \
 	echo "run_time_s $$((SECONDS - start))" > $(PNR_OUT)/$*/run_time.txt; \
 	cat $(addprefix $(call pnr_flow_reports,$*,$(PNR_OUT)/$*/flow)/,5_route_checks.rpt 6_final_checks.rpt) \
@@ -211,18 +216,19 @@ $(PNR_LAYOUT_TARGETS): pnr-layout/%:
 	@cp $(addprefix $(call pnr_flow_results,$*,$(PNR_OUT)/$*/flow)/,$(PNR_FINAL_FILES)) $(PNR_OUT)/$*/
 
 # laid-out netlists proved equal to the tree: make pnr-equiv [PNR_TOPS="lbn_channel lbn_grp_regs"] [PNR_DIR=build/pnr]
+# Every unit is proved even if one fails.
 PNR_DIR ?= $(BUILD)/pnr
-PNR_SYNTH_DIR ?= $(BUILD)/synth
 EQUIV_CLOCKS := clk pclk
 EQUIV_RESETS := $(RESET_PORTS) async_rst_n
 EQUIV_TARGETS := $(addprefix pnr-equiv/,$(PNR_TOPS))
 
-pnr-equiv: $(EQUIV_TARGETS)
+pnr-equiv:
+	@$(MAKE) --no-print-directory -k $(EQUIV_TARGETS) || { echo "pnr-equiv: a proof failed or ended with no answer"; exit 1; }
 	@echo "pnr-equiv: $(words $(EQUIV_TARGETS)) netlists equal to the RTL"
 
 .PHONY: $(EQUIV_TARGETS)
 $(EQUIV_TARGETS): pnr-equiv/%:
-	@$(call equiv_netlist_run,$*,$(PNR_DIR)/$*/6_final.v,$(PNR_SYNTH_DIR)/$*,$(BUILD)/pnr-equiv/$*)
+	@$(call equiv_netlist_run,$*,$(PNR_DIR)/$*/6_final.v,$(PNR_DIR)/$*/synth,$(BUILD)/pnr-equiv/$*,$(KEPT_UNITS_$*))
 
 # synthesized group at gate level: make gls [GLS_NETLIST=build/synth/lbn_group/lbn_group.v]
 # Without GLS_NETLIST the group is synthesized first, from the default build.

@@ -25,3 +25,7 @@ PLATFORM_CLOCK_GATE_MODEL := $(PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_SEQ_RVT
 
 SDC_FILE := syn/lbn.sdc
 RESET_PORTS := rst_n presetn
+
+# The channel's units keep their ports through synthesis and layout, so that the routed
+# channel is proved unit by unit. The flat channel was too large for one proof.
+KEPT_UNITS_lbn_channel := lbn_ingress lbn_txn_queue lbn_bank_engine lbn_datapath lbn_maint lbn_chan_regs

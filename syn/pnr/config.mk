@@ -43,6 +43,9 @@ else
   export CORE_UTILIZATION = 30
 endif
 
+# Modules that synthesis kept stay modules of the routed netlist.
+export OPENROAD_HIERARCHICAL = 1
+
 # reports
 export POST_DETAIL_ROUTE_TCL = $(LBN_SYN_DIR)/pnr/route_checks.tcl
 export POST_FINAL_REPORT_TCL = $(LBN_SYN_DIR)/pnr/final_checks.tcl
