@@ -48,7 +48,6 @@ Weaknesses
 - The ordering cover points of the harness are taken at the ports, so ``order_link`` and ``order_waw_dependency`` also count cases that the queues decide otherwise (see the verification notes).
 - The proof of ``lbn_apb_bridge`` runs with the control rule off, because the bridge has both clocks, so glitches and clock crossings are not checked there.
 - ``make gls`` runs the synthesized group of the default build only, and without the bound checkers, whose modules the netlist no longer has.
-- The latency of the virtual clocks is one figure (230 ps) for both corners and every unit, while the channel's clock tree reaches its registers after about 115 ps at BC. At BC the input ports are therefore checked for hold as if launched about 115 ps later than a register behind the same tree would launch them, which is optimistic by that much, and only the 111 ps minimum input delay covers the hold time there. The hold check of the output ports at BC is pessimistic by the same amount. The worst hold slack of the routed channel at BC is 18.0 ps (``make pnr-layout``).
 
 Failing checks
 --------------

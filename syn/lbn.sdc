@@ -11,7 +11,9 @@ set output_min_share 0.05
 # clocks
 set clock_tree_latency 230
 
-# Port delays count from virtual clocks that carry the clock-tree latency, to avoid hold padding on port paths.
+# Until the clock tree is built, port delays count from virtual clocks that carry the ideal
+# tree latency, to avoid hold padding on port paths. The layout then times the ports from the
+# tree's own arrival at the registers (pnr/port_reference.tcl), which differs by corner.
 create_clock -name clk -period $core_period [get_ports clk]
 create_clock -name clk_virtual -period $core_period
 set_clock_latency $clock_tree_latency [get_clocks clk]
@@ -27,23 +29,30 @@ if {[llength $apb_clock_ports] > 0} {
   set_clock_groups -asynchronous -group [get_clocks {clk clk_virtual}] -group [get_clocks {pclk pclk_virtual}]
 }
 
-# core ports
-set core_inputs [all_inputs -no_clocks]
-set core_outputs [all_outputs]
-set_input_delay -max [expr {$core_period * $input_max_share}] -clock clk_virtual $core_inputs
-set_input_delay -min [expr {$core_period * $input_min_share}] -clock clk_virtual $core_inputs
-set_output_delay -max [expr {$core_period * $output_max_share}] -clock clk_virtual $core_outputs
-set_output_delay -min [expr {$core_period * $output_min_share}] -clock clk_virtual $core_outputs
+# Port delays against the core and APB clocks. The further options of the early arrival go
+# with input hold and output setup checks, and those of the late one with the other two.
+proc set_port_delays {core_clock core_early core_late apb_clock apb_early apb_late} {
+  global core_period apb_period input_max_share input_min_share output_max_share output_min_share
 
-# APB ports, whose delays replace the core ones
-set apb_inputs [get_ports -quiet {psel penable pwrite paddr* pwdata* pstrb* pprot*}]
-set apb_outputs [get_ports -quiet {prdata* pready pslverr}]
-if {[llength $apb_clock_ports] > 0} {
-  set_input_delay -max [expr {$apb_period * $input_max_share}] -clock pclk_virtual $apb_inputs
-  set_input_delay -min [expr {$apb_period * $input_min_share}] -clock pclk_virtual $apb_inputs
-  set_output_delay -max [expr {$apb_period * $output_max_share}] -clock pclk_virtual $apb_outputs
-  set_output_delay -min [expr {$apb_period * $output_min_share}] -clock pclk_virtual $apb_outputs
+  set core_inputs [all_inputs -no_clocks]
+  set core_outputs [all_outputs]
+  set_input_delay -max [expr {$core_period * $input_max_share}] -clock $core_clock {*}$core_late $core_inputs
+  set_input_delay -min [expr {$core_period * $input_min_share}] -clock $core_clock -add_delay {*}$core_early $core_inputs
+  set_output_delay -max [expr {$core_period * $output_max_share}] -clock $core_clock {*}$core_early $core_outputs
+  set_output_delay -min [expr {$core_period * $output_min_share}] -clock $core_clock -add_delay {*}$core_late $core_outputs
+
+  # APB ports, whose delays replace the core ones
+  set apb_inputs [get_ports -quiet {psel penable pwrite paddr* pwdata* pstrb* pprot*}]
+  set apb_outputs [get_ports -quiet {prdata* pready pslverr}]
+  if {[llength [get_ports -quiet pclk]] > 0} {
+    set_input_delay -max [expr {$apb_period * $input_max_share}] -clock $apb_clock {*}$apb_late $apb_inputs
+    set_input_delay -min [expr {$apb_period * $input_min_share}] -clock $apb_clock -add_delay {*}$apb_early $apb_inputs
+    set_output_delay -max [expr {$apb_period * $output_max_share}] -clock $apb_clock {*}$apb_early $apb_outputs
+    set_output_delay -min [expr {$apb_period * $output_min_share}] -clock $apb_clock -add_delay {*}$apb_late $apb_outputs
+  }
 }
+
+set_port_delays clk_virtual {} {} pclk_virtual {} {}
 
 set reset_ports [get_ports -quiet {rst_n presetn}]
 

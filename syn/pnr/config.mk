@@ -46,6 +46,10 @@ endif
 # Modules that synthesis kept stay modules of the routed netlist.
 export OPENROAD_HIERARCHICAL = 1
 
+# ports timed from the clock tree
+export POST_SYNTH_TCL = $(LBN_SYN_DIR)/pnr/port_reference.tcl
+export POST_CTS_TCL = $(LBN_SYN_DIR)/pnr/port_reference.tcl
+
 # reports
 export POST_DETAIL_ROUTE_TCL = $(LBN_SYN_DIR)/pnr/route_checks.tcl
 export POST_FINAL_REPORT_TCL = $(LBN_SYN_DIR)/pnr/final_checks.tcl

@@ -30,4 +30,17 @@ foreach corner $::env(CORNERS) {
     [worst_slack -min -corner $corner] [total_negative_slack -min -corner $corner]]
 }
 
+# earliest and latest arrival of each clock at its registers, in ps at each corner
+foreach corner $::env(CORNERS) {
+  foreach clock [get_clocks -quiet {clk pclk}] {
+    sta::redirect_string_begin
+    report_clock_latency -clock $clock -corner $corner
+    set text [sta::redirect_string_end]
+    if {![regexp {\n\s*([-0-9.]+)\s+([-0-9.]+) latency} $text -> early late]} {
+      error "no latency of [get_name $clock] at $corner"
+    }
+    puts $report [format "latency %s %s %.1f %.1f" $corner [get_name $clock] $early $late]
+  }
+}
+
 close $report
