@@ -713,7 +713,42 @@ Every netlist that layout writes must be proved equal to the RTL of its top, and
 Equivalence of the routed netlists
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make pnr-equiv`` reads ``<top>/6_final.v`` from ``PNR_DIR`` (``build/pnr`` by default) for each unit of ``PNR_TOPS`` (``lbn_reset_sync``, ``lbn_apb_bridge``, ``lbn_grp_regs`` and ``lbn_channel``). Each unit is checked in two steps. The routed netlist is first compared with the netlist that synthesis wrote for layout (``build/synth/<top>/<top>.v``, or under ``PNR_SYNTH_DIR``), register by register, so that a fault of layout is told apart from a proof that is hard. It is then proved equal to the unit's RTL of the default build, read from ``rtl/lbn.f``. That proof starts from the reset, runs in both directions and leaves registers free, so that synthesis may merge, copy or drop them, and the inner stages of the synthesis guide its search. Buffers, resized cells and clock-tree buffers need no setting, and the fill, tap and decap cells have no pins and are dropped. The macros are compared at their pins. When the synthesized netlist is missing, only the second step runs.
+``make pnr-equiv`` reads ``<top>/6_final.v`` from ``PNR_DIR`` (``build/pnr`` by default) for each unit of ``PNR_TOPS`` (``lbn_reset_sync``, ``lbn_apb_bridge``, ``lbn_grp_regs`` and ``lbn_channel``). Each unit is checked in two steps. The routed netlist is first compared with the netlist that synthesis wrote for layout (``<top>/synth/<top>.v`` in the same folder), register by register, so that a fault of layout is told apart from a proof that is hard. It is then proved equal to the unit's RTL of the default build, read from ``rtl/lbn.f``. That proof starts from the reset, runs in both directions and leaves registers free, so that synthesis may merge, copy or drop them, and the inner stages of the synthesis guide its search. Buffers, resized cells and clock-tree buffers need no setting, and the fill, tap and decap cells have no pins and are dropped. The macros are compared at their pins. When the synthesized netlist is missing, only the second step runs.
+
+The channel is too large for the second step as one proof, which ended with no answer after 3,600 s on the flat netlist. Its direct submodules (``lbn_ingress``, ``lbn_txn_queue``, ``lbn_bank_engine``, ``lbn_datapath``, ``lbn_maint`` and ``lbn_chan_regs``) are therefore kept as modules with the ports of the RTL through synthesis and layout. The second step then proves each of these modules of the synthesized netlist equal to its RTL, and the channel top of the synthesized netlist, with the six units as black boxes compared at their pins, equal to the RTL of the top with the same black boxes. The routed netlist keeps the six modules too, but the buffers of layout move some drivers across their borders and add ports, so the routed modules are tied to the RTL through the first step only. For the channel the synthesized netlist is required.
+
+.. list-table:: Proofs of the routed channel (``make pnr-equiv``, eqcheck time of each step)
+   :header-rows: 1
+
+   * - step
+     - mode
+     - time
+   * - routed channel against its synthesized netlist
+     - strict, 29 macros at their pins
+     - 5 s
+   * - ``lbn_ingress`` against RTL
+     - twoway from reset
+     - 1 s
+   * - ``lbn_txn_queue`` against RTL
+     - twoway from reset
+     - 7 s
+   * - ``lbn_bank_engine`` against RTL
+     - twoway from reset
+     - 5 s
+   * - ``lbn_datapath`` against RTL
+     - twoway from reset, 28 macros at their pins
+     - 86 s
+   * - ``lbn_maint`` against RTL
+     - twoway from reset
+     - 26 s
+   * - ``lbn_chan_regs`` against RTL
+     - twoway from reset
+     - 41 s
+   * - channel top, six units as black boxes, against RTL
+     - twoway from reset
+     - 2 s
+
+Every step ended in a proof. The times were taken on a shared machine whose load average was about 40, and the whole of ``make pnr-equiv`` for the four units took 1,267 s there. The eqcheck runs took 185 s of it, and the rest went mainly to the ten runs that write a reference from the RTL. On a lightly loaded machine the channel's steps took 33 s together, the longest 20 s for ``lbn_datapath``.
 
 A unit passes only when both steps end in a proof. A missing netlist, a refused input, a difference and a run that ends undecided or past ``EQUIV_BUDGET_S`` (3,600 s) all fail the target. ``lbn_apb_bridge`` has both clocks, so its proof does not look for glitches on clocks and resets, and the crossings rest on the synchronizers. Where the reference holds an unknown value (a constant ``'x``, or a read past the end of an array), any value of the netlist is taken there.
 
