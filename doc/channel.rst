@@ -167,9 +167,41 @@ Layout
 
 ``make pnr`` places and routes the channel whole and the units that sit beside the channels in the group (``lbn_reset_sync``, ``lbn_apb_bridge`` and ``lbn_grp_regs``) one by one. The group itself, about 239,000 cells, is past the 40,000 cells that one layout run takes, so it is synthesized and timed whole by ``make synth TOP=lbn_group`` only. Each unit is synthesized from the default build with the block constraints (``syn/lbn.sdc``), and every unit is laid out from the one configuration in ``syn/pnr/config.mk``. Timing is checked after extraction at the slow corner (WC, SS cells at 0.63 V and 100 °C) and at the fast corner (BC, FF cells at 0.77 V and 25 °C), with clk at 2,222 ps and pclk at 10,000 ps.
 
+The channel is laid out whole, with its six units (``lbn_ingress``, ``lbn_txn_queue``, ``lbn_bank_engine``, ``lbn_datapath``, ``lbn_maint`` and ``lbn_chan_regs``) kept as modules through synthesis and layout, so that the routed channel is proved equal to the RTL unit by unit (see ``verification.rst``). Synthesis keeps the ports of the RTL at these borders and optimizes nothing across them. The router keeps the modules, but its buffers may drive a unit's output from the parent and add ports to the unit. The units are listed in ``syn/synth.mk`` (``KEPT_UNITS_lbn_channel``).
+
 The channel core is sized for 45% utilization, cells and macros together, and the group units for 30%, which leaves room for their ports. The reset synchronizer gets a fixed 12 µm core, because the M5 and M6 supply straps are 5.4 µm apart. Macros are placed by the flow with a 2 µm halo.
 
-Port delays count from the virtual clocks ``clk_virtual`` and ``pclk_virtual``, which have the periods of clk and pclk and a source latency of 230 ps. The real clocks carry the same figure as their ideal latency until the clock tree is built, and are propagated after it. The latency stands for the clock tree of the registers outside the unit that drive and take its ports, so the 111 ps minimum input delay is not padded for hold. Clock tree synthesis aims the clk tree at this latency, so even the two flops of the reset synchronizer are reached through nine clock buffers. In the routed channel, the capture register of the worst setup path at WC is reached 204 ps after the clock edge, and the launching register of the worst output hold path at BC 114 ps after it.
+Port delays are 30% of the period as maximum and 5% as minimum delay, at every input and output (666.6 ps and 111.1 ps for clk, 3,000 ps and 500 ps for pclk), and the reset inputs are false paths. In synthesis and until the clock tree is built they count from the virtual clocks ``clk_virtual`` and ``pclk_virtual``, which carry the same ideal latency of 230 ps as the real clocks, so a port path is timed like a path between two registers. After the tree is built, every port delay counts from the real clock at a flip-flop of the unit (``syn/pnr/port_reference.tcl``). The input hold and output setup checks count from the flip-flop that the tree reaches first, and the input setup and output hold checks from the one that it reaches last. Each corner takes the arrival at these pins from its own tree, so the ports are checked at BC with the BC tree and at WC with the WC tree, and no port check assumes a neighbour clocked earlier or later than every flip-flop of the unit. Clock tree synthesis then aims at no latency of its own, and each tree takes its natural length.
+
+.. list-table:: Clock arrival at the registers after layout (``make pnr-layout``, ps)
+   :header-rows: 1
+
+   * - unit
+     - clock
+     - WC, earliest to latest
+     - BC, earliest to latest
+   * - ``lbn_reset_sync``
+     - clk
+     - 18.0 to 21.2
+     - 9.4 to 10.7
+   * - ``lbn_apb_bridge``
+     - clk
+     - 79.0 to 88.6
+     - 40.9 to 46.6
+   * - ``lbn_apb_bridge``
+     - pclk
+     - 69.3 to 76.7
+     - 36.0 to 40.0
+   * - ``lbn_grp_regs``
+     - clk
+     - 78.5 to 99.1
+     - 46.9 to 58.7
+   * - ``lbn_channel``
+     - clk
+     - 213.0 to 468.9
+     - 122.1 to 274.3
+
+The earliest arrivals of the channel are at its register-file macros. Its flip-flops, from which the ports are timed, are reached from 235.0 ps at BC to 468.9 ps at WC, and the macros up to 113 ps before the first flip-flop.
 
 A unit passes when the router leaves no violation, every net of two or more pins is routed, the rule check of the finished layout finds no violation, and the worst setup and hold slack are at least 0 ps at both corners. The figures of each unit are written to ``build/pnr/<top>/layout_checks.rpt``, and the routed netlist, SDC, DEF, ODB, GDS and SPEF are kept beside it as ``6_final.*``. Cells are counted after layout without fill and tap cells, so they include the port, clock-tree, repair and hold buffers. Hold buffers are counted by their instance names (``hold`` and a number).
 
@@ -189,59 +221,95 @@ A unit passes when the router leaves no violation, every net of two or more pins
      - routed
      - run time
    * - ``lbn_reset_sync``
-     - 17
+     - 10
      - 0
      - 138.6 µm²
-     - 1.3%
-     - +1,448.2 / 0
-     - +70.9 / 0
-     - +1,427.2 / 0
-     - +32.5 / 0
+     - 0.8%
+     - +1,428.5 / 0
+     - +68.5 / 0
+     - +1,498.3 / 0
+     - +31.7 / 0
      - 0
      - yes
-     - 48 s
+     - 214 s
    * - ``lbn_apb_bridge``
-     - 756
+     - 751
      - 0
      - 285.7 µm²
-     - 36.2%
-     - +1,365.3 / 0
-     - +61.8 / 0
-     - +1,354.0 / 0
-     - +28.6 / 0
+     - 36.1%
+     - +1,321.6 / 0
+     - +63.5 / 0
+     - +1,438.6 / 0
+     - +29.2 / 0
      - 0
      - yes
      - 46 s
    * - ``lbn_grp_regs``
-     - 4,215
+     - 4,214
      - 0
      - 1,778.6 µm²
      - 34.6%
-     - +616.8 / 0
-     - +81.9 / 0
-     - +759.7 / 0
-     - +37.7 / 0
+     - +599.3 / 0
+     - +84.0 / 0
+     - +749.4 / 0
+     - +38.5 / 0
      - 0
      - yes
-     - 55 s
+     - 54 s
    * - ``lbn_channel``
-     - 35,833 and 29 macros
-     - 829
-     - 24,464.4 µm²
-     - 47.1%
-     - +348.6 / 0
-     - +56.1 / 0
-     - +631.9 / 0
-     - +18.0 / 0
+     - 34,779 and 29 macros
+     - 205
+     - 24,456.0 µm²
+     - 47.0%
+     - +217.1 / 0
+     - +54.1 / 0
+     - +607.8 / 0
+     - +25.7 / 0
      - 0
      - yes
-     - 94 s
+     - 129 s
 
-Run times were taken with ``NUM_CORES=4``, the channel's with ``NUM_CORES=8``. Every unit passes.
+Run times were taken with ``NUM_CORES=8`` on a shared machine whose load average stayed between 30 and 45, and are several times those of an idle machine. Every unit passes.
 
 Every RAM of the channel is tiled from ``fakeregfile_64x64``, the read buffer (``u_datapath.u_read_return.u_buffer_ram``) as two rows of eight. The platform abstract of ``fakeregfile_128x64`` draws its M4 supply rails to 0.048 µm from the pin edge, and 52 of its signal pins lie on the tracks of those rails and end 0.024 µm short of them, so the router cannot reach these pins without a spacing, end-of-line or short violation. A channel whose read buffer was built of eight of these macros had 1,523 router violations after layout, 1,519 of them at their pin edges. The ``fakeregfile_64x64`` abstract leaves 0.072 µm at the same place and routes clean.
 
-The channel enters layout with 29,634 cells and 29 macros and a worst setup slack of +11.3 ps (``make synth TOP=lbn_channel``). Synthesis times the channel with an ideal clock and wires estimated from fan-out, and after layout it meets the clock at WC with 348.6 ps to spare. The layout adds 829 hold buffers, most of them before detailed routing to endpoints whose hold slack is positive but too small to cover coupling and variation, and its cell count is 6,199 cells above the synthesized count, in port, clock-tree, repair and hold buffers.
+The channel enters layout with 29,632 cells and 29 macros and a worst setup slack of -2.3 ps (``make synth TOP=lbn_channel KEEP_UNITS=1``), against 29,634 cells and +11.3 ps for the flat channel (``make synth TOP=lbn_channel``). The worst path of both runs inside the transaction queues, from an entry's fields to ``grant_bank_onehot_q``, and crosses no kept border. Synthesis times the channel with an ideal clock and wires estimated from fan-out, and after layout the channel meets the clock at WC with 217.1 ps to spare. Its cell count after layout is 5,147 cells above the synthesized count, in port, clock-tree, repair and hold buffers.
+
+The kept borders cost little area but lengthen the clock tree. The table compares three layouts of the channel by ``make pnr-layout/lbn_channel``: flat with the single port latency of 230 ps, the channel with kept units and the same port timing, and the channel as laid out now. The middle one was run with the router flattening the netlist, and gave the same cells and slack when the router kept the modules.
+
+.. list-table:: Cost of the kept units in the channel (slack in ps)
+   :header-rows: 1
+
+   * - layout
+     - flat, one port latency
+     - kept units, one port latency
+     - kept units, ports from the tree
+   * - cells after layout, macros excluded
+     - 35,833
+     - 36,630
+     - 34,779
+   * - hold buffers
+     - 829
+     - 307
+     - 205
+   * - WC setup / hold
+     - +348.6 / +56.1
+     - +185.0 / +62.7
+     - +217.1 / +54.1
+   * - BC setup / hold
+     - +631.9 / +18.0
+     - +564.3 / +16.8
+     - +607.8 / +25.7
+   * - clock tree after tree synthesis at WC
+     - 246.2 to 332.9 ps
+     - 327.1 to 463.5 ps
+     - 243.1 to 502.1 ps
+   * - cells and setup slack after synthesis
+     - 29,634, +11.3
+     - 29,632, -2.3
+     - 29,632, -2.3
+
+The tree of the kept channel is longer and wider than the flat one, which takes 131 ps to 164 ps off the worst setup slack at WC. The figures after tree synthesis are the router's own report (CTS-0901), and the trees come out shorter after extraction. Synthesis of the kept channel takes 9 s against 7 s for the flat one.
 
 Transaction queue implementation
 --------------------------------

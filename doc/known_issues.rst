@@ -48,8 +48,5 @@ Weaknesses
 - The ordering cover points of the harness are taken at the ports, so ``order_link`` and ``order_waw_dependency`` also count cases that the queues decide otherwise (see the verification notes).
 - The proof of ``lbn_apb_bridge`` runs with the control rule off, because the bridge has both clocks, so glitches and clock crossings are not checked there.
 - ``make gls`` runs the synthesized group of the default build only, and without the bound checkers, whose modules the netlist no longer has.
-
-Failing checks
---------------
-
-- ``make pnr`` fails at ``pnr-equiv/lbn_channel``. The proof of the routed channel against its RTL ends with no answer within its budget of 3,600 s, and four other settings of the check on the synthesized channel ended the same way after 15 to 30 minutes. The routed channel is proved equal to its own synthesized netlist register by register, each unit of the channel synthesized alone is proved equal to its RTL in 3 s to 85 s, and the three group-level units are proved equal to their RTL after layout. The undecided step is the proof of the flat channel netlist against the RTL. The open equivalence tools were not tried in its place.
+- The ports of every laid-out unit are timed from the unit's earliest and latest flip-flop, which stands for a neighbour whose port registers are flip-flops behind a tree like the unit's own. The tree of the routed channel reaches its register-file macros up to 113 ps before its first flip-flop (``make pnr-layout``), so a port that a neighbour launched or captured at such a macro would be checked optimistically by up to that figure.
+- The routed modules of the channel's units are not proved on their own, because the router's buffers change their ports. The routed channel is proved equal to its synthesized netlist register by register, and that netlist unit by unit to the RTL (see the verification notes).

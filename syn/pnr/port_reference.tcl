@@ -1,6 +1,7 @@
 # Input hold and output setup count from the flip-flop that the clock reaches first, and the
 # other port checks from the one it reaches last, so that each corner checks the ports with
-# its own tree. Before the tree every flip-flop has the ideal latency of the SDC.
+# its own tree. Before the tree every flip-flop has the ideal latency of the SDC. Macros are
+# left out, because the tree reaches them over 100 ps before any flip-flop of the channel.
 proc clock_reach_pins {clock} {
   foreach pin [all_registers -clock $clock -edge_triggered -clock_pins] {
     if {[string match "DFF*" [get_property [get_cells -of_objects $pin] ref_name]]} {

@@ -48,7 +48,7 @@ Leoben-MC is an eight-channel DRAM memory-controller group for fine-grained 3D-s
 | `doc/` | `interface.rst` (the specification), `channel.rst` (microarchitecture), `verification.rst`, `design_review.rst`, `known_issues.rst` |
 | `dv/` | unit testbenches (`dv/unit/`), the C++ harness and models (`dv/harness/`, `dv/model/`), top-level tests (`dv/tests/`), formal proofs (`dv/formal/`), mutants (`dv/mutants/`) |
 | `model/` | Murphi models of the ordering rules |
-| `syn/` | constraints and platform settings |
+| `syn/` | constraints, platform settings and the layout's scripts |
 | `tools/` | the tool include, synthesis script and the notes on which tool runs each step (`tools/README.rst`) |
 
 ## Build and test
@@ -75,8 +75,8 @@ Measured in this tree with refresh on at the default rate and the default timing
 | controller clock on ASAP7, slow corner, one channel | 450 MHz | worst setup slack +11.3 ps | `make synth TOP=lbn_channel` |
 | controller clock on ASAP7, slow corner, whole group | 450 MHz | worst setup slack -201.8 ps (missed) | `make synth TOP=lbn_group` |
 | line and branch coverage of the RTL over the test runs | at least 90% each | lines 97.6%, branches 99.9% | `make coverage` |
-| layout on ASAP7 at the slow and fast corners, channel and group-level units | every net routed, no router violation, no negative setup or hold slack | met by every unit, the channel with setup slack +348.6 ps at WC, hold slack +18.0 ps at BC and 829 hold buffers | `make pnr-layout` |
+| layout on ASAP7 at the slow and fast corners, channel and group-level units | every net routed, no router violation, no negative setup or hold slack | met by every unit, the channel with setup slack +217.1 ps at WC, hold slack +25.7 ps at BC and 205 hold buffers | `make pnr-layout` |
 
-Formal proofs of the transaction queues at four entries and two banks pass unbounded (`make formal`), both Murphi models of the ordering rules finish without error (`make model`), and the 30 mutants of `dv/mutants/table.tsv` are killed, proved equivalent or waived with a reason (`make mutants`). `make pnr` lays out the channel and the group-level units and checks every layout (results in `doc/channel.rst`), proves the routed netlists equal to the RTL (`make pnr-equiv`) and runs the synthesized group from X through reset and the smoke test in the four-state simulator (`make gls`, results in `doc/verification.rst`). The group-level units are proved equal after layout and `make gls` passes, but the proof of the routed channel ends with no answer, so `make pnr` fails there (see `doc/known_issues.rst`).
+Formal proofs of the transaction queues at four entries and two banks pass unbounded (`make formal`), both Murphi models of the ordering rules finish without error (`make model`), and the 30 mutants of `dv/mutants/table.tsv` are killed, proved equivalent or waived with a reason (`make mutants`). `make pnr` lays out the channel and the group-level units and checks every layout (results in `doc/channel.rst`), proves the routed netlists equal to the RTL (`make pnr-equiv`) and runs the synthesized group from X through reset and the smoke test in the four-state simulator (`make gls`, results in `doc/verification.rst`). The channel keeps its six units as modules through synthesis and layout, and its routed netlist is proved equal to the RTL unit by unit, in 173 s of proof time under heavy load (`make pnr-equiv`). The ports of every laid-out unit are timed at each corner from that corner's own clock tree. The README of `tools/` names the tool that runs each step.
 
 Known issues, missed targets and features not yet complete are listed in `doc/known_issues.rst`.
