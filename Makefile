@@ -197,7 +197,8 @@ pnr-layout:
 	python3 syn/pnr/check_layout $(addprefix $(PNR_OUT)/,$(PNR_TOPS)) || status=1; \
 	exit $$status
 
-# The layout's own synthesis goes beside it, because the channel's keeps its units.
+# Each unit is synthesized into its layout folder, because the layout keeps the channel's units
+# and make synth does not.
 .PHONY: $(PNR_LAYOUT_TARGETS)
 $(PNR_LAYOUT_TARGETS): pnr-layout/%:
 	@echo "pnr-layout $*"
