@@ -725,7 +725,7 @@ The channel is too large for the second step as one proof, which ended with no a
      - time
    * - routed channel against its synthesized netlist
      - strict, 29 macros at their pins
-     - 5 s
+     - 7 s
    * - ``lbn_ingress`` against RTL
      - twoway from reset
      - 1 s
@@ -734,21 +734,21 @@ The channel is too large for the second step as one proof, which ended with no a
      - 7 s
    * - ``lbn_bank_engine`` against RTL
      - twoway from reset
-     - 5 s
+     - 6 s
    * - ``lbn_datapath`` against RTL
      - twoway from reset, 28 macros at their pins
-     - 86 s
+     - 28 s
    * - ``lbn_maint`` against RTL
      - twoway from reset
-     - 26 s
+     - 1 s
    * - ``lbn_chan_regs`` against RTL
      - twoway from reset
-     - 41 s
+     - 1 s
    * - channel top, six units as black boxes, against RTL
      - twoway from reset
-     - 2 s
+     - 1 s
 
-Every step ended in a proof. The times were taken on a shared machine whose load average was about 40, and the whole of ``make pnr-equiv`` for the four units took 1,267 s there. The eqcheck runs took 185 s of it, and the rest went mainly to the ten runs that write a reference from the RTL. On a lightly loaded machine the channel's steps took 33 s together, the longest 20 s for ``lbn_datapath``.
+Every step ended in a proof, and the whole of ``make pnr-equiv`` for the four units took 69 s in a clean run of ``make pnr``. Under a load average of about 40 the same steps took up to three times as long, and ``make pnr-equiv`` 1,267 s, most of it outside eqcheck in the ten runs that write a reference from the RTL.
 
 A unit passes only when both steps end in a proof. A missing netlist, a refused input, a difference and a run that ends undecided or past ``EQUIV_BUDGET_S`` (3,600 s) all fail the target. ``lbn_apb_bridge`` has both clocks, so its proof does not look for glitches on clocks and resets, and the crossings rest on the synchronizers. Where the reference holds an unknown value (a constant ``'x``, or a read past the end of an array), any value of the netlist is taken there.
 
