@@ -231,7 +231,7 @@ A unit passes when the router leaves no violation, every net of two or more pins
      - +31.7 / 0
      - 0
      - yes
-     - 214 s
+     - 35 s
    * - ``lbn_apb_bridge``
      - 751
      - 0
@@ -243,7 +243,7 @@ A unit passes when the router leaves no violation, every net of two or more pins
      - +29.2 / 0
      - 0
      - yes
-     - 46 s
+     - 37 s
    * - ``lbn_grp_regs``
      - 4,214
      - 0
@@ -255,7 +255,7 @@ A unit passes when the router leaves no violation, every net of two or more pins
      - +38.5 / 0
      - 0
      - yes
-     - 54 s
+     - 61 s
    * - ``lbn_channel``
      - 34,779 and 29 macros
      - 205
@@ -267,9 +267,9 @@ A unit passes when the router leaves no violation, every net of two or more pins
      - +25.7 / 0
      - 0
      - yes
-     - 129 s
+     - 186 s
 
-Run times were taken with ``NUM_CORES=8`` on a shared machine whose load average stayed between 30 and 45, and are several times those of an idle machine. Every unit passes.
+Run times were taken with ``NUM_CORES=8`` on a shared machine under load, in a clean run of ``make pnr`` that took 614 s with its proofs and gate-level run. Every unit passes.
 
 Every RAM of the channel is tiled from ``fakeregfile_64x64``, the read buffer (``u_datapath.u_read_return.u_buffer_ram``) as two rows of eight. The platform abstract of ``fakeregfile_128x64`` draws its M4 supply rails to 0.048 µm from the pin edge, and 52 of its signal pins lie on the tracks of those rails and end 0.024 µm short of them, so the router cannot reach these pins without a spacing, end-of-line or short violation. A channel whose read buffer was built of eight of these macros had 1,523 router violations after layout, 1,519 of them at their pin edges. The ``fakeregfile_64x64`` abstract leaves 0.072 µm at the same place and routes clean.
 

@@ -77,6 +77,6 @@ Measured in this tree with refresh on at the default rate and the default timing
 | line and branch coverage of the RTL over the test runs | at least 90% each | lines 97.6%, branches 99.9% | `make coverage` |
 | layout on ASAP7 at the slow and fast corners, channel and group-level units | every net routed, no router violation, no negative setup or hold slack | met by every unit, the channel with setup slack +217.1 ps at WC, hold slack +25.7 ps at BC and 205 hold buffers | `make pnr-layout` |
 
-Formal proofs of the transaction queues at four entries and two banks pass unbounded (`make formal`), both Murphi models of the ordering rules finish without error (`make model`), and the 30 mutants of `dv/mutants/table.tsv` are killed, proved equivalent or waived with a reason (`make mutants`). `make pnr` lays out the channel and the group-level units and checks every layout (results in `doc/channel.rst`), proves the routed netlists equal to the RTL (`make pnr-equiv`) and runs the synthesized group from X through reset and the smoke test in the four-state simulator (`make gls`, results in `doc/verification.rst`). The channel keeps its six units as modules through synthesis and layout, and its routed netlist is proved equal to the RTL unit by unit, in 173 s of proof time under heavy load (`make pnr-equiv`). The ports of every laid-out unit are timed at each corner from that corner's own clock tree. From a clean build, the layouts, the proofs and the reset run of `make gls` passed in one run of `make pnr` (457 s, 1,267 s and 522 s on a heavily loaded machine). The harness build of that run's `make gls` was stopped by the system for lack of memory, and the smoke test then passed on the same netlist (`make gls-harness`). The README of `tools/` names the tool that runs each step.
+Formal proofs of the transaction queues at four entries and two banks pass unbounded (`make formal`), both Murphi models of the ordering rules finish without error (`make model`), and the 30 mutants of `dv/mutants/table.tsv` are killed, proved equivalent or waived with a reason (`make mutants`). `make pnr` lays out the channel and the group-level units and checks every layout (results in `doc/channel.rst`), proves the routed netlists equal to the RTL (`make pnr-equiv`) and runs the synthesized group from X through reset and the smoke test in the four-state simulator (`make gls`, results in `doc/verification.rst`). The channel keeps its six units as modules through synthesis and layout, and its routed netlist is proved equal to the RTL unit by unit (`make pnr-equiv`). The ports of every laid-out unit are timed at each corner from that corner's own clock tree. `make pnr` passes from a clean build in 614 s at eight cores (layout 339 s, proofs 69 s, gate level 206 s). The README of `tools/` names the tool that runs each step.
 
 Known issues, missed targets and features not yet complete are listed in `doc/known_issues.rst`.
