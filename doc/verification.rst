@@ -748,7 +748,7 @@ The channel is too large for the second step as one proof, which ended with no a
      - twoway from reset
      - 1 s
 
-Every step ended in a proof, and the whole of ``make pnr-equiv`` for the four units took 69 s in a clean run of ``make pnr``. Under a load average of about 40 the same steps took up to three times as long, and ``make pnr-equiv`` 1,267 s, most of it outside eqcheck in the ten runs that write a reference from the RTL.
+Every step ended in a proof, and the whole of ``make pnr-equiv`` for the four units took 69 s in a clean run of ``make pnr``. Under a load average of about 40 the same steps took up to 86 s each (``lbn_datapath``), and ``make pnr-equiv`` 1,267 s, most of it outside eqcheck in the ten runs that write a reference from the RTL.
 
 A unit passes only when both steps end in a proof. A missing netlist, a refused input, a difference and a run that ends undecided or past ``EQUIV_BUDGET_S`` (3,600 s) all fail the target. ``lbn_apb_bridge`` has both clocks, so its proof does not look for glitches on clocks and resets, and the crossings rest on the synchronizers. Where the reference holds an unknown value (a constant ``'x``, or a read past the end of an array), any value of the netlist is taken there.
 
