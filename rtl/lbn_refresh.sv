@@ -39,7 +39,6 @@ module lbn_refresh
 );
 
   localparam int unsigned IntervalW = 13;
-  localparam int unsigned WideW = IntervalW + 3;
 
   typedef logic signed [REF_DEBT_W-1:0] debt_t;
   typedef logic [IntervalW-1:0] interval_t;
@@ -47,37 +46,50 @@ module lbn_refresh
   localparam debt_t DebtTop = debt_t'(2 ** (REF_DEBT_W - 1) - 1);
 
   // The rate and the base interval are registered at the input, so each cycle
-  // counts at the rate shown in the cycle before.
+  // counts at the rate shown in the cycle before. A rate change is kept as
+  // one select for each step up or down. A new interval clears every select,
+  // which starts the count from 0 and so ticks at once.
+  localparam int unsigned MaxStep = 3;
+
   temp_rate_e rate_q;
-  logic faster_q;
-  logic slower_q;
-  logic [1:0] shift_q;
   logic [11:0] base_interval;
   logic [11:0] base_q;
-  logic base_new_q;
+  logic base_new;
+  logic faster;
+  logic slower;
+  logic [1:0] rate_step;
+  logic steady_q;
+  logic [MaxStep:1] faster_by_q;
+  logic [MaxStep:1] slower_by_q;
 
   assign base_interval = grp_chn_cfg.ref_pb_en ? grp_chn_timing.t_refi_pb : grp_chn_timing.t_refi;
+  assign base_new = base_interval != base_q;
+  assign faster = dfi_temp_rate > rate_q;
+  assign slower = dfi_temp_rate < rate_q;
+  assign rate_step = faster ? 2'(dfi_temp_rate - rate_q) : 2'(rate_q - dfi_temp_rate);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rate_q     <= TEMP_RATE_1X;
-      faster_q   <= 1'b0;
-      slower_q   <= 1'b0;
-      shift_q    <= '0;
-      base_q     <= '0;
-      base_new_q <= 1'b0;
+      rate_q      <= TEMP_RATE_1X;
+      base_q      <= '0;
+      steady_q    <= 1'b1;
+      faster_by_q <= '0;
+      slower_by_q <= '0;
     end else begin
-      rate_q <= dfi_temp_rate;
-      faster_q <= dfi_temp_rate > rate_q;
-      slower_q <= dfi_temp_rate < rate_q;
-      shift_q <= (dfi_temp_rate > rate_q) ? 2'(dfi_temp_rate - rate_q) : 2'(rate_q - dfi_temp_rate);
-      base_q <= base_interval;
-      base_new_q <= base_interval != base_q;
+      rate_q   <= dfi_temp_rate;
+      base_q   <= base_interval;
+      steady_q <= !base_new && !faster && !slower;
+      for (int step = 1; step <= MaxStep; step++) begin
+        faster_by_q[step] <= !base_new && faster && rate_step == 2'(step);
+        slower_by_q[step] <= !base_new && slower && rate_step == 2'(step);
+      end
     end
   end
 
   // interval of the current rate, in DRAM clocks
   interval_t interval;
+  interval_t interval_less_one;
+  interval_t interval_less_two;
 
   always_comb begin
     case (rate_q)
@@ -88,49 +100,80 @@ module lbn_refresh
     endcase
   end
 
-  // rate and interval changes
-  logic      [WideW-1:0] scaled_up;
-  interval_t             scaled_down;
-  interval_t             left_q;
-  interval_t             start;
-  logic                  running;
-  logic                  tick;
-  bank_t                 tick_bank_q;
-
-  assign running = ini_ref_run && grp_chn_cfg.ref_en && !pwr_ref_freeze;
-  assign scaled_up = WideW'(left_q) << shift_q;
-  assign scaled_down = left_q >> shift_q;
+  assign interval_less_one = interval - interval_t'(1);
+  assign interval_less_two = interval - interval_t'(2);
 
   // The counter holds the DRAM clocks left to the next tick. A rate change
   // scales them by the ratio of the two intervals, rounded toward the tick,
   // and a rise takes three more off for the rounding of the intervals and the
   // cycle just counted at the old rate. A new timing set or refresh mode makes
   // a tick at once, because the time left cannot be scaled without a divide.
+  interval_t left_q;
+  interval_t [MaxStep:1] faster_origin;
+  interval_t [MaxStep:1] slower_origin;
+  interval_t origin;
+  logic rate_rise;
+  logic running;
+  logic tick;
+  bank_t tick_bank_q;
+
+  assign running = ini_ref_run && grp_chn_cfg.ref_en && !pwr_ref_freeze;
+
+  // On a rise the count starts at origin - 3, and the origin is held at 3 or
+  // more, so that no subtract lies between the counter and the tick compare.
+  for (genvar step = 1; step <= MaxStep; step++) begin : g_step
+    assign faster_origin[step] = (left_q[IntervalW-1:step+2] == '0) ? interval_t'(3)
+        : left_q >> step;
+    assign slower_origin[step] = (left_q[IntervalW-1:IntervalW-step] != '0) ? '1 : left_q << step;
+  end
+
   always_comb begin
-    start = left_q;
-    if (!ini_ref_run) begin
-      start = interval;
-    end else if (base_new_q) begin
-      start = '0;
-    end else if (faster_q) begin
-      start = (scaled_down > interval_t'(3)) ? scaled_down - interval_t'(3) : '0;
-    end else if (slower_q) begin
-      start = (scaled_up[WideW-1:IntervalW] != '0) ? '1 : interval_t'(scaled_up);
+    origin = steady_q ? left_q : '0;
+    for (int step = 1; step <= MaxStep; step++) begin
+      origin |= faster_by_q[step] ? faster_origin[step] : '0;
+      origin |= slower_by_q[step] ? slower_origin[step] : '0;
     end
   end
 
+  assign rate_rise = |faster_by_q;
+
+  // next count for a tick, a counted cycle and a stopped one
+  logic near;
+  logic [1:0] start_low;
+  interval_t reload;
+  interval_t counted;
+  interval_t held;
+
+  // A tick finds the count at 0, 1 or 2, so its reload is one of three values
+  // taken from the interval alone, which keeps an adder off the counter loop.
+  assign near = origin <= (rate_rise ? interval_t'(5) : interval_t'(2));
+  assign start_low = rate_rise ? 2'(origin[2:0] - 3'd3) : origin[1:0];
+
+  always_comb begin
+    case (start_low)
+      2'd0:    reload = interval_less_two;
+      2'd1:    reload = interval_less_one;
+      default: reload = interval;
+    endcase
+  end
+
+  assign counted = origin - (rate_rise ? interval_t'(5) : interval_t'(2));
+  assign held = rate_rise ? origin - interval_t'(3) : origin;
+
   // two DRAM clocks pass in every counted cycle
-  assign tick = running && start <= interval_t'(2);
+  assign tick = running && near;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       left_q <= '0;
+    end else if (!ini_ref_run) begin
+      left_q <= interval;
     end else if (tick) begin
-      left_q <= start + interval - interval_t'(2);
+      left_q <= reload;
     end else if (running) begin
-      left_q <= start - interval_t'(2);
+      left_q <= counted;
     end else begin
-      left_q <= start;
+      left_q <= held;
     end
   end
 
@@ -198,17 +241,29 @@ module lbn_refresh
     for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
       logic                 act_here;
       logic                 rfm_here;
-      logic [RFM_CNT_W-1:0] lower;
+      logic [  RFM_CNT_W:0] after_refresh;
+      logic [  RFM_CNT_W:0] after_rfm;
       logic [  RFM_CNT_W:0] difference;
       logic [RFM_CNT_W-1:0] remain;
       logic [RFM_CNT_W-1:0] count_next;
 
-      assign act_here = bke_ref_act && bke_ref_act_bank == bank_t'(bank);
-      assign rfm_here = bke_ref_rfm_done && bke_ref_rfm_bank == bank_t'(bank);
+      assign act_here      = bke_ref_act && bke_ref_act_bank == bank_t'(bank);
+      assign rfm_here      = bke_ref_rfm_done && bke_ref_rfm_bank == bank_t'(bank);
+
+      // Both decrements are formed before the reports arrive, and their
+      // borrows serve as the threshold compares.
+      assign after_refresh = {1'b0, act_count_q[bank]} - {1'b0, grp_chn_cfg.rfm_ref_decrement};
+      assign after_rfm     = {1'b0, act_count_q[bank]} - {1'b0, grp_chn_cfg.rfm_threshold};
+
       // a bank never gets a refresh and an RFMpb in one cycle
-      assign lower = refreshed[bank] ? grp_chn_cfg.rfm_ref_decrement
-          : rfm_here ? grp_chn_cfg.rfm_threshold : '0;
-      assign difference = {1'b0, act_count_q[bank]} - {1'b0, lower};
+      always_comb begin
+        difference = {1'b0, act_count_q[bank]};
+        if (refreshed[bank]) begin
+          difference = after_refresh;
+        end else if (rfm_here) begin
+          difference = after_rfm;
+        end
+      end
       assign remain = difference[RFM_CNT_W] ? '0 : difference[RFM_CNT_W-1:0];
 
       // the activation is added after the decrement, as the device may count it
@@ -228,9 +283,9 @@ module lbn_refresh
       end
 
       assign rfm_wanted[bank] = grp_chn_cfg.rfm_en && grp_chn_cfg.rfm_threshold != '0
-          && act_count_q[bank] >= grp_chn_cfg.rfm_threshold;
+          && !after_rfm[RFM_CNT_W];
       assign act_high[bank] = grp_chn_cfg.rfm_en && grp_chn_cfg.rfm_ref_decrement != '0
-          && act_count_q[bank] >= grp_chn_cfg.rfm_ref_decrement;
+          && !after_refresh[RFM_CNT_W];
     end
   end else begin : g_no_rfm
     logic unused_rfm;
