@@ -78,6 +78,8 @@ The four refresh and RFM requests leave ``lbn_refresh`` from flops, so that no s
 
 The extra cycle is taken from the margin of the deadline rule, and the rule itself is unchanged. A bank at ``ref_postpone_max`` is urgent one cycle later than its debt shows it, and from then it still has the rest of a full round (8 x tREFIpb_eff, 436 cycles at ``TEMP_RATE_4X`` with the default timing set) less that cycle before its next tick would pass the limit. The training-window limit of the specification keeps every bank below the postpone limit when a window ends, so it does not change either.
 
+The refresh interval counter has no adder in its loop. In each cycle it loads one of four values, each formed from flops alone: the interval before refresh counting starts, the reload at a tick, the count less two in a counted cycle, and the count itself while counting stops. ``ini_ref_run``, ``ref_en``, ``pwr_ref_freeze`` and the tick only select among them. A rate change is registered as one select for each step up or down, and the count after it comes from the counter through fixed shifts. On a rise the count is held at 3 or more, so that the three DRAM clocks of the rise come off in the same constant decrement as the two of the cycle. A tick finds the count at 0, 1 or 2, so the reload is the interval less 2, less 1 or unchanged, and all three are formed from the registered interval. Each activation counter likewise forms its count less ``rfm_ref_decrement`` and less ``rfm_threshold`` before the refresh and RFM reports arrive, and takes its two threshold compares from the borrows.
+
 Channel counters
 ~~~~~~~~~~~~~~~~
 
@@ -136,10 +138,10 @@ The channel must fit in 20,000 standard cells after synthesis with every feature
      - 5,080
      - 5,346
    * - refresh, RFM, power, init
-     - 250 flops (eight 5-bit debts, eight 8-bit activation counts, 13-bit interval counter, 25 request flops, idle and residency timers, fill address), eight saturating subtractors and 16 threshold compares (about 550), debt steps and compares (about 300), interval scaling (about 150), power and init state machines (about 450)
+     - 250 flops (eight 5-bit debts, eight 8-bit activation counts, 13-bit interval counter, 25 request flops, idle and residency timers, fill address), 16 subtractors whose borrows are the threshold compares (about 550), debt steps and compares (about 300), interval scaling (about 150), power and init state machines (about 450)
      - 1,400
      - 1,950
-     - 2,081
+     - 1,988
    * - datapath (codec, buffers' control, read return, scrubber, DFI data)
      - recounted without the DFI registers and the zero gating: eight encoders (about 740) and eight decoders with correction (about 2,760), write-buffer write-port mux (576), read-buffer write mux for the copies (576), mask and poison write registers (160), issued-read and completion FIFO control, window checks, announcements of arriving beats, drain and read-enable schedules and scrubber (about 1,400)
      - 5,300
