@@ -239,9 +239,9 @@ module lbn_chan_regs
     logic       [NumCounters-1:0]            pending_q;
     logic       [NumCounters-1:0][HighW-1:0] high_q;
     logic       [     IndexW-1:0]            service_q;
-    logic       [     IndexW-1:0]            read_index_q;
     logic                                    read_cycle_q;
-    logic       [     IndexW-1:0]            shared_index;
+    logic       [     IndexW-1:0]            service_next;
+    logic       [NumCounters-1:0]            shared_select_q;
     logic       [      HighW-1:0]            shared_sum;
     logic                                    serve;
     logic       [NumCounters-1:0]            high_load;
@@ -326,17 +326,27 @@ module lbn_chan_regs
     // the service pointer reaches its counter, at most 11 cycles later because a read takes
     // the incrementer for one cycle in five at most, and no low part wraps again within 16.
     // A read adds the pending carry of its counter, so every read is exact.
+    always_comb begin
+      service_next = service_q;
+      if (!read_cycle_q) begin
+        service_next = (service_q == IndexW'(NumCounters - 1)) ? '0 : service_q + 1'b1;
+      end
+    end
+
+    // The counter on the incrementer is decoded a cycle ahead, so that a flop drives the
+    // select of the upper bits and the read data.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        read_cycle_q <= 1'b0;
-        read_index_q <= '0;
-        service_q    <= '0;
-        pending_q    <= '0;
+        read_cycle_q    <= 1'b0;
+        service_q       <= '0;
+        shared_select_q <= NumCounters'(1);
+        pending_q       <= '0;
       end else begin
         read_cycle_q <= read_en;
-        if (read_en) read_index_q <= counter_index(word);
-        if (!read_cycle_q) begin
-          service_q <= (service_q == IndexW'(NumCounters - 1)) ? '0 : service_q + 1'b1;
+        service_q    <= service_next;
+        for (int index = 0; index < NumCounters; index++) begin
+          shared_select_q[index] <= (read_en ? counter_index(word) : service_next) ==
+              IndexW'(index);
         end
         for (int index = 0; index < NumCounters; index++) begin
           pending_q[index] <= !clear_q && (wrap[index]
@@ -345,16 +355,17 @@ module lbn_chan_regs
       end
     end
 
-    assign shared_index = read_cycle_q ? read_index_q : service_q;
-    // The index never passes the last counter. The guard keeps the select defined for synthesis and
-    // the equivalence proof.
-    logic             shared_valid;
     logic [HighW-1:0] shared_high;
     logic             shared_pending;
 
-    assign shared_valid = shared_index < IndexW'(NumCounters);
-    assign shared_high = shared_valid ? high_q[shared_index] : '0;
-    assign shared_pending = shared_valid && pending_q[shared_index];
+    always_comb begin
+      shared_high = '0;
+      for (int index = 0; index < NumCounters; index++) begin
+        shared_high |= shared_select_q[index] ? high_q[index] : '0;
+      end
+    end
+
+    assign shared_pending = |(shared_select_q & pending_q);
     assign serve = !read_cycle_q && service_q < IndexW'(NumCounters) && pending_q[service_q];
     assign shared_sum = shared_high + HighW'(read_cycle_q ? shared_pending : 1'b1);
 
