@@ -64,7 +64,7 @@ The bound checkers (``lbn_bank_engine_chk``, ``lbn_cmd_sched_chk``) assert bank-
 
 Maintenance
 -----------
-The testbench in ``dv/unit/refresh`` runs ``lbn_maint`` with a stand-in for the bank engine, the transaction queues, the ingress handshake, the datapath's busy and scrub signals and the PHY's initialization handshake. The stand-in keeps bank queues, open rows and the timing of PRE, ACT, REFpb, REFab, RFMpb and the maintenance commands in controller cycles, honors every request as the bank engine does and reports commands one cycle after it issues them. Traffic comes from per-bank load profiles with a chosen share of row hits. An independent model written from this specification keeps D(t) and each bank's ticks with exact integer phase across rate changes, the debt with its clamp, and both activation counts. In every cycle it checks the deadline rule, the controller's stronger rule, urgency at the limit, the idle and pull-in requests, the all-bank refresh for two urgent banks, the RFM requests and the device's activation limit. Port checks cover the initialization order, waits, MR values and fill, the acknowledges (only after idle with no debt owed, dropped after the request), the hold in windows and low-power states, the self-refresh residency, the REFab before any ACT after SRX, the state report and the scrub admission. The bound checkers ``lbn_refresh_chk``, ``lbn_power_chk`` and ``lbn_init_seq_chk`` run in the same simulation.
+The testbench in ``dv/unit/refresh`` runs ``lbn_maint`` with a stand-in for the bank engine, the transaction queues, the ingress handshake, the datapath's busy and scrub signals and the PHY's initialization handshake. The stand-in keeps bank queues, open rows and the timing of PRE, ACT, REFpb, REFab, RFMpb and the maintenance commands in controller cycles, honors every request as the bank engine does and reports commands one cycle after it issues them. Traffic comes from per-bank load profiles with a chosen share of row hits. An independent model written from this specification keeps D(t), the interval counter with its scaling on a rate change and its restart on a new interval, each bank's ticks, the debt with its clamp, and both activation counts. In every cycle it checks the deadline rule, the controller's stronger rule, urgency at the limit, the idle and pull-in requests, the all-bank refresh for two urgent banks, the RFM requests and the device's activation limit. Because the model places every tick in the cycle the specification gives, the debts are compared exactly, also after rate and interval changes. Port checks cover the initialization order, waits, MR values and fill, the acknowledges (only after idle with no debt owed, dropped after the request), the hold in windows and low-power states, the self-refresh residency, the REFab before any ACT after SRX, the state report and the scrub admission. The bound checkers ``lbn_refresh_chk``, ``lbn_power_chk`` and ``lbn_init_seq_chk`` run in the same simulation.
 
 .. list-table::
    :header-rows: 1

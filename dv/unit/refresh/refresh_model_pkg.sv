@@ -2,21 +2,6 @@ package refresh_model_pkg;
 
   localparam int Banks = 8;
 
-  function automatic longint gcd(input longint a, input longint b);
-    longint x = a;
-    longint y = b;
-    while (y != 0) begin
-      longint t = x % y;
-      x = y;
-      y = t;
-    end
-    return x;
-  endfunction
-
-  function automatic longint lcm(input longint a, input longint b);
-    return a / gcd(a, b) * b;
-  endfunction
-
   // interval at a temperature rate: 0 half, 1 1x, 2 2x, 3 4x
   function automatic longint scaled(input longint base, input int rate);
     case (rate)
@@ -37,17 +22,22 @@ package refresh_model_pkg;
     int     postpone;
     int     pullin;
 
-    // exact phase of the tick counter, in units of 1/phase_unit of an interval
-    longint phase_unit;
-    longint phase;
+    // tick counter: DRAM clocks left to the next tick, at the rate last counted
+    longint left;
+    int     counted_rate;
+    bit     restart;
+    bit     interval_pending;
+    longint next_refi_pb;
+    longint next_refi;
+    bit     next_pb_en;
     longint ticks_total;
 
     // device rule, refreshes due per bank
     real    device_due;
 
-    longint ticks       [Banks];
-    longint refs        [Banks];
-    int     debt        [Banks];
+    longint ticks            [Banks];
+    longint refs             [Banks];
+    int     debt             [Banks];
     int     worst_debt;
 
     function new();
@@ -58,14 +48,6 @@ package refresh_model_pkg;
       return pb_en ? refi_pb : refi;
     endfunction
 
-    function automatic longint unit_for(input longint base);
-      longint unit = 1;
-      for (int rate = 0; rate < 4; rate++) begin
-        if (scaled(base, rate) > 0) unit = lcm(unit, scaled(base, rate));
-      end
-      return unit;
-    endfunction
-
     function automatic void reset(input longint new_refi_pb, input longint new_refi,
                                   input bit new_pb_en, input int new_postpone,
                                   input int new_pullin);
@@ -74,8 +56,10 @@ package refresh_model_pkg;
       pb_en = new_pb_en;
       postpone = new_postpone;
       pullin = new_pullin;
-      phase_unit = unit_for(base_interval());
-      phase = 0;
+      left = scaled(base_interval(), 1);
+      counted_rate = 1;
+      restart = 1'b0;
+      interval_pending = 1'b0;
       ticks_total = 0;
       device_due = 0.0;
       worst_debt = 0;
@@ -86,17 +70,20 @@ package refresh_model_pkg;
       end
     endfunction
 
-    // a new interval keeps the elapsed fraction, rounded toward the next tick
+    // A new interval is taken at the end of the cycle it is set in, and the
+    // next cycle ticks and starts the interval afresh.
     function automatic void set_interval(input longint new_refi_pb, input longint new_refi,
                                          input bit new_pb_en);
-      longint old_unit = phase_unit;
-      refi_pb = new_refi_pb;
-      refi = new_refi;
-      pb_en = new_pb_en;
-      phase_unit = unit_for(base_interval());
-      if (old_unit != phase_unit) begin
-        phase = longint'($ceil(real'(phase) * real'(phase_unit) / real'(old_unit)));
-      end
+      next_refi_pb = new_refi_pb;
+      next_refi = new_refi;
+      next_pb_en = new_pb_en;
+      interval_pending = 1'b1;
+    endfunction
+
+    // before refresh counting starts the counter holds the interval
+    function automatic void wait_start(input int rate);
+      left = scaled(base_interval(), rate);
+      counted_rate = rate;
     endfunction
 
     // One controller cycle: the refreshes reported in it and whether the
@@ -105,21 +92,36 @@ package refresh_model_pkg;
     function automatic void cycle(input int rate, input int device_rate, input bit running,
                                   input bit [Banks-1:0] refreshed);
       bit [Banks-1:0] due = '0;
-      if (running) begin
-        longint interval = scaled(base_interval(), rate);
-        longint device_interval = scaled(base_interval(), device_rate);
-        longint period = pb_en ? 8 * device_interval : device_interval;
-        if (interval > 0) begin
-          phase += 2 * (phase_unit / interval);
-          if (phase >= phase_unit) begin
-            phase -= phase_unit;
-            if (pb_en) due[int'(ticks_total%longint'(Banks))] = 1'b1;
-            else due = '1;
-            ticks_total++;
-          end
-        end
-        if (period > 0) device_due += 2.0 / real'(period);
+      longint interval = scaled(base_interval(), rate);
+      longint device_interval = scaled(base_interval(), device_rate);
+      longint period = pb_en ? 8 * device_interval : device_interval;
+      longint start = left;
+
+      // a rate change scales the time left, rounded toward the tick, and a rise
+      // takes three more clocks off
+      if (restart) begin
+        start = 0;
+      end else if (rate > counted_rate) begin
+        start = (left >> (rate - counted_rate)) - 3;
+        if (start < 0) start = 0;
+      end else if (rate < counted_rate) begin
+        start = left << (counted_rate - rate);
       end
+      restart = 1'b0;
+      counted_rate = rate;
+
+      if (running && start <= 2) begin
+        left = start + interval - 2;
+        if (pb_en) due[int'(ticks_total%longint'(Banks))] = 1'b1;
+        else due = '1;
+        ticks_total++;
+      end else if (running) begin
+        left = start - 2;
+      end else begin
+        left = start;
+      end
+      if (running && period > 0) device_due += 2.0 / real'(period);
+
       for (int bank = 0; bank < Banks; bank++) begin
         if (due[bank]) ticks[bank]++;
         if (refreshed[bank]) refs[bank]++;
@@ -129,6 +131,14 @@ package refresh_model_pkg;
           if (debt[bank] > -pullin) debt[bank]--;
         end
         if (debt[bank] > worst_debt) worst_debt = debt[bank];
+      end
+
+      if (interval_pending) begin
+        restart = (next_pb_en ? next_refi_pb : next_refi) != base_interval();
+        refi_pb = next_refi_pb;
+        refi = next_refi;
+        pb_en = next_pb_en;
+        interval_pending = 1'b0;
       end
     endfunction
 

@@ -583,16 +583,13 @@ module tb;
   rfm_model act_model;
   bit model_on;
   bit model_start;
-  bit exact_ok;
   bit sr_frozen;
   int rate_now;
   int rate_last;
   int prev_debt[NUM_BANKS];
-  longint prev_true_debt[NUM_BANKS];
   int prev_rfm_count[NUM_BANKS];
   // the requests are registered, so they follow the state and inputs of the cycle before
   int req_debt[NUM_BANKS];
-  longint req_true_debt[NUM_BANKS];
   int req_rfm_count[NUM_BANKS];
   bit req_model_on;
   ctrl_cfg_t req_cfg;
@@ -767,40 +764,33 @@ module tb;
     bit chan_idle = !txq_stop && txq_empty && !ing_busy && !up_req_valid && !dp_busy;
     bit checked = req_model_on;
     for (int bank = 0; bank < NUM_BANKS && checked; bank++) begin
-      // Without exact tick alignment the dut's debt is compared with the
-      // model's debt before the pull-in limit, which it never falls below.
-      longint debt_seen = exact_ok ? longint'(req_debt[bank]) : req_true_debt[bank];
-      bit at_limit = req_cfg.ref_en && pb && debt_seen >= longint'(req_cfg.ref_postpone_max);
+      bit at_limit = req_cfg.ref_en && pb && req_debt[bank] >= int'(req_cfg.ref_postpone_max);
       bit rfm_near = RfmBuilt && req_cfg.rfm_en && req_cfg.rfm_ref_decrement != 0
           && req_rfm_count[bank] >= int'(req_cfg.rfm_ref_decrement);
-      bit expect_urgent = at_limit || (req_cfg.ref_en && pb && rfm_near && debt_seen > -longint'(req_cfg.ref_pullin_max));
+      bit expect_urgent = at_limit || (req_cfg.ref_en && pb && rfm_near && req_debt[bank] > -int'(req_cfg.ref_pullin_max));
       bit bank_free = req_bank_free[bank];
       bit pull_ok = req_pull_ok[bank];
       if (at_limit) urgent_model++;
       if (expect_urgent && !ref_urgent[bank]) begin
-        fail($sformatf("bank %0d not urgent at debt %0d", bank, debt_seen));
+        fail($sformatf("bank %0d not urgent at debt %0d", bank, req_debt[bank]));
       end
       if (ref_urgent[bank]) begin
         stat_urgent_cycles++;
         seen_urgent[bank] = 1'b1;
       end
-      if (exact_ok) begin
-        if (ref_urgent[bank] && !expect_urgent)
-          fail($sformatf("bank %0d urgent at debt %0d", bank, req_debt[bank]));
-        if (req_cfg.ref_en && pb && req_debt[bank] > 0 && bank_free && !ref_req[bank]) begin
-          fail($sformatf("idle bank %0d owes %0d refreshes without a request", bank, req_debt[bank]
-               ));
-        end
-        if (req_cfg.ref_en && pb && pull_ok && req_debt[bank] > -int'(req_cfg.ref_pullin_max) && !ref_req[bank]) begin
-          fail($sformatf("idle channel does not pull in bank %0d at debt %0d", bank, req_debt[bank]
-               ));
-        end
-        if (ref_req[bank] && req_debt[bank] <= 0 && !pull_ok) begin
-          fail($sformatf("bank %0d asked to refresh at debt %0d", bank, req_debt[bank]));
-        end
-        if (ref_req[bank] && req_debt[bank] <= -int'(req_cfg.ref_pullin_max))
-          fail("pull-in past the limit");
+      if (ref_urgent[bank] && !expect_urgent)
+        fail($sformatf("bank %0d urgent at debt %0d", bank, req_debt[bank]));
+      if (req_cfg.ref_en && pb && req_debt[bank] > 0 && bank_free && !ref_req[bank]) begin
+        fail($sformatf("idle bank %0d owes %0d refreshes without a request", bank, req_debt[bank]));
       end
+      if (req_cfg.ref_en && pb && pull_ok && req_debt[bank] > -int'(req_cfg.ref_pullin_max) && !ref_req[bank]) begin
+        fail($sformatf("idle channel does not pull in bank %0d at debt %0d", bank, req_debt[bank]));
+      end
+      if (ref_req[bank] && req_debt[bank] <= 0 && !pull_ok) begin
+        fail($sformatf("bank %0d asked to refresh at debt %0d", bank, req_debt[bank]));
+      end
+      if (ref_req[bank] && req_debt[bank] <= -int'(req_cfg.ref_pullin_max))
+        fail("pull-in past the limit");
       if (RfmBuilt) begin
         bit expect_rfm = req_cfg.rfm_en && req_cfg.rfm_threshold != 0 && req_rfm_count[bank] >= int'(req_cfg.rfm_threshold);
         if (rfm_req[bank] != expect_rfm) begin
@@ -818,7 +808,6 @@ module tb;
     req_cfg = cfg;
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       req_debt[bank] = prev_debt[bank];
-      req_true_debt[bank] = prev_true_debt[bank];
       req_rfm_count[bank] = prev_rfm_count[bank];
       req_bank_free[bank] = bank_qempty[bank] && !pend_hit[bank] && !pend_miss[bank];
       req_pull_ok[bank] = chan_idle && req_bank_free[bank] && !bank_open[bank];
@@ -867,10 +856,10 @@ module tb;
         checked_deadlines++;
         if (ref_model.debt[bank] <= -int'(cfg.ref_pullin_max)) seen_pullin[bank] = 1'b1;
         prev_debt[bank] = ref_model.debt[bank];
-        prev_true_debt[bank] = ref_model.ticks[bank] - ref_model.refs[bank];
         prev_rfm_count[bank] = act_model.count[bank];
       end
     end
+    if (!model_on) ref_model.wait_start(rate_last);
     if (model_start) begin
       model_on = 1'b1;
       model_start = 1'b0;
@@ -916,8 +905,7 @@ module tb;
     check_mode_outputs();
     check_refresh_outputs();
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      if (cfg.ref_en && (exact_ok ? prev_debt[bank] > 0 : prev_true_debt[bank] > 0))
-        pay_clear_now = 1'b0;
+      if (cfg.ref_en && prev_debt[bank] > 0) pay_clear_now = 1'b0;
     end
     txq_pick = txq_choice();
     answer();
@@ -963,10 +951,8 @@ module tb;
       busy_until[bank] = 0;
       idle_timer[bank] = 0;
       prev_debt[bank] = 0;
-      prev_true_debt[bank] = 0;
       prev_rfm_count[bank] = 0;
       req_debt[bank] = 0;
-      req_true_debt[bank] = 0;
       req_rfm_count[bank] = 0;
       req_bank_free[bank] = 1'b0;
       req_pull_ok[bank] = 1'b0;
@@ -1025,13 +1011,11 @@ module tb;
   endfunction
 
   function automatic void set_rate(input int rate);
-    if (rate != rate_now && model_on) exact_ok = 1'b0;
     rate_now  = rate;
     temp_rate = temp_rate_e'(rate);
   endfunction
 
   function automatic void set_refi(input int refi_pb, input int refi, input bit pb_en);
-    if (model_on) exact_ok = 1'b0;
     timing.t_refi_pb = 12'(refi_pb);
     timing.t_refi = 12'(refi);
     cfg.ref_pb_en = pb_en;
@@ -1053,7 +1037,6 @@ module tb;
     model_on = 1'b0;
     req_model_on = 1'b0;
     model_start = 1'b0;
-    exact_ok = 1'b1;
     sr_frozen = 1'b0;
     ref_model.reset(longint'(timing.t_refi_pb), longint'(timing.t_refi), cfg.ref_pb_en,
                     int'(cfg.ref_postpone_max), int'(cfg.ref_pullin_max));
