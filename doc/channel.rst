@@ -148,15 +148,15 @@ The channel must fit in 20,000 standard cells after synthesis with every feature
      - 6,210
      - 7,317
    * - channel registers and counters
-     - 430 flops (upper 28 bits of nine counters behind clock gates, their 4-bit and 10-bit lower parts, carry and service state, ECC and protocol logs, interrupt status, read word), one shared 28-bit incrementer with its 9-way multiplexer (about 180), lower-part adders and clears (about 110), read multiplexer of 18 words (about 250), logs and interrupts (about 100)
+     - 430 flops (upper 28 bits of nine counters behind clock gates, their 4-bit and 10-bit lower parts, carry and service state, the one-hot select of the shared counter, ECC and protocol logs, interrupt status, read word), one shared 28-bit incrementer with its 9-way multiplexer (about 180), lower-part adders and clears (about 110), read multiplexer of 18 words (about 250), logs and interrupts (about 100)
      - 1,200
      - 1,490
-     - 1,386
+     - 1,356
    * - channel total
      -
      - 20,000
      - 25,310
-     - 29,634
+     - 29,622
 
 The maintenance and register rows are recounted at two cells per flop. Both units stay over their lines of 1,400 and 1,200 cells. The registers hold 294 counter flops (588 cells) at the widths that the specification needs, and the activation and debt counters of the eight banks alone take about 1,000 cells.
 
@@ -310,7 +310,35 @@ The queues alone were synthesized for ASAP7 at the slow corner and 450 MHz (``ma
      - 1
      - +113.4 ps
 
-The channel alone (``make synth TOP=lbn_channel``, 29,634 cells) meets the clock with 11.3 ps to spare, on a register read port. Synthesized whole (``make synth TOP=lbn_group``, 238,425 cells), the group misses by 201.8 ps. Its worst paths are the queue scan, from the registered grant bank through the per-bank summaries and the admission masks to the ready vector of the write entries, the push decision, which still reaches the insert of the next request through the lookup and the ingress decision, and the interval adder of the refresh unit (149.1 ps short in an earlier run of the same design). The guard compare and the bank engine's same-cycle ACT are no longer among its worst paths. The synthesis tool's own layout estimate, which counts the buffer trees that placement builds, calls the clock met with 19 ps to spare, but the reported path slack is the figure of record until the layout is run. The group result varies by over 100 ps between runs of RTL that differs only in structure, so a single run does not rank small changes.
+The channel alone (``make synth TOP=lbn_channel``, 29,622 cells) misses the clock by 51.8 ps, in the queue scan. The five builds are listed in the table below. Every one of them misses on paths in the transaction queues or the bank scheduler, while the synthesis tool's own layout estimate calls each of them met by 2 to 16 ps. The tool spends any time to spare on area until its estimate is nearly met, and the reported worst path then lies in whichever unit that trade left shortest, so a change in one unit moves the channel's worst path into another. Synthesized whole (``make synth TOP=lbn_group``, 238,425 cells), the group misses by 201.8 ps. Its worst paths are the queue scan, from the registered grant bank through the per-bank summaries and the admission masks to the ready vector of the write entries, the push decision, which still reaches the insert of the next request through the lookup and the ingress decision, and the interval adder of the refresh unit (149.1 ps short in an earlier run of the same design). The guard compare and the bank engine's same-cycle ACT are no longer among its worst paths. The synthesis tool's own layout estimate, which counts the buffer trees that placement builds, calls the clock met with 19 ps to spare, but the reported path slack is the figure of record until the layout is run. The group result varies by over 100 ps between runs of RTL that differs only in structure, so a single run does not rank small changes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build (``BUILD_NAME``)
+     - cells
+     - worst setup slack
+     - worst path
+   * - ``default``
+     - 29,622
+     - -51.8 ps
+     - queue scan, read entry to ``grant_bank_onehot_q``
+   * - ``no_ecc``
+     - 25,010
+     - -102.9 ps
+     - bank timer through the pick to the timer's own load (``u_timing``)
+   * - ``no_guard``
+     - 29,620
+     - -34.4 ps
+     - ``grant_write_onehot_q`` to the ready vector of the write entries
+   * - ``no_rfm``
+     - 29,188
+     - -76.4 ps
+     - bank-queue head to the age order of the scheduler (``older_q``)
+   * - ``no_counters``
+     - 28,371
+     - -6.8 ps
+     - queue scan, write entry to ``grant_bank_onehot_q``
 
 The queues miss their line of 5,000 cells by about 6,000. The flops that the entries must keep come to 1,632 (about 3,300 cells at two cells a flop), and with the tail rows, counters and grant registers the queues hold about 1,900 flops. The rest is the logic that each of the 64 entries needs every cycle: the lookup compares, the bank-indexed eligibility, broadcast and tail-clear selects, the per-bank summaries and the dependency clear. The write line addresses and read signatures with their compares (about 2,500 cells) were counted with the ingress in the budget, but the port interface between the units keeps them in the queues, and the ingress line of 2,900 would not hold them beside its own 2,380 cells either. The front end (queues and ingress) therefore comes to about 13,500 cells against 7,900.
 

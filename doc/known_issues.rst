@@ -14,13 +14,17 @@ Missed targets
      - make target
      - reason
    * - at most 20,000 cells per channel with every feature built in, macros excluded
-     - 29,634 cells
+     - 29,622 cells
      - ``make synth TOP=lbn_channel``
-     - Every unit but the ingress is over its budget line when synthesized alone: transaction queues 11,258 against 5,000, datapath 7,317 against 5,300, bank engine 5,346 against 4,000, maintenance 1,988 against 1,400, channel registers 1,386 against 1,200. The queues' entry flops alone need about 3,300 cells. The read buffer's two rows of 64x64 macros, which the layout needs, add a 512-bit row multiplexer to the datapath. Two area passes were made on each unit, and the savings not taken are listed in ``channel.rst``.
+     - Every unit but the ingress is over its budget line when synthesized alone: transaction queues 11,258 against 5,000, datapath 7,317 against 5,300, bank engine 5,346 against 4,000, maintenance 1,988 against 1,400, channel registers 1,356 against 1,200. The queues' entry flops alone need about 3,300 cells. The read buffer's two rows of 64x64 macros, which the layout needs, add a 512-bit row multiplexer to the datapath. Two area passes were made on each unit, and the savings not taken are listed in ``channel.rst``.
+   * - 450 MHz on ASAP7 at the slow corner, for one channel
+     - worst setup slack -51.8 ps (29,622 cells), and -6.8 ps to -102.9 ps in the other four builds
+     - ``make synth TOP=lbn_channel``, ``BUILD_NAME`` for the other builds
+     - Every build misses on paths in the transaction queues or the bank scheduler (table in ``channel.rst``), while the synthesis tool's layout estimate calls each build met by 2 to 16 ps. The tool spends time to spare on area until its own estimate is nearly met, so the reported worst path moves between units from one version of the RTL to the next. The refresh unit and the register read port are no longer among the failing paths.
    * - 450 MHz on ASAP7 at the slow corner, for the group
      - worst setup slack -201.8 ps (238,425 cells)
      - ``make synth TOP=lbn_group``
-     - The channel alone meets the clock with 11.3 ps to spare (``make synth TOP=lbn_channel``), and so do the queues alone in both guard builds. In the group the worst paths run from the queues' registered grant bank (``grant_bank_onehot_q``) through the per-bank summaries to the registered ready vector of the write entries, from the push decision through the lookup to the ingress decision, and through the refresh unit's interval adder. No port lies on these paths. The group figure moves by over 100 ps between versions of the RTL that differ only in structure (-117.6 ps to -344.6 ps in this round of changes), and the synthesis tool's layout estimate calls the clock met. Two attempts were made on these paths. Storing each queue entry's bank one-hot and taking the lookup off the same-cycle push are the next steps.
+     - The queues alone meet the clock in both guard builds. In the group the worst paths run from the queues' registered grant bank (``grant_bank_onehot_q``) through the per-bank summaries to the registered ready vector of the write entries, from the push decision through the lookup to the ingress decision, and through the refresh unit's interval adder. No port lies on these paths. The group figure moves by over 100 ps between versions of the RTL that differ only in structure (-117.6 ps to -344.6 ps in this round of changes), and the synthesis tool's layout estimate calls the clock met. Two attempts were made on these paths. Storing each queue entry's bank one-hot and taking the lookup off the same-cycle push are the next steps.
 
 Failing tests
 -------------
