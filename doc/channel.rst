@@ -310,7 +310,7 @@ The queues alone were synthesized for ASAP7 at the slow corner and 450 MHz (``ma
      - 1
      - +113.4 ps
 
-The channel alone (``make synth TOP=lbn_channel``, 29,622 cells) misses the clock by 51.8 ps, in the queue scan. The five builds are listed in the table below. Every one of them misses on paths in the transaction queues or the bank scheduler, while the synthesis tool's own layout estimate calls each of them met by 2 to 16 ps. The tool spends any time to spare on area until its estimate is nearly met, and the reported worst path then lies in whichever unit that trade left shortest, so a change in one unit moves the channel's worst path into another. Synthesized whole (``make synth TOP=lbn_group``, 238,425 cells), the group misses by 201.8 ps. Its worst paths are the queue scan, from the registered grant bank through the per-bank summaries and the admission masks to the ready vector of the write entries, the push decision, which still reaches the insert of the next request through the lookup and the ingress decision, and the interval adder of the refresh unit (149.1 ps short in an earlier run of the same design). The guard compare and the bank engine's same-cycle ACT are no longer among its worst paths. The synthesis tool's own layout estimate, which counts the buffer trees that placement builds, calls the clock met with 19 ps to spare, but the reported path slack is the figure of record until the layout is run. The group result varies by over 100 ps between runs of RTL that differs only in structure, so a single run does not rank small changes.
+The channel alone (``make synth TOP=lbn_channel``, 29,622 cells) misses the clock by 51.8 ps, in the queue scan. The five builds are listed in the table below. Every one of them misses on paths in the transaction queues or the bank scheduler, while the synthesis tool's own layout estimate calls each of them met by 2 to 16 ps. The tool spends any time to spare on area until its estimate is nearly met, and the reported worst path then lies in whichever unit that trade left shortest, so a change in one unit moves the channel's worst path into another. Synthesized whole (``make synth TOP=lbn_group``, 235,486 cells), the group misses by 182.4 ps. Its worst paths are the queue scan, from the registered grant bank through the per-bank summaries and the admission masks to the ready vector of the write entries, the push decision, which still reaches the insert of the next request through the lookup and the ingress decision, and the bank engine's read start, from the bank-queue head. No path of the refresh unit is among the five worst that synthesis reports. The guard compare and the bank engine's same-cycle ACT are no longer among its worst paths. The synthesis tool's own layout estimate, which counts the buffer trees that placement builds, calls the clock met with 18 ps to spare, but the reported path slack is the figure of record until the layout is run. The group result varies by over 100 ps between runs of RTL that differs only in structure, so a single run does not rank small changes.
 
 .. list-table::
    :header-rows: 1

@@ -22,9 +22,9 @@ Missed targets
      - ``make synth TOP=lbn_channel``, ``BUILD_NAME`` for the other builds
      - Every build misses on paths in the transaction queues or the bank scheduler (table in ``channel.rst``), while the synthesis tool's layout estimate calls each build met by 2 to 16 ps. The tool spends time to spare on area until its own estimate is nearly met, so the reported worst path moves between units from one version of the RTL to the next. The refresh unit and the register read port are no longer among the failing paths.
    * - 450 MHz on ASAP7 at the slow corner, for the group
-     - worst setup slack -201.8 ps (238,425 cells)
+     - worst setup slack -182.4 ps (235,486 cells)
      - ``make synth TOP=lbn_group``
-     - The queues alone meet the clock in both guard builds. In the group the worst paths run from the queues' registered grant bank (``grant_bank_onehot_q``) through the per-bank summaries to the registered ready vector of the write entries, from the push decision through the lookup to the ingress decision, and through the refresh unit's interval adder. No port lies on these paths. The group figure moves by over 100 ps between versions of the RTL that differ only in structure (-117.6 ps to -344.6 ps in this round of changes), and the synthesis tool's layout estimate calls the clock met. Two attempts were made on these paths. Storing each queue entry's bank one-hot and taking the lookup off the same-cycle push are the next steps.
+     - The queues alone meet the clock in both guard builds. In the group the worst paths run from the queues' registered grant bank (``grant_bank_onehot_q``) through the per-bank summaries to the registered ready vector of the write entries, from the push decision through the lookup to the ingress decision, and from the bank-queue head to the bank engine's read start (``bke_dp_rd_start``). No port lies on these paths. The group figure moves by over 100 ps between versions of the RTL that differ only in structure (-117.6 ps to -344.6 ps in this round of changes), and the synthesis tool's layout estimate calls the clock met. Two attempts were made on these paths. Storing each queue entry's bank one-hot and taking the lookup off the same-cycle push are the next steps.
 
 Failing tests
 -------------

@@ -73,7 +73,7 @@ Measured in this tree with refresh on at the default rate and the default timing
 | unloaded closed-bank read, first data beat after tRCD + RL | at most 10 cycles | 10 cycles (25 from the request) | `top_perf_latency` |
 | cells per channel, every feature built in, macros excluded | at most 20,000 | 29,622 (missed) | `make synth TOP=lbn_channel` |
 | controller clock on ASAP7, slow corner, one channel | 450 MHz | worst setup slack -51.8 ps (missed) | `make synth TOP=lbn_channel` |
-| controller clock on ASAP7, slow corner, whole group | 450 MHz | worst setup slack -201.8 ps (missed) | `make synth TOP=lbn_group` |
+| controller clock on ASAP7, slow corner, whole group | 450 MHz | worst setup slack -182.4 ps (missed) | `make synth TOP=lbn_group` |
 | line and branch coverage of the RTL over the test runs | at least 90% each | lines 97.6%, branches 99.9% | `make coverage` |
 | layout on ASAP7 at the slow and fast corners, channel and group-level units | every net routed, no router violation, no negative setup or hold slack | met by every unit, the channel with setup slack +348.6 ps at WC, hold slack +18.0 ps at BC and 829 hold buffers | `make pnr-layout` |
 
