@@ -78,6 +78,8 @@ The four refresh and RFM requests leave ``lbn_refresh`` from flops, so that no s
 
 The extra cycle is taken from the margin of the deadline rule, and the rule itself is unchanged. A bank at ``ref_postpone_max`` is urgent one cycle later than its debt shows it, and from then it still has the rest of a full round (8 x tREFIpb_eff, 436 cycles at ``TEMP_RATE_4X`` with the default timing set) less that cycle before its next tick would pass the limit. The training-window limit of the specification keeps every bank below the postpone limit when a window ends, so it does not change either.
 
+The refresh interval counter has no adder in its loop. In each cycle it loads one of four values, each formed from flops alone: the interval before refresh counting starts, the reload at a tick, the count less two in a counted cycle, and the count itself while counting stops. ``ini_ref_run``, ``ref_en``, ``pwr_ref_freeze`` and the tick only select among them. A rate change is registered as one select for each step up or down, and the count after it comes from the counter through fixed shifts. On a rise the count is held at 3 or more, so that the three DRAM clocks of the rise come off in the same constant decrement as the two of the cycle. A tick finds the count at 0, 1 or 2, so the reload is the interval less 2, less 1 or unchanged, and all three are formed from the registered interval. Each activation counter likewise forms its count less ``rfm_ref_decrement`` and less ``rfm_threshold`` before the refresh and RFM reports arrive, and takes its two threshold compares from the borrows.
+
 Channel counters
 ~~~~~~~~~~~~~~~~
 
@@ -136,25 +138,25 @@ The channel must fit in 20,000 standard cells after synthesis with every feature
      - 5,080
      - 5,346
    * - refresh, RFM, power, init
-     - 250 flops (eight 5-bit debts, eight 8-bit activation counts, 13-bit interval counter, 25 request flops, idle and residency timers, fill address), eight saturating subtractors and 16 threshold compares (about 550), debt steps and compares (about 300), interval scaling (about 150), power and init state machines (about 450)
+     - 250 flops (eight 5-bit debts, eight 8-bit activation counts, 13-bit interval counter, 25 request flops, idle and residency timers, fill address), 16 subtractors whose borrows are the threshold compares (about 550), debt steps and compares (about 300), interval scaling (about 150), power and init state machines (about 450)
      - 1,400
      - 1,950
-     - 2,081
+     - 1,988
    * - datapath (codec, buffers' control, read return, scrubber, DFI data)
      - recounted without the DFI registers and the zero gating: eight encoders (about 740) and eight decoders with correction (about 2,760), write-buffer write-port mux (576), read-buffer write mux for the copies (576), mask and poison write registers (160), issued-read and completion FIFO control, window checks, announcements of arriving beats, drain and read-enable schedules and scrubber (about 1,400)
      - 5,300
      - 6,210
      - 7,317
    * - channel registers and counters
-     - 430 flops (upper 28 bits of nine counters behind clock gates, their 4-bit and 10-bit lower parts, carry and service state, ECC and protocol logs, interrupt status, read word), one shared 28-bit incrementer with its 9-way multiplexer (about 180), lower-part adders and clears (about 110), read multiplexer of 18 words (about 250), logs and interrupts (about 100)
+     - 430 flops (upper 28 bits of nine counters behind clock gates, their 4-bit and 10-bit lower parts, carry and service state, the one-hot select of the shared counter, ECC and protocol logs, interrupt status, read word), one shared 28-bit incrementer with its 9-way multiplexer (about 180), lower-part adders and clears (about 110), read multiplexer of 18 words (about 250), logs and interrupts (about 100)
      - 1,200
      - 1,490
-     - 1,386
+     - 1,356
    * - channel total
      -
      - 20,000
      - 25,310
-     - 29,115
+     - 29,622
 
 The maintenance and register rows are recounted at two cells per flop. Both units stay over their lines of 1,400 and 1,200 cells. The registers hold 294 counter flops (588 cells) at the widths that the specification needs, and the activation and debt counters of the eight banks alone take about 1,000 cells.
 
@@ -376,7 +378,35 @@ The queues alone were synthesized for ASAP7 at the slow corner and 450 MHz (``ma
      - 1
      - +94.7 ps
 
-The channel alone (``make synth TOP=lbn_channel``, 29,115 cells) misses the clock by 29.5 ps, on the queue scan from the bank field of a write entry to the registered grant bank, which the queues alone meet with 80.2 ps to spare. Synthesized whole (``make synth TOP=lbn_group``, 238,617 cells), the group misses by 260.2 ps. Its worst paths are the interval adder of the refresh unit and the slot-memory read of the push into the rest counters of the timing unit (-223.4 ps). The lookup compares only registered entries, so the push decision no longer reaches the lookup or the ingress decision, and the paths from the queues into the ingress keep 176.6 ps in the group. Next comes the path from the lookup address register through the decision and the insert to the ready vector of the write entries (-218.7 ps), whose address fan-out to the 64 entries alone takes about 490 ps. The guard compare and the bank engine's same-cycle ACT are no longer among the worst paths. The synthesis tool's own layout estimate, which counts the buffer trees that placement builds, calls the clock met with 0 ps to spare, but the reported path slack is the figure of record until the layout is run. The group result varies by over 100 ps between runs of RTL that differs only in structure, so a single run does not rank small changes.
+The channel alone (``make synth TOP=lbn_channel``, 29,622 cells) misses the clock by 51.8 ps, in the queue scan. The five builds are listed in the table below. Every one of them misses on paths in the transaction queues or the bank scheduler, while the synthesis tool's own layout estimate calls each of them met by 2 to 16 ps. The tool spends any time to spare on area until its estimate is nearly met, and the reported worst path then lies in whichever unit that trade left shortest, so a change in one unit moves the channel's worst path into another. Synthesized whole (``make synth TOP=lbn_group``, 235,486 cells), the group misses by 182.4 ps. Its worst paths are the queue scan, from the registered grant bank through the per-bank summaries and the admission masks to the ready vector of the write entries, the push decision, which still reaches the insert of the next request through the lookup and the ingress decision, and the bank engine's read start, from the bank-queue head. No path of the refresh unit is among the five worst that synthesis reports. The guard compare and the bank engine's same-cycle ACT are no longer among its worst paths. The synthesis tool's own layout estimate, which counts the buffer trees that placement builds, calls the clock met with 18 ps to spare, but the reported path slack is the figure of record until the layout is run. The group result varies by over 100 ps between runs of RTL that differs only in structure, so a single run does not rank small changes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build (``BUILD_NAME``)
+     - cells
+     - worst setup slack
+     - worst path
+   * - ``default``
+     - 29,622
+     - -51.8 ps
+     - queue scan, read entry to ``grant_bank_onehot_q``
+   * - ``no_ecc``
+     - 25,010
+     - -102.9 ps
+     - bank timer through the pick to the timer's own load (``u_timing``)
+   * - ``no_guard``
+     - 29,620
+     - -34.4 ps
+     - ``grant_write_onehot_q`` to the ready vector of the write entries
+   * - ``no_rfm``
+     - 29,188
+     - -76.4 ps
+     - bank-queue head to the age order of the scheduler (``older_q``)
+   * - ``no_counters``
+     - 28,371
+     - -6.8 ps
+     - queue scan, write entry to ``grant_bank_onehot_q``
 
 The queues miss their line of 5,000 cells by about 6,000. The flops that the entries must keep come to 1,632 (about 3,300 cells at two cells a flop), and with the tail rows, counters and grant registers the queues hold about 1,900 flops. The rest is the logic that each of the 64 entries needs every cycle: the lookup compares, the bank-indexed eligibility, broadcast and tail-clear selects, the per-bank summaries and the dependency clear. The write line addresses and read signatures with their compares (about 2,500 cells) were counted with the ingress in the budget, but the port interface between the units keeps them in the queues, and the ingress line of 2,900 would not hold them beside its own 2,380 cells either. The front end (queues and ingress) therefore comes to about 13,500 cells against 7,900.
 
