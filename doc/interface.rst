@@ -1187,17 +1187,23 @@ Eligibility and admission
 
 An entry is waiting when it is valid, not fill-pending and has no dependency. It is ready when it is waiting and its queue's epoch does not exclude it (see below). A ready entry is eligible when its bank accepts and the admission rule admits it.
 
-Bank b accepts when ``bke_txq_bank_full[b]`` and ``bke_txq_bank_block[b]`` are low and the grant registered in the previous cycle was not for bank b. Nothing is granted while ``mnt_txq_stop`` is high, and the scan pointers then stay where they are.
+Admission reads the bank engine's flags as they stood in the previous cycle, so none of them reaches the scan in the cycle it changes. Bank b accepts when all of these hold:
 
-Without the guard (``GUARD_EN`` = 0), every entry of an accepting bank is admitted. With the guard, the rules below depend on the queue being served, which is the write queue on a write turn and the read queue otherwise (see drain mode). They read the predicted hit bits and leave out the entry granted in the previous cycle.
+* ``bke_txq_bank_full[b]`` and ``bke_txq_bank_block[b]`` were low in the previous cycle.
+* No push to bank b in the previous cycle found ``bke_txq_bank_empty[b]`` low. Such a push may have filled the bank queue, so the bank is left out for one cycle.
+* The grant registered in the previous cycle was not for bank b.
+
+A grant therefore never meets a full bank queue, and a block stops grants one cycle after the flag rises. Nothing is granted while ``mnt_txq_stop`` is high, and the scan pointers then stay where they are.
+
+Without the guard (``GUARD_EN`` = 0), every entry of an accepting bank is admitted. With the guard, the rules below depend on the queue being served, which is the write queue on a write turn and the read queue otherwise (see drain mode). They read the predicted hit bits and leave out the entry in the grant register. A miss waiting and a hit being ready are taken over the queue served in the previous cycle and from the state of that cycle.
 
 * A miss waits for bank b when a ready entry of the served queue for bank b has its hit bit clear. A blocked miss does not count, because it could not take the place of the hits that the streak would stop.
 * A hit is ready for bank b when a ready entry of the served queue for bank b has its hit bit set.
-* The streak of bank b is full when a miss waits for it and its streak counter has reached ``streak_max``.
+* The streak of bank b is full when a miss waited for it in the previous cycle and its streak counter has reached ``streak_max``.
 * A hit is admitted when its bank accepts and the bank's streak is not full.
-* A miss is admitted when its bank accepts, ``bke_txq_bank_empty[b]`` is set, and no hit is ready for the bank unless its streak is full.
+* A miss is admitted when its bank accepts, ``bke_txq_bank_empty[b]`` was set in the previous cycle with no push to bank b in that cycle, and no hit was ready for the bank in the previous cycle unless its streak is full.
 
-The last rule keeps an empty bank queue from taking a miss while a hit to the open row is waiting, which would cost an extra activation. The streak counter of each bank is cleared when no miss waits for the bank or when a miss is pushed to it, and it counts up, saturating at 15, for each hit pushed to it while a miss waits. A waiting miss therefore sees at most ``streak_max`` hits admitted ahead of it before hits to its bank stop.
+The last rule keeps an empty bank queue from taking a miss while a hit to the open row is waiting, which would cost an extra activation. The streak counter of each bank is cleared when no miss waits for the bank in the current cycle or when a miss is pushed to it, and it counts up, saturating at 15, for each hit pushed to it while a miss waits. A waiting miss therefore sees at most ``streak_max`` hits admitted ahead of it before hits to its bank stop. A maintenance admission in the cycle before a miss is granted is not seen by the miss rule, and the guard at the push cancels that miss.
 
 Scan and grant
 ~~~~~~~~~~~~~~

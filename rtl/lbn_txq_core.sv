@@ -119,6 +119,8 @@ module lbn_txq_core #(
   logic  [   NUM_BANKS-1:0] granted_bank;
   logic  [   NUM_BANKS-1:0] tail_clear;
   logic  [   NUM_BANKS-1:0] bank_empty_q;
+  logic  [   NUM_BANKS-1:0] bank_full_q;
+  logic  [   NUM_BANKS-1:0] bank_block_q;
   logic  [   NUM_BANKS-1:0] pushed_bank_q;
   logic  [   NUM_BANKS-1:0] admission_seen;
   logic  [   NUM_BANKS-1:0] tail_valid_now;
@@ -166,6 +168,8 @@ module lbn_txq_core #(
   logic                     write_selected_full;
 
   // admission
+  logic  [   NUM_BANKS-1:0] bank_filling;
+  logic  [   NUM_BANKS-1:0] bank_room;
   logic  [   NUM_BANKS-1:0] bank_accepts;
   logic  [   NUM_BANKS-1:0] hit_admit;
   logic  [   NUM_BANKS-1:0] miss_admit;
@@ -240,9 +244,13 @@ module lbn_txq_core #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bank_empty_q  <= '1;
+      bank_full_q   <= '0;
+      bank_block_q  <= '0;
       pushed_bank_q <= '0;
     end else begin
       bank_empty_q  <= bke_txq_bank_empty;
+      bank_full_q   <= bke_txq_bank_full;
+      bank_block_q  <= bke_txq_bank_block;
       pushed_bank_q <= push_bank_onehot;
     end
   end
@@ -429,20 +437,39 @@ module lbn_txq_core #(
   assign txq_bke_pend_hit = read_hit_ready | write_hit_ready;
   assign txq_bke_pend_miss = read_miss_ready | write_miss_ready;
 
-  // bank admission, with the bank granted last cycle masked because its
-  // hit bits and bank-queue state are one cycle behind
-  assign bank_accepts = ~bke_txq_bank_full & ~bke_txq_bank_block & ~granted_bank;
+  // The scan admits from the bank state of the previous cycle, which keeps
+  // the bank engine's flops off the scan. A push into a bank queue that was
+  // not empty may have filled it, so that bank waits a cycle. A queue that
+  // is seen empty and was not pushed can take a miss, and an admission that
+  // this view misses is caught by the guard at the push.
+  assign bank_filling = pushed_bank_q & ~bank_empty_q;
+  assign bank_room = bank_empty_q & ~pushed_bank_q;
+  assign bank_accepts = ~bank_full_q & ~bank_block_q & ~bank_filling & ~granted_bank;
 
   if (GUARD_EN) begin : g_guard
-    logic [StreakWidth-1:0] streak_q     [NUM_BANKS];
+    logic [StreakWidth-1:0] streak_q       [NUM_BANKS];
     logic [  NUM_BANKS-1:0] miss_waiting;
     logic [  NUM_BANKS-1:0] hit_waiting;
+    logic [  NUM_BANKS-1:0] miss_waiting_q;
+    logic [  NUM_BANKS-1:0] hit_waiting_q;
     logic [  NUM_BANKS-1:0] streak_full;
 
     // the queue being served decides whether a hit masks misses; a miss that
     // is not ready cannot take the hits' place, so it does not stop them
     assign miss_waiting = write_turn ? write_miss_ready : read_miss_ready;
     assign hit_waiting  = write_turn ? write_hit_ready : read_hit_ready;
+
+    // The summaries only steer which misses wait, so the scan takes them a
+    // cycle old rather than after an OR over every entry.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        miss_waiting_q <= '0;
+        hit_waiting_q  <= '0;
+      end else begin
+        miss_waiting_q <= miss_waiting;
+        hit_waiting_q  <= hit_waiting;
+      end
+    end
 
     for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
       logic [StreakWidth-1:0] streak_next;
@@ -468,18 +495,18 @@ module lbn_txq_core #(
         end
       end
 
-      assign streak_full[bank] = miss_waiting[bank] && streak_reached_q;
+      assign streak_full[bank] = miss_waiting_q[bank] && streak_reached_q;
     end
 
     assign hit_admit  = bank_accepts & ~streak_full;
-    assign miss_admit = bank_accepts & bke_txq_bank_empty & ~(hit_waiting & ~streak_full);
+    assign miss_admit = bank_accepts & bank_room & ~(hit_waiting_q & ~streak_full);
   end else begin : g_no_guard
     logic guard_unused;
 
     assign hit_admit = bank_accepts;
     assign miss_admit = bank_accepts;
     assign guard_unused = ^{
-        bke_txq_bank_empty,
+        bank_room,
         read_hit_ready,
         write_hit_ready,
         read_miss_ready,

@@ -218,9 +218,14 @@ module lbn_txn_queue_chk #(
     read_not_regranted_bank_a :
     assert property (read_granted[entry] |-> !granted_bank[read_bank[entry]]);
 
+    // the scan sees the bank state a cycle late, and still never a full bank
+    read_grant_not_full_a :
+    assert property (read_granted[entry] |-> !bank_full[read_bank[entry]]);
+
     if (GUARD_EN) begin : g_guard
       read_miss_to_empty_a :
-      assert property (read_granted[entry] && !read_hit[entry] |-> bank_empty[read_bank[entry]]);
+      assert property (read_granted[entry] && !read_hit[entry] |->
+          bank_empty_q[read_bank[entry]] && !bank_pushed_q[read_bank[entry]]);
     end
   end
 
@@ -242,9 +247,14 @@ module lbn_txn_queue_chk #(
     write_not_regranted_bank_a :
     assert property (write_granted[entry] |-> !granted_bank[write_bank[entry]]);
 
+    // the scan sees the bank state a cycle late, and still never a full bank
+    write_grant_not_full_a :
+    assert property (write_granted[entry] |-> !bank_full[write_bank[entry]]);
+
     if (GUARD_EN) begin : g_guard
       write_miss_to_empty_a :
-      assert property (write_granted[entry] && !write_hit[entry] |-> bank_empty[write_bank[entry]]);
+      assert property (write_granted[entry] && !write_hit[entry] |->
+          bank_empty_q[write_bank[entry]] && !bank_pushed_q[write_bank[entry]]);
     end
   end
 

@@ -206,7 +206,9 @@ module lbn_txq_core_formal_chk #(
   logic [    ROW_W-1:0] tail_row_q    [NUM_BANKS];
   logic [NUM_BANKS-1:0] bank_pushed;
   logic [NUM_BANKS-1:0] bank_empty_q;
+  logic [NUM_BANKS-1:0] bank_block_q;
   logic [NUM_BANKS-1:0] bank_pushed_q;
+  logic [NUM_BANKS-1:0] admitted_q;
   logic                 push_tail_hit;
 
   assign bank_pushed = NUM_BANKS'(push_valid) << push_bank;
@@ -233,10 +235,14 @@ module lbn_txq_core_formal_chk #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bank_empty_q  <= '1;
+      bank_block_q  <= '0;
       bank_pushed_q <= '0;
+      admitted_q    <= '0;
     end else begin
       bank_empty_q  <= bank_empty;
+      bank_block_q  <= bank_block;
       bank_pushed_q <= bank_pushed;
+      admitted_q    <= admitted;
     end
   end
 
@@ -321,15 +327,17 @@ module lbn_txq_core_formal_chk #(
   work_conserving_a :
   assert property (!stop && |{read_eligible, write_eligible} |-> read_grant || write_grant);
 
+  // The block is taken a cycle late, and fullness is never missed.
   read_grant_bank_a :
-  assert property (read_grant |-> !bank_full[read_pick_bank] && !bank_block[read_pick_bank]);
+  assert property (read_grant |-> !bank_full[read_pick_bank] && !bank_block_q[read_pick_bank]);
 
   write_grant_bank_a :
-  assert property (write_grant |-> !bank_full[write_pick_bank] && !bank_block[write_pick_bank]);
+  assert property (write_grant |-> !bank_full[write_pick_bank] && !bank_block_q[write_pick_bank]);
 
   // A row miss goes only into an empty bank queue, decided at the push. A
   // grant predicted as a miss is pushed unless its write took a coalesce or a
-  // maintenance admission reached the bank first, so an entry loses at most
+  // maintenance admission reached the bank in the grant cycle or the one
+  // before, which the scan cannot see yet. An entry therefore loses at most
   // one grant to a false hit for each change of its bank's tail row.
   if (GUARD_EN) begin : g_guard
     logic granted_miss_q;
@@ -346,8 +354,8 @@ module lbn_txq_core_formal_chk #(
     assert property (push_valid && !push_tail_hit |-> bank_empty[push_bank]);
 
     miss_grant_pushed_a :
-    assert property (grant_valid_q && granted_miss_q && !granted_fill && !admitted[push_bank] |->
-        push_valid);
+    assert property (grant_valid_q && granted_miss_q && !granted_fill && !admitted[push_bank] &&
+        !admitted_q[push_bank] |-> push_valid);
   end
 
   // round-robin passes

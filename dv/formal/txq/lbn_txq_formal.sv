@@ -328,12 +328,29 @@ module lbn_txq_formal #(
   logic [     NUM_BANKS-1:0] queue_tail_valid_q;
   logic [         ROW_W-1:0] queue_tail_row_q    [NUM_BANKS];
   logic [     NUM_BANKS-1:0] admitted_q;
+  logic                      push_tail_hit;
+
+  // bank state that the scan sees, one cycle late
+  logic [     NUM_BANKS-1:0] admitted_before_q;
+  logic [     NUM_BANKS-1:0] bank_empty_q;
+  logic [     NUM_BANKS-1:0] bank_block_q;
+  logic [     NUM_BANKS-1:0] bank_pushed_q;
 
   always_ff @(posedge clk or negedge dut_rst_n) begin
-    if (!dut_rst_n) admitted_q <= '0;
-    else admitted_q <= bke_admit;
+    if (!dut_rst_n) begin
+      admitted_q        <= '0;
+      admitted_before_q <= '0;
+      bank_empty_q      <= '1;
+      bank_block_q      <= '0;
+      bank_pushed_q     <= '0;
+    end else begin
+      admitted_q        <= bke_admit;
+      admitted_before_q <= admitted_q;
+      bank_empty_q      <= bke_txq_bank_empty;
+      bank_block_q      <= bke_txq_bank_block;
+      bank_pushed_q     <= bank_pushed;
+    end
   end
-  logic                      push_tail_hit;
 
   assign bank_pushed = NUM_BANKS'(txq_bke_push_valid) << txq_bke_push_bank;
 
@@ -522,10 +539,10 @@ module lbn_txq_formal #(
       stop_a : assert (!mnt_txq_stop || !(read_grant || write_grant));
       read_grant_bank_a :
       assert (!read_grant || !(bke_txq_bank_full[read_pick_bank] ||
-          bke_txq_bank_block[read_pick_bank] || granted_bank_q[read_pick_bank]));
+          bank_block_q[read_pick_bank] || granted_bank_q[read_pick_bank]));
       write_grant_bank_a :
       assert (!write_grant || !(bke_txq_bank_full[write_pick_bank] ||
-          bke_txq_bank_block[write_pick_bank] || granted_bank_q[write_pick_bank]));
+          bank_block_q[write_pick_bank] || granted_bank_q[write_pick_bank]));
       work_conserving_a :
       assert (mnt_txq_stop || !(|{read_eligible, write_eligible}) || read_grant || write_grant);
     end
@@ -550,7 +567,8 @@ module lbn_txq_formal #(
         read_bank_a : assert (read_entry_bank[entry] == read_bank_q[entry]);
       end
       if (dut_rst_n && GUARD_EN && read_granted[entry] && !read_hit[entry]) begin
-        read_miss_grant_empty_a : assert (bke_txq_bank_empty[read_bank_q[entry]]);
+        read_miss_grant_empty_a :
+        assert (bank_empty_q[read_bank_q[entry]] && !bank_pushed_q[read_bank_q[entry]]);
       end
     end
   end
@@ -572,7 +590,8 @@ module lbn_txq_formal #(
         write_bank_a : assert (write_entry_bank[entry] == write_bank_q[entry]);
       end
       if (dut_rst_n && GUARD_EN && write_granted[entry] && !write_hit[entry]) begin
-        write_miss_grant_empty_a : assert (bke_txq_bank_empty[write_bank_q[entry]]);
+        write_miss_grant_empty_a :
+        assert (bank_empty_q[write_bank_q[entry]] && !bank_pushed_q[write_bank_q[entry]]);
       end
     end
   end
@@ -584,9 +603,10 @@ module lbn_txq_formal #(
   end
 
   // The guard holds on the push against the true tail, admissions included.
-  // A grant predicted as a miss is pushed unless a coalesce or an admission
-  // came first, so an entry loses at most one grant to a false hit for each
-  // change of its bank's tail row.
+  // A grant predicted as a miss is pushed unless a coalesce came first or an
+  // admission reached the bank in the grant cycle or the one before it, so
+  // an entry loses at most one grant to a false hit for each change of its
+  // bank's tail row.
   logic granted_miss;
   logic granted_fill;
   logic grant_miss_q;
@@ -604,7 +624,7 @@ module lbn_txq_formal #(
       miss_push_empty_a : assert (bank_count_q[txq_bke_push_bank] == '0);
     end
     if (dut_rst_n && GUARD_EN && grant_valid_q && granted_miss && !granted_fill &&
-        !admitted_q[txq_bke_push_bank]) begin
+        !admitted_q[txq_bke_push_bank] && !admitted_before_q[txq_bke_push_bank]) begin
       miss_grant_pushed_a : assert (txq_bke_push_valid);
     end
   end

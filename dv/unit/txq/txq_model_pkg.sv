@@ -64,6 +64,14 @@ package txq_model_pkg;
     int                    grant_q_queue;
     int                    grant_q_index;
 
+    // what the scan sees of the previous cycle
+    bit        [Banks-1:0] last_empty;
+    bit        [Banks-1:0] last_full;
+    bit        [Banks-1:0] last_block;
+    bit        [Banks-1:0] last_pushed;
+    bit                    last_miss_waits [Banks];
+    bit                    last_hit_ready  [Banks];
+
     // results of evaluate() for the current cycle
     bit                    push_valid;
     bq_entry_t             push;
@@ -104,7 +112,13 @@ package txq_model_pkg;
         tail_valid[b] = 0;
         tail_row[b] = 0;
         streak[b] = 0;
+        last_miss_waits[b] = 0;
+        last_hit_ready[b] = 0;
       end
+      last_empty = '1;
+      last_full = '0;
+      last_block = '0;
+      last_pushed = '0;
       write_mode = 0;
       read_owed = 0;
       drain_count = 0;
@@ -250,18 +264,23 @@ package txq_model_pkg;
           if (e.hit) hit_ready[b] = 1;
           else miss_waits[b] = 1;
         end
-        streak_full[b] = miss_waits[b] && streak[b] >= streak_max;
+        streak_full[b] = last_miss_waits[b] && streak[b] >= streak_max;
       end
 
+      // bank state and summaries of the previous cycle; a push into a bank
+      // queue that was not empty may have filled it
       for (int q = 0; q < 2; q++) begin
         for (int i = 0; i < Depth; i++) begin
           entry_t e = queue[q][i];
           int b = int'(e.addr.bank);
-          bit accepts = !in.bank_full[b] && !in.bank_block[b] && !in.stop && b != granted_bank;
+          bit filling = last_pushed[b] && !last_empty[b];
+          bit room = last_empty[b] && !last_pushed[b];
+          bit accepts = !last_full[b] && !last_block[b] && !filling && !in.stop &&
+              b != granted_bank;
           bit admitted;
           if (!guard) admitted = accepts;
           else if (is_hit(e)) admitted = accepts && !streak_full[b];
-          else admitted = accepts && in.bank_empty[b] && !(hit_ready[b] && !streak_full[b]);
+          else admitted = accepts && room && !(last_hit_ready[b] && !streak_full[b]);
           eligible[q][i] = ready[q][i] && admitted;
         end
       end
@@ -398,6 +417,15 @@ package txq_model_pkg;
       if (!mode_start) drain_count = 0;
       else if (grant_valid && grant_queue == ReadQueue) drain_count = 0;
       else if (grant_valid && write_turn && any_read_ready) drain_count++;
+
+      // bank view of the next cycle
+      last_empty  = in.bank_empty;
+      last_full   = in.bank_full;
+      last_block  = in.bank_block;
+      last_pushed = '0;
+      if (push_valid) last_pushed[push_bank] = 1'b1;
+      last_miss_waits = miss_waits;
+      last_hit_ready  = hit_ready;
 
       // scan pointer and grant register
       if (grant_valid) pointer[grant_queue] = (grant_index + 1) % Depth;
