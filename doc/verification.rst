@@ -224,16 +224,16 @@ The wrapper assertion names are listed with their counterparts in simulation. Na
    * - At most one entry is granted per cycle, only an eligible one, never one being pushed, and none while stopped.
      - ``one_grant_a``, ``*_grant_eligible_a``, ``*_grant_not_pushing_a``, ``stop_a``
      - ``one_grant_a``, ``*_grant_eligible_a`` (``lbn_txn_queue_chk``), ``*_grant_not_pushing_a``, ``stop_a``
-   * - A grant goes to a bank that is neither full nor blocked nor granted in the previous cycle, so a bank queue never holds more than two entries.
+   * - A grant goes to a bank that is not full, was not blocked in the previous cycle and was not granted in the previous cycle, so a bank queue never holds more than two entries.
      - ``*_grant_bank_a``, ``bank_count_a``
-     - ``*_grant_bank_a``, ``*_not_regranted_bank_a`` (``lbn_txn_queue_chk``)
+     - ``*_grant_bank_a``, ``*_not_regranted_bank_a``, ``*_grant_not_full_a`` (``lbn_txn_queue_chk``)
    * - Some entry is granted in every cycle without stop in which an entry is eligible.
      - ``work_conserving_a``
      - ``work_conserving_a``
    * - Every row-hit bit equals the compare with its bank's tail row.
      - ``*_hit_a``
      - ``*_hit_current_a`` (``lbn_txn_queue_chk``)
-   * - With the guard, a miss is granted only while its bank queue is empty, and a row miss is pushed only into an empty bank queue.
+   * - With the guard, a miss is granted only when its bank queue was empty and not pushed in the previous cycle, and a row miss is pushed only into an empty bank queue.
      - ``*_miss_grant_empty_a``, ``miss_push_empty_a``
      - ``*_miss_to_empty_a`` (``lbn_txn_queue_chk``), ``miss_push_empty_a``
    * - An entry that is eligible at every grant of its queue is passed over at most ``DEPTH`` - 1 times.
