@@ -311,7 +311,7 @@ The queues alone were synthesized for ASAP7 at the slow corner and 450 MHz (``ma
 
 In both builds the worst paths end at the lookup outputs ``txq_ing_wr_dep_idx_s1``, ``txq_ing_wr_dep_valid_s1`` and ``txq_ing_wr_full_s1``. They start at the lookup address and, with the guard, at ``bke_txq_bank_empty``, which reaches the lookup through the push decision. Every other path has at least 335 ps to spare with the guard and 595 ps without it, and the scan from the grant registers to the slot-memory read address and the grant registers has 485 ps with the guard. These figures were read from the same netlists with more paths reported than the synthesis script prints. Without the guard the build has 280 cells more than before the admission flops were added, of which 32 are the 16 new flops, and synthesis spends the rest on the lookup paths.
 
-The channel alone (``make synth TOP=lbn_channel``, 29,440 cells) meets the clock with 31.1 ps to spare, on a register read port. Its next paths run from the slot memory through the guard compare and about 1.5 ns of further logic to the ready vector of the write entries (48.8 ps). In the queues alone the same start has 775 ps to spare at the ready vector, so the channel path is taken to leave the queues through the lookup and return through the ingress decision and the insert. The net names of the netlist do not show the route. Synthesized whole (``make synth TOP=lbn_group``, 238,425 cells), the group misses by 201.8 ps. Its worst paths are the queue scan, from the registered grant bank through the per-bank summaries and the admission masks to the ready vector of the write entries, the push decision, which still reaches the insert of the next request through the lookup and the ingress decision, and the interval adder of the refresh unit (149.1 ps short in an earlier run of the same design). The guard compare and the bank engine's same-cycle ACT are no longer among its worst paths. The synthesis tool's own layout estimate, which counts the buffer trees that placement builds, calls the clock met with 19 ps to spare, but the reported path slack is the figure of record until the layout is run. The group result varies by over 100 ps between runs of RTL that differs only in structure, so a single run does not rank small changes.
+The channel alone (``make synth TOP=lbn_channel``, 29,440 cells) meets the clock with 31.1 ps to spare, on a register read port. Its next paths run from the slot memory through the guard compare and about 1.5 ns of further logic to the ready vector of the write entries (48.8 ps). In the queues alone the same start has 775 ps to spare at the ready vector, so the channel path is taken to leave the queues through the lookup and return through the ingress decision and the insert. The net names of the netlist do not show the route. Synthesized whole (``make synth TOP=lbn_group``, 238,011 cells), the group misses by 306.6 ps. The five worst paths start at the slot memory of one channel and run through the guard compare and the push decision to the ready vector of the write entries, which is the route of the channel's next paths above. The queue scan and the admission masks are no longer among them. The synthesis tool's own layout estimate, which counts the buffer trees that placement builds, calls the clock met with 1 ps to spare, but the reported path slack is the figure of record until the layout is run. The group result varies by over 100 ps between runs of RTL that differs only in structure, so a single run does not rank small changes.
 
 The queues miss their line of 5,000 cells by about 6,000. The flops that the entries must keep come to 1,632 (about 3,300 cells at two cells a flop), and with the tail rows, counters and grant registers the queues hold about 1,900 flops. The rest is the logic that each of the 64 entries needs every cycle: the lookup compares, the bank-indexed eligibility, broadcast and tail-clear selects, the per-bank summaries and the dependency clear. The write line addresses and read signatures with their compares (about 2,500 cells) were counted with the ingress in the budget, but the port interface between the units keeps them in the queues, and the ingress line of 2,900 would not hold them beside its own 2,380 cells either. The front end (queues and ingress) therefore comes to about 13,500 cells against 7,900.
 
