@@ -1180,7 +1180,7 @@ An entry's hit bit is a prediction. It is exact when the entry is inserted, beca
 
 The predicted bit is set for every entry whose row equals its bank's tail row, and it is set only when the signatures are equal. An entry of another row with the same signature is a false hit. The guard below finds it at the push.
 
-``txq_bke_pend_hit[b]`` and ``txq_bke_pend_miss[b]`` are set when a ready entry of either queue for bank b, other than the one granted in the previous cycle, has its hit bit set or clear.
+``txq_bke_pend_hit[b]`` and ``txq_bke_pend_miss[b]`` are set when an entry of either queue for bank b that is ready or in the grant register has its hit bit set or clear.
 
 Eligibility and admission
 ~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -39,7 +39,7 @@ Weaknesses
 - ``top_queue_scrub_meets_miss`` checks data only. The DFI does not show whether a row miss entered the bank queue behind a patrol-scrub line, so the test reports the ACTs per meeting and does not hold them to a limit.
 - The signature hash of the queues is not visible to the testbench, so the narrow-signature tests sweep every ordered choice of three or four rows and rely on two of any three rows sharing a one-bit signature. They do not know which of their sequences produced a refused push.
 - A maintenance admission into an empty bank queue drops that bank's tail row in the queues, because its row is not known there. A push right after a patrol-scrub or fill line is then treated as a miss even where it hits the open row. This costs performance only.
-- ``txq_bke_pend_hit`` and ``txq_bke_pend_miss`` are taken from the ready entries of both queues and leave out the entry granted in the previous cycle, so the auto-precharge hint can lag the queues by one cycle. It changes performance only.
+- ``txq_bke_pend_hit`` and ``txq_bke_pend_miss`` count the entry in the grant register by its predicted hit bit, so a grant that the guard then cancels can steer the auto-precharge of its bank for one cycle. It changes performance only.
 - After a timing-set load every command waits for the longest of the new intervals once, which is safe but slower than restarting each interval on its own.
 - A bank's refresh is pulled in (marked urgent) once its activation count reaches ``rfm_ref_decrement``, so that the random-read load issues no RFMpb. The bound checker allows this, and the specification states it.
 - The closed-bank latency test leaves out samples in which a refresh or RFM falls between the request and the data. A read to a bank in the middle of a pulled-in refresh waits up to 148 cycles.

@@ -66,7 +66,8 @@ module lbn_txq_entries #(
     output logic                 any_ready,
     output logic                 urgent,
 
-    output logic selected_full
+    output logic selected_full,
+    output logic selected_hit
 );
 
   localparam logic [AgeWidth-1:0] AgeLast = '1;
@@ -364,6 +365,7 @@ module lbn_txq_entries #(
 
   // granted entry
   assign selected_full = |(grant_q & full_q);
+  assign selected_hit = |(grant_q & hit_q);
 
   assign valid = valid_q;
   assign fill_pending = fill_q;

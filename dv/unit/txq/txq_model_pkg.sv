@@ -241,12 +241,12 @@ package txq_model_pkg;
       any_read_ready = 0;
       for (int i = 0; i < Depth; i++) if (ready[ReadQueue][i]) any_read_ready = 1;
 
-      // per-bank summaries of ready entries, leaving out the granted one
+      // page hints from the ready entries and the granted one
       pend_hit  = '0;
       pend_miss = '0;
       for (int q = 0; q < 2; q++) begin
         for (int i = 0; i < Depth; i++) begin
-          if (!ready[q][i] || is_granted(q, i)) continue;
+          if (!(ready[q][i] || is_granted(q, i))) continue;
           if (queue[q][i].hit) pend_hit[queue[q][i].addr.bank] = 1;
           else pend_miss[queue[q][i].addr.bank] = 1;
         end
