@@ -47,7 +47,7 @@ Weaknesses
 - A push refused for a false hit is not visible at the ports or in the registers. The narrow-signature tests compute the signature of every request and count the cases in which the specification predicts a refused push, but they cannot count the refusals themselves. ``top_queue_sig_collision_narrow_sig`` sees the refusal only through its effect, the order of the ACTs. ``top_sweep_rand_mixed_two_rows_narrow_sig`` uses rows 0 and 1, whose one-bit signatures differ, so it never takes a false hit, and ``top_queue_rand_mixed_four_rows_narrow_sig``, which does, checks data only.
 - ``top_queue_scrub_meets_miss`` sees the guard at a patrol-scrub line only through the auto-precharge rule of the bank engine, which the channel microarchitecture states and the interface specification does not. A change of the page policy needs a new check there. Only the meetings in which the miss was granted in the cycle of the admission tell a miss held back from one pushed behind, and the test does not see the grant, so it holds every meeting that qualifies to the rule (6 of 96 at seed 1).
 - A maintenance admission into an empty bank queue drops that bank's tail row in the queues, because its row is not known there. A push right after a patrol-scrub or fill line is then treated as a miss even where it hits the open row. This costs performance only.
-- ``txq_bke_pend_hit`` and ``txq_bke_pend_miss`` are taken from the ready entries of both queues and leave out the entry granted in the previous cycle, so the auto-precharge hint can lag the queues by one cycle. It changes performance only.
+- ``txq_bke_pend_hit`` and ``txq_bke_pend_miss`` count the entry in the grant register by its predicted hit bit, so a grant that the guard then cancels can steer the auto-precharge of its bank for one cycle. It changes performance only.
 - After a timing-set load every command waits for the longest of the new intervals once, which is safe but slower than restarting each interval on its own.
 - A bank's refresh is pulled in (marked urgent) once its activation count reaches ``rfm_ref_decrement``, so that the random-read load issues no RFMpb. The bound checker allows this, and the specification states it.
 - The closed-bank latency test leaves out samples in which a refresh or RFM falls between the request and the data. A read to a bank in the middle of a pulled-in refresh waits up to 148 cycles.
