@@ -54,7 +54,7 @@ Transaction queues to bank engine
 
 A grant is registered in stage 2. In stage 3 the granted entry is pushed into its bank queue with ``txq_bke_push_valid`` and ``txq_bke_push``, which the bank engine always accepts, unless the queues cancel the push. ``bke_txq_bank_empty`` and ``bke_txq_bank_full`` are registered and include every push and every maintenance admission up to the previous cycle. The queues register all three bank flags again before the scan reads them. They grant bank b only when ``bke_txq_bank_full[b]`` and ``bke_txq_bank_block[b]`` were low in the previous cycle, b was not granted in the previous cycle, and no push to b in the previous cycle found its bank queue holding a line. No grant therefore meets a full bank queue, and a block stops grants one cycle after the flag rises.
 
-The queues keep each bank's tail row. A push sets it to the pushed row. ``bke_txq_tail_clear[b]`` is a pulse when bank b is closed (PRE, PREA, auto-precharge, refresh or RFM) while its bank queue is empty, and it drops the tail row. A push to bank b in the same cycle wins over the clear. The tail row is also dropped in the cycle after ``bke_txq_bank_empty[b]`` falls without a push, which is how the queues see a maintenance admission. In the push cycle the granted row, read from the slot memory, is compared with the bank's tail row. A row miss to a bank queue that is not empty cancels the push in guard builds, so a maintenance line that entered the bank queue first also stops a miss. ``txq_bke_pend_hit[b]`` and ``txq_bke_pend_miss[b]`` are set when an entry of either queue for bank b that is ready or in the grant register has its predicted row-hit bit set or clear.
+The queues keep each bank's tail row. A push sets it to the pushed row. ``bke_txq_tail_clear[b]`` is a pulse when bank b is closed (PRE, PREA, auto-precharge, refresh or RFM) while its bank queue is empty, and it drops the tail row. A push to bank b in the same cycle wins over the clear. The tail row is also dropped in the cycle after ``bke_txq_bank_empty[b]`` falls without a push, which is how the queues see a maintenance admission. In the push cycle the granted row, read from the slot memory, is compared with the bank's tail row. A row miss to a bank queue that is not empty cancels the push in guard builds, so a maintenance line that entered the bank queue first also stops a miss. ``txq_bke_pend_hit[b]`` and ``txq_bke_pend_miss[b]`` are set when a ready entry of either queue for bank b, the one in the grant register included, has its predicted row-hit bit set or clear.
 
 The last column command of a bank queue's head line carries auto-precharge when the bank queue holds no further line to the same row, ``txq_bke_pend_miss[b]`` is set and ``txq_bke_pend_hit[b]`` is clear.
 
@@ -257,7 +257,7 @@ Five choices keep the scan path, from the entry flops through eligibility and th
 * The entry part of eligibility (valid, no fill pending, no open dependency and the age rule) is registered in a ready vector of each queue, computed from the next entry state. The scan starts from these flops, and only the bank masks (the bank granted in the previous cycle, bank full, bank block and the row-hit admission) are applied after them. The vector equals the ready term of the current entry state in every cycle, which ``lbn_txn_queue_chk`` asserts. An insert always lands on a free entry, which is not old, so the next age epoch is taken from the entries already held and the insert from the ingress stays off the epoch and urgency terms.
 * The granted bank is registered one-hot at the grant, so the bank mask of the next scan comes from a flop. The binary bank pushed to the bank engine is encoded from it.
 * The bank masks are formed from flops alone. ``bke_txq_bank_full``, ``bke_txq_bank_block`` and ``bke_txq_bank_empty`` are registered in the queues, and a bank that took a push into a bank queue holding a line is left out for one more cycle, because that push may have filled it. The miss and hit summaries of the served queue are registered as well, so the admission rules see them one cycle old. They only steer which misses wait, and the guard at the push still reads ``bke_txq_bank_empty`` of its own cycle, so the late view costs grants but never admits a miss to a bank queue holding a line.
-* The per-bank summaries behind the admission rules leave out the entry granted in the previous cycle, whatever the push decides, so they do not wait for the guard. ``txq_bke_pend_*`` add that entry back from the grant register by its hit bit. A bank let back in by the late bank view is refilled a cycle later, and without the granted entry the hint closed the row under the last hit of a run (``top_queue_guard_pattern``).
+* The per-bank summaries behind the admission rules and ``txq_bke_pend_*`` are taken over the ready vector and the hit bits alone, so they do not wait for the guard. The entry in the grant register is still ready and counts. A bank let back in by the late bank view is refilled a cycle later, and a hint that left the granted entry out closed the row under the last hit of a run (``top_queue_guard_pattern``). In the admission rules it can only hold back its own bank for one cycle after its push, which costs performance only.
 * The comparisons of the age, drain and streak counters with their limits are registered, computed for each possible next count, so the settings and the late grant stay off the scan path without changing any decision. The clear and the step of the drain count are decoded from the scan results rather than from the grants, which drive the grant registers.
 
 The push is decided in two parts. The try (a grant whose write entry is not fill-pending) comes from flops, and the guard result settles after the macro output and the compare. The entries take the two apart and keep the guard result to the last gates of each term. The next age-epoch flag, which is an OR over every entry, is formed for both outcomes of the push and selected by the guard result.

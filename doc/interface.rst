@@ -1180,7 +1180,7 @@ An entry's hit bit is a prediction. It is exact when the entry is inserted, beca
 
 The predicted bit is set for every entry whose row equals its bank's tail row, and it is set only when the signatures are equal. An entry of another row with the same signature is a false hit. The guard below finds it at the push.
 
-``txq_bke_pend_hit[b]`` and ``txq_bke_pend_miss[b]`` are set when an entry of either queue for bank b that is ready or in the grant register has its hit bit set or clear.
+``txq_bke_pend_hit[b]`` and ``txq_bke_pend_miss[b]`` are set when a ready entry of either queue for bank b, the one in the grant register included, has its hit bit set or clear.
 
 Eligibility and admission
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1195,7 +1195,7 @@ Admission reads the bank engine's flags as they stood in the previous cycle, so 
 
 A grant therefore never meets a full bank queue, and a block stops grants one cycle after the flag rises. Nothing is granted while ``mnt_txq_stop`` is high, and the scan pointers then stay where they are.
 
-Without the guard (``GUARD_EN`` = 0), every entry of an accepting bank is admitted. With the guard, the rules below depend on the queue being served, which is the write queue on a write turn and the read queue otherwise (see drain mode). They read the predicted hit bits and leave out the entry in the grant register. A miss waiting and a hit being ready are taken over the queue served in the previous cycle and from the state of that cycle.
+Without the guard (``GUARD_EN`` = 0), every entry of an accepting bank is admitted. With the guard, the rules below depend on the queue being served, which is the write queue on a write turn and the read queue otherwise (see drain mode). They read the predicted hit bits. A miss waiting and a hit being ready are taken over the queue served in the previous cycle and from the state of that cycle, the entry then in the grant register included.
 
 * A miss waits for bank b when a ready entry of the served queue for bank b has its hit bit clear. A blocked miss does not count, because it could not take the place of the hits that the streak would stop.
 * A hit is ready for bank b when a ready entry of the served queue for bank b has its hit bit set.

@@ -160,9 +160,6 @@ module lbn_txq_core #(
   logic                     read_lookup_full_unused;
   logic  [    RQ_DEPTH-1:0] read_fill_pending_unused;
   logic                     read_selected_full_unused;
-  logic                     read_selected_hit;
-  logic                     write_selected_hit;
-  logic                     granted_hit;
   logic  [    WQ_DEPTH-1:0] write_valid_unused;
   logic  [    WQ_DEPTH-1:0] write_eligible;
   logic  [    WQ_DEPTH-1:0] write_fill_pending;
@@ -375,8 +372,7 @@ module lbn_txq_core #(
       .miss_ready        (read_miss_ready),
       .any_ready         (read_any_ready),
       .urgent            (read_urgent_unused),
-      .selected_full     (read_selected_full_unused),
-      .selected_hit      (read_selected_hit)
+      .selected_full     (read_selected_full_unused)
   );
 
   lbn_txq_entries #(
@@ -434,19 +430,15 @@ module lbn_txq_core #(
       .miss_ready        (write_miss_ready),
       .any_ready         (write_any_ready_unused),
       .urgent            (write_urgent),
-      .selected_full     (write_selected_full),
-      .selected_hit      (write_selected_hit)
+      .selected_full     (write_selected_full)
   );
 
-  // Page policy hints from both queues. The entry in the grant register
-  // counts as well, because a full bank queue is refilled a cycle after the
-  // late bank view lets its bank back in, and a hint without that entry
+  // Page policy hints from both queues. The entry in the grant register is
+  // still ready and counts, because a bank queue is refilled a cycle after
+  // the late bank view lets its bank back in, and a hint without that entry
   // would close the row under the last hit of a run.
-  assign granted_hit = grant_write_q ? write_selected_hit : read_selected_hit;
-  assign txq_bke_pend_hit = read_hit_ready | write_hit_ready |
-      (granted_bank & {NUM_BANKS{grant_valid_q && granted_hit}});
-  assign txq_bke_pend_miss = read_miss_ready | write_miss_ready |
-      (granted_bank & {NUM_BANKS{grant_valid_q && !granted_hit}});
+  assign txq_bke_pend_hit = read_hit_ready | write_hit_ready;
+  assign txq_bke_pend_miss = read_miss_ready | write_miss_ready;
 
   // The scan admits from the bank state of the previous cycle, which keeps
   // the bank engine's flops off the scan. A push into a bank queue that was

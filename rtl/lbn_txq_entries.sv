@@ -66,8 +66,7 @@ module lbn_txq_entries #(
     output logic                 any_ready,
     output logic                 urgent,
 
-    output logic selected_full,
-    output logic selected_hit
+    output logic selected_full
 );
 
   localparam logic [AgeWidth-1:0] AgeLast = '1;
@@ -322,16 +321,13 @@ module lbn_txq_entries #(
     end
   end
 
-  // Per-bank summaries leave out the granted entry, whether or not its push
-  // goes ahead, which keeps the push decision off the scan path.
+  // per-bank summaries of the ready entries
   always_comb begin
     hit_ready  = '0;
     miss_ready = '0;
     for (int unsigned index = 0; index < DEPTH; index++) begin
-      hit_ready = hit_ready |
-          (bank_onehot[index] & {NUM_BANKS{ready_q[index] && !grant_q[index] && hit_q[index]}});
-      miss_ready = miss_ready |
-          (bank_onehot[index] & {NUM_BANKS{ready_q[index] && !grant_q[index] && !hit_q[index]}});
+      hit_ready = hit_ready | (bank_onehot[index] & {NUM_BANKS{ready_q[index] && hit_q[index]}});
+      miss_ready = miss_ready | (bank_onehot[index] & {NUM_BANKS{ready_q[index] && !hit_q[index]}});
     end
   end
 
@@ -365,7 +361,6 @@ module lbn_txq_entries #(
 
   // granted entry
   assign selected_full = |(grant_q & full_q);
-  assign selected_hit = |(grant_q & hit_q);
 
   assign valid = valid_q;
   assign fill_pending = fill_q;

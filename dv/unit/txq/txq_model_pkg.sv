@@ -241,12 +241,12 @@ package txq_model_pkg;
       any_read_ready = 0;
       for (int i = 0; i < Depth; i++) if (ready[ReadQueue][i]) any_read_ready = 1;
 
-      // page hints from the ready entries and the granted one
+      // page hints from the ready entries, the granted one included
       pend_hit  = '0;
       pend_miss = '0;
       for (int q = 0; q < 2; q++) begin
         for (int i = 0; i < Depth; i++) begin
-          if (!(ready[q][i] || is_granted(q, i))) continue;
+          if (!ready[q][i]) continue;
           if (queue[q][i].hit) pend_hit[queue[q][i].addr.bank] = 1;
           else pend_miss[queue[q][i].addr.bank] = 1;
         end
@@ -260,7 +260,7 @@ package txq_model_pkg;
         hit_ready[b]  = 0;
         for (int i = 0; i < Depth; i++) begin
           entry_t e = queue[served][i];
-          if (int'(e.addr.bank) != b || !ready[served][i] || is_granted(served, i)) continue;
+          if (int'(e.addr.bank) != b || !ready[served][i]) continue;
           if (e.hit) hit_ready[b] = 1;
           else miss_waits[b] = 1;
         end
