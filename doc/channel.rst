@@ -129,7 +129,7 @@ The channel must fit in 20,000 standard cells after synthesis with every feature
      - recounted at two cells a flop: entry flops of bank, hit, age, dependency and status bits, read columns and signatures and write line addresses (about 3,300), tail rows, counters, grant registers and registered bank flags and summaries (about 560), 64 lookup compares (about 1,250), per-entry eligibility, broadcast and per-bank summaries (about 2,200), dependency clear (about 550), two 32-entry scans (about 500), ten row comparators (about 330), state updates and control (about 1,000), row, column and payload in the slot macro
      - 5,000
      - 9,744
-     - 11,160
+     - 11,127
    * - bank engine, scheduler and timing
      - recounted at two cells per flop: 16 bank-queue entries of 32 bits (1,024), 24 bank timers of 8 or 10 bits and 8 channel timers, each with a slot bit, and the bank tRCD flags (700), bank state, request and block flops, age order, datapath starts and DFI command registers (560), about three gates per timer bit (900), queue reads and the push and admission row compares (520), picks, slot packing and control (1,340)
      - 4,000
@@ -154,7 +154,7 @@ The channel must fit in 20,000 standard cells after synthesis with every feature
      -
      - 20,000
      - 25,374
-     - 29,440
+     - 29,452
 
 The maintenance and register rows are recounted at two cells per flop. Both units stay over their lines of 1,400 and 1,200 cells. The registers hold 294 counter flops (588 cells) at the widths that the specification needs, and the activation and debt counters of the eight banks alone take about 1,000 cells.
 
@@ -299,19 +299,19 @@ The queues alone were synthesized for ASAP7 at the slow corner and 450 MHz (``ma
      - macros
      - worst setup slack
    * - default
-     - 11,160
+     - 11,127
      - 1,987
      - 1
-     - +142.2 ps
+     - +175.3 ps
    * - ``GUARD_EN`` = 0 (``PARAMS="GUARD_EN=0"``)
-     - 10,163
+     - 10,223
      - 1,931
      - 1
-     - +202.4 ps
+     - +238.9 ps
 
-In both builds the worst paths end at the lookup outputs ``txq_ing_wr_dep_idx_s1``, ``txq_ing_wr_dep_valid_s1`` and ``txq_ing_wr_full_s1``. They start at the lookup address and, with the guard, at ``bke_txq_bank_empty``, which reaches the lookup through the push decision. Every other path has at least 335 ps to spare with the guard and 595 ps without it, and the scan from the grant registers to the slot-memory read address and the grant registers has 485 ps with the guard. These figures were read from the same netlists with more paths reported than the synthesis script prints. Without the guard the build has 280 cells more than before the admission flops were added, of which 32 are the 16 new flops, and synthesis spends the rest on the lookup paths.
+In both builds the worst paths end at the lookup outputs ``txq_ing_wr_dep_idx_s1``, ``txq_ing_wr_dep_valid_s1`` and ``txq_ing_wr_full_s1``. They start at the lookup address and, with the guard, at ``bke_txq_bank_empty``, which reaches the lookup through the push decision. In the default build every other path has at least 328 ps to spare (the hit bits, from ``bke_txq_bank_empty`` through the guard), and every path that starts at the grant registers at least 370 ps. These figures were read from the same netlist with more paths reported than the synthesis script prints. Without the guard the build has 340 cells more than the 9,883 it had before the admission flops were added, of which 32 are its 16 new flops, and synthesis names a lookup path as its latest.
 
-The channel alone (``make synth TOP=lbn_channel``, 29,440 cells) meets the clock with 31.1 ps to spare, on a register read port. Its next paths run from the slot memory through the guard compare and about 1.5 ns of further logic to the ready vector of the write entries (48.8 ps). In the queues alone the same start has 775 ps to spare at the ready vector, so the channel path is taken to leave the queues through the lookup and return through the ingress decision and the insert. The net names of the netlist do not show the route. Synthesized whole (``make synth TOP=lbn_group``, 238,011 cells), the group misses by 306.6 ps. The five worst paths start at the slot memory of one channel and run through the guard compare and the push decision to the ready vector of the write entries, which is the route of the channel's next paths above. The queue scan and the admission masks are no longer among them. The synthesis tool's own layout estimate, which counts the buffer trees that placement builds, calls the clock met with 1 ps to spare, but the reported path slack is the figure of record until the layout is run. The group result varies by over 100 ps between runs of RTL that differs only in structure, so a single run does not rank small changes.
+The channel alone (``make synth TOP=lbn_channel``, 29,452 cells) meets the clock with 45.3 ps to spare. Its worst paths run from the slot memory through the guard compare and about 1.5 ns of further logic to the ready vector of the write entries. In the queues alone the same start had 775 ps to spare at the ready vector before the page hints counted the granted entry, so the channel path is taken to leave the queues through the lookup and return through the ingress decision and the insert. The net names of the netlist do not show the route. Synthesized whole (``make synth TOP=lbn_group``, 238,011 cells, before the page hints counted the granted entry), the group misses by 306.6 ps. The five worst paths start at the slot memory of one channel and run through the guard compare and the push decision to the ready vector of the write entries, which is the route of the channel's next paths above. The queue scan and the admission masks are no longer among them. The synthesis tool's own layout estimate, which counts the buffer trees that placement builds, calls the clock met with 1 ps to spare, but the reported path slack is the figure of record until the layout is run. The group result varies by over 100 ps between runs of RTL that differs only in structure, so a single run does not rank small changes.
 
 The queues miss their line of 5,000 cells by about 6,000. The flops that the entries must keep come to 1,632 (about 3,300 cells at two cells a flop), and with the tail rows, counters, grant registers and registered bank view the queues hold about 2,000 flops. The rest is the logic that each of the 64 entries needs every cycle: the lookup compares, the bank-indexed eligibility, broadcast and tail-clear selects, the per-bank summaries and the dependency clear. The write line addresses and read signatures with their compares (about 2,500 cells) were counted with the ingress in the budget, but the port interface between the units keeps them in the queues, and the ingress line of 2,900 would not hold them beside its own 2,380 cells either. The front end (queues and ingress) therefore comes to about 13,500 cells against 7,900.
 

@@ -14,13 +14,13 @@ Missed targets
      - make target
      - reason
    * - at most 20,000 cells per channel with every feature built in, macros excluded
-     - 29,440 cells
+     - 29,452 cells
      - ``make synth TOP=lbn_channel``
-     - Every unit but the ingress is over its budget line when synthesized alone: transaction queues 11,160 against 5,000, datapath 7,317 against 5,300, bank engine 5,346 against 4,000, maintenance 2,081 against 1,400, channel registers 1,386 against 1,200. The queues' entry flops alone need about 3,300 cells. The read buffer's two rows of 64x64 macros, which the layout needs, add a 512-bit row multiplexer to the datapath. Two area passes were made on each unit, and the savings not taken are listed in ``channel.rst``.
+     - Every unit but the ingress is over its budget line when synthesized alone: transaction queues 11,127 against 5,000, datapath 7,317 against 5,300, bank engine 5,346 against 4,000, maintenance 2,081 against 1,400, channel registers 1,386 against 1,200. The queues' entry flops alone need about 3,300 cells. The read buffer's two rows of 64x64 macros, which the layout needs, add a 512-bit row multiplexer to the datapath. Two area passes were made on each unit, and the savings not taken are listed in ``channel.rst``.
    * - 450 MHz on ASAP7 at the slow corner, for the group
-     - worst setup slack -306.6 ps (238,011 cells)
+     - worst setup slack -306.6 ps (238,011 cells, before the last change to the queues' page hints)
      - ``make synth TOP=lbn_group``
-     - The channel alone meets the clock with 31.1 ps to spare (``make synth TOP=lbn_channel``), and so do the queues alone in both guard builds (+142.2 ps and +202.4 ps, ``make synth TOP=lbn_txn_queue``), where the worst paths now end at the lookup outputs. In the group the five paths that the synthesis script prints all run from the slot memory of one channel's queues through the guard compare and the push decision to the registered ready vector of the write entries. The push decision settles at 857 ps and drives a buffer tree of 420 ps, and the path then needs about 1.3 ns more. In the queues alone the same start has 775 ps to spare at the ready vector, so the path is taken to run through the lookup and the ingress decision to the insert, although the net names of the netlist do not show it. The scan from the registered grant bank through the admission masks is no longer among these paths, since the admission reads registered bank state. No port lies on these paths. The group figure moves by over 100 ps between versions of the RTL that differ only in structure (-117.6 ps to -344.6 ps in an earlier round of changes), and the synthesis tool's layout estimate calls the clock met with 1 ps to spare. Taking the lookup off the same-cycle push is the next step.
+     - The channel alone meets the clock with 45.3 ps to spare (``make synth TOP=lbn_channel``), and so do the queues alone in both guard builds (+175.3 ps and +238.9 ps, ``make synth TOP=lbn_txn_queue``), where the worst paths now end at the lookup outputs. In the group the five paths that the synthesis script prints all run from the slot memory of one channel's queues through the guard compare and the push decision to the registered ready vector of the write entries. The push decision settles at 857 ps and drives a buffer tree of 420 ps, and the path then needs about 1.3 ns more. In the queues alone the same start has 775 ps to spare at the ready vector, so the path is taken to run through the lookup and the ingress decision to the insert, although the net names of the netlist do not show it. The scan from the registered grant bank through the admission masks is no longer among these paths, since the admission reads registered bank state. No port lies on these paths. The group figure moves by over 100 ps between versions of the RTL that differ only in structure (-117.6 ps to -344.6 ps in an earlier round of changes), and the synthesis tool's layout estimate calls the clock met with 1 ps to spare. Taking the lookup off the same-cycle push is the next step.
 
 Failing tests
 -------------
