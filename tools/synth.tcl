@@ -53,7 +53,10 @@ read_sdc $::env(SYNTH_SDC)
 
 # Buffer trees of nets with four or more register or macro data pins are built here rather than
 # left to layout, so that report_checks and worst_slack time them.
-set_layout_estimate -figures {pin_trees 4}
+# The build aims at 0.9 of the period and the reports time the full period. At an aim of 1 the
+# tool spends all time to spare on area against its own layout estimate, which left the reported
+# paths of the group, whose wires are estimated from its whole die, up to 300 ps short.
+set_layout_estimate -figures {pin_trees 4 aim 0.9}
 
 synthesize -stages $out/stages
 write_netlist $out/$top.v
