@@ -63,7 +63,7 @@ Bank engine to datapath
 
 ``bke_dp_wr_start_valid`` is asserted in the cycle that carries the first WR of a line, with the write-buffer line. The datapath reads both beats from the write-data RAM at a fixed offset and drives them on the DFI write lanes ``dfi_t_wrdata`` and ``dfi_t_wrdata`` + 1 cycles after that cycle. With ``bke_dp_wr_start_zero`` the line is written with zeros and valid check bits (initialization fill), read from line 31, which the write buffer clears after reset. After the second beat of a non-zero line is read, ``dp_ing_drained_*`` reports the line.
 
-``bke_dp_rd_start_valid`` is asserted in the cycle that carries the first RD of a line, with ``rd_issue_t``, and pushes the issued-read FIFO. ``rd_issue_t.start_p1`` is 1 when that RD went in slot p1, so that the datapath knows the cycle in which the PHY returns the line. ``dfi_rddata_en`` is asserted for two cycles starting ``dfi_t_rddata_en`` cycles after that cycle. For an RMW line the datapath merges the decoded old data into the write buffer under the inverse of the line's mask and then reports ``dp_bke_rmw_done_*`` with the bank, after which the bank engine runs the line's write phase. ``dp_bke_rd_block`` stops new read lines during a read fault recovery, and while the first read line after reset or a recovery is out, so that this line returns alone and its return offset is measured without a line behind it.
+``bke_dp_rd_start_valid`` is asserted in the cycle that carries the first RD of a line, with ``rd_issue_t``, and pushes the issued-read FIFO. ``rd_issue_t.start_p1`` is 1 when that RD went in slot p1, so that the datapath knows the cycle in which the PHY returns the line. ``dfi_rddata_en`` is asserted for two cycles starting ``dfi_t_rddata_en`` cycles after that cycle. For an RMW line the datapath merges the decoded old data into the write buffer under the inverse of the line's mask and then reports ``dp_bke_rmw_done_*`` with the bank, after which the bank engine runs the line's write phase. ``dp_bke_rd_block`` stops new read lines during a read fault recovery, and while the first read line after a restart (core reset, recovery, training window or timing-set update) is out, so that this line returns alone and its return offset is measured without a line behind it.
 
 Maintenance
 -----------
@@ -104,8 +104,11 @@ The group broadcasts ``grp_chn_cfg`` and ``grp_chn_timing`` from its own flops, 
      - refresh interval
      - registered at the input of ``lbn_refresh``
    * - ``t_xs``, ``t_rl``, ``t_wl``, ``t_wr``
-     - self-refresh residency, mode-register values
+     - self-refresh residency, mode-register values and their compare at a load
      - single-cycle path into ``lbn_power`` and ``lbn_init_seq`` flops
+   * - ``dfi_t_wrdata``, ``dfi_t_rddata_en``, ``dfi_t_rdlat_max``
+     - write drain and read enable schedules, fault wait
+     - single-cycle path into ``lbn_datapath`` flops, changed only while no line is in flight
 
 Cell budget
 -----------
@@ -534,4 +537,6 @@ The lengths are taken from ``grp_chn_timing`` in the cycle that loads them, with
 Timing-set load
 ^^^^^^^^^^^^^^^
 
-A load in cycle L restarts every interval still running at p0 of cycle L + 2 on the bus, and it then ends no earlier than its new length after that slot (DR11). The engine meets this with the timer of the commands that stop every other command, loaded in cycle L: no command goes on the bus before slot 2(L + 3) plus the OR of every new length (which is at least the longest). REFab and the command port wait for this timer like every other command. One decided in the cycle of the load is covered, because the hold is longer than its new length. The channel is quiesced at a load, so the wait costs no bandwidth.
+An interval running at a load in cycle L ends no earlier than the later of its old end and its new length after p0 of cycle L + 2 (DR11, DR31). The bank and channel timers keep their old counts, and the timer of the commands that stop every other command is loaded in cycle L with the larger of its running count and the hold, so no command goes on the bus before slot 2(L + 3) plus the OR of every new length (which is at least the longest). The larger count is kept when a REFab, SRX or PDX shortly before the load still runs longer than the hold. REFab and the command port wait for this timer like every other command. A refresh decided in the cycle of the load is covered, because the hold is longer than its new length. The channel is quiesced at a load, so the wait costs no bandwidth.
+
+The mode-register writes of an update come from ``lbn_init_seq`` on the command port, which ``lbn_maint`` passes to the scheduler after initialization whenever a write is pending, and otherwise passes the power commands. The two never meet, because power commands are only presented outside the timing-set acknowledge. ``lbn_power`` lowers ``mnt_bke_hold`` while the channel waits for the load, so the quiesced channel keeps refreshing, and raises it from cycle L + 1 until the acknowledge falls.

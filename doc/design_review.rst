@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan of the channel was reviewed before any RTL by reviewers who had no part in it and were given only the requirements and the plan. They worked concrete cases through it and reported faults shown with a failing case. A second round on the revised plan added the R rows, a review of the queue and area redesign added DR16 to DR19, a review of the rule that the first read line after reset or a recovery returns alone added DR20 to DR25, and the Murphi models of the ordering rules added the M rows. Each row gives the failing case, its severity, the fix taken and the test or run that covers it.
+The plan of the channel was reviewed before any RTL by reviewers who had no part in it and were given only the requirements and the plan. They worked concrete cases through it and reported faults shown with a failing case. A second round on the revised plan added the R rows, a review of the queue and area redesign added DR16 to DR19, a review of the rule that the first read line after reset or a recovery returns alone added DR20 to DR25, a review of the mode-register writes at a timing-set update added DR26 to DR32, and the Murphi models of the ordering rules added the M rows. Each row gives the failing case, its severity, the fix taken and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -177,3 +177,38 @@ The plan of the channel was reviewed before any RTL by reviewers who had no part
      - minor
      - The early bound is the expected cycle plus the return offset.
      - text only
+   * - DR26
+     - Channel 0 is in a training window while channels 1 to 7 already acknowledge a timing-set request at ``TEMP_RATE_4X``. They issue no refresh while they wait, and after a window of about 2,100 cycles and the quiesce of channel 0 that follows, a bank of channel 1 owes 9 refreshes before the load and 11 by the end of the load hold.
+     - missed deadline
+     - A channel that acknowledges keeps refreshing by the rules of quiesce step 3 until the load, so only the span from the load to the end of the writes is free of refreshes. The specification states that an update waits for training windows and that a PHY that keeps training delays it.
+     - ``lbn_power_chk`` (refresh only before the load) in every test, ``top_tset_*`` apply against training (to be run at integration)
+   * - DR27
+     - The step 3 bound left out the ticks that fall while step 3 runs. At 4X it takes 13 REFab instead of 8, a tRFCab of 872 or more at the default tREFIpb never lets it end, and the stated acknowledge limit left out the load hold and the tMRD after the last write.
+     - missed deadline, hang
+     - Step 3 bound recomputed. ``T_RFC_AB`` must be below 8 x tREFIpb_eff and tREFI_eff at 4X, and an apply of a set that breaks it is refused. The refresh-free span from the load to the end of the hold or tMRD after the last write is stated with its bound, and must stay within W taken from the smaller ``T_REFI_PB`` of the two sets.
+     - ``top_tset_*`` random applies (to be run at integration), ``lbn_refresh_chk`` debt limit in every test
+   * - DR28
+     - An apply during the power-up waits of initialization is acknowledged, and an ``MR_RL`` write from an unset kept value goes out while ``dfi_reset_n`` is still low.
+     - timing violation
+     - No training or timing-set acknowledge is given before initialization has ended, fill included, and the initialization writes set the kept values. The RTL already held the acknowledge until initialization ended.
+     - ``lbn_power_chk`` (no acknowledge before initialization ends), ``top_tset_*`` apply during initialization (to be run at integration)
+   * - DR29
+     - A training request while ``chn_grp_tset_ack`` is high could be acknowledged as well, so the mode-register writes would reach a PHY that owns the device and ``grp_chn_timing`` could change under resumed traffic.
+     - spec gap
+     - One acknowledge at a time. A training request waits until ``chn_grp_tset_ack`` falls, and the specification gives the PHY's longest wait.
+     - ``lbn_power_chk`` (never both acknowledges) in every test, ``top_tset_*`` apply against training (to be run at integration)
+   * - DR30
+     - An apply changes WL to 8 while ``dfi_t_wrdata`` stays 4 in ``DFI_CTRL``, so write data reaches the PHY a cycle late for the device and is written wrong without an error. ``dfi_t_rddata_en`` and ``dfi_t_rdlat_max`` likewise stayed fixed while RL moved.
+     - data corruption
+     - The three DFI latencies move into the timing set (TIM4 bytes 1 to 3) and switch at the load with RL and WL. An apply of a set that breaks a rule of Timing, including the WL rule of ``T_WRDATA``, is refused with PSLVERR.
+     - ``top_tset_*`` RL 16 and WL 10 under traffic (to be run at integration), ``top_first_line_*_rl16``
+   * - DR31
+     - The load hold replaced the running count of the shared stop timer, so a set with shorter lengths applied right after the REFab of step 3 let an MRW go 75 slots inside the old tRFCab.
+     - timing violation
+     - At the load the timer keeps the larger of its running count and the hold. An interval running at the load ends no earlier than the later of its old end and its new length after p0 of L + 2, and every pair whose first command follows the load uses the new set.
+     - ``top_tset_*`` shorter-interval set (to be run at integration)
+   * - DR32
+     - The rules of the update were stated relative to ``grp_chn_tset_load``, which the ports do not show, and the cycle from which the refresh period changes was not given.
+     - spec gap
+     - ``grp_chn_tset_load`` is named as the point at which a testbench observes the switch, every rule is stated relative to it, and the refresh unit counts with the new interval from cycle L + 1.
+     - text, the harness probe (to be run at integration)

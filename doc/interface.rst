@@ -217,7 +217,7 @@ A line is four 32 B atoms, each one column command of BL8 on 32 DQ, which takes 
    * - read beat k delivered with ``dfi_rddata_valid``
      - c + 1 + ceil((RL + s + 2) / 2) + k, which is c + 10 + k at RL = 15
 
-The check byte of 64-bit word w of a beat is ``dfi_wrdata_ecc[8 w + 7 : 8 w]`` (likewise for read data). The PHY model of the testbench keeps exactly these latencies. A PHY with other latencies is supported as long as ``dfi_t_wrdata`` and ``dfi_t_rddata_en`` are programmed to match. Read data must arrive no earlier than the cycle given above and within ``rd_timeout`` cycles after it, or the channel takes a read fault. The extra latency must be a whole number of controller cycles, the same for lines started in either slot, because the channel keeps one return offset for both.
+The check byte of 64-bit word w of a beat is ``dfi_wrdata_ecc[8 w + 7 : 8 w]`` (likewise for read data). The PHY model of the testbench keeps exactly these latencies. A PHY with other latencies is supported as long as ``dfi_t_wrdata`` and ``dfi_t_rddata_en`` of the timing set match it. Both are fields of the timing set, so they change together with RL and WL at a timing-set update. Read data must arrive no earlier than the cycle given above and within ``rd_timeout`` cycles after it, or the channel takes a read fault. The extra latency must be a whole number of controller cycles, the same for lines started in either slot, because the channel keeps one return offset for both.
 
 Device
 ------
@@ -314,14 +314,21 @@ Mode registers
      - ``MR_REF``
      - refresh options, written 0
 
-The device uses the latencies of its mode registers. The controller writes them from the active timing set during initialization, and a timing-set update writes again each of ``MR_RL``, ``MR_WL`` and ``MR_WR`` whose value in the new set differs from the value last written (see Timing-set update).
+The device uses the latencies of its mode registers. Initialization writes them from the active timing set, and the channel keeps the values it wrote to ``MR_RL``, ``MR_WL`` and ``MR_WR``. A timing-set update writes again each of the three whose value in the new set differs from the kept one (see Timing-set update).
 
 Timing
 ~~~~~~
 
 Timing registers count DRAM clocks. Reset values come from the device's table in ns, with minimum intervals rounded up and maximum intervals (tREFIpb, tREFI) rounded down, because a refresh interval rounded up falls one refresh behind every 1,755 intervals.
 
-The controller meets every interval below at DRAM-clock resolution, with two limits on the values it takes. ``T_CCD`` must be 1, because the four column commands of a line go in consecutive DRAM clocks. ``T_RFC_PB``, ``T_RFM_PB`` and ``T_RFC_AB`` must be at least 6, because a refresh request is withdrawn only in the cycle after its command is reported.
+The controller meets every interval below at DRAM-clock resolution. A timing set must keep these rules, and the group refuses an apply of a set that breaks one of them (see Timing sets and apply).
+
+- ``T_CCD`` must be 1, because the four column commands of a line go in consecutive DRAM clocks.
+- ``T_RFC_PB``, ``T_RFM_PB`` and ``T_RFC_AB`` must be at least 6, because a refresh request is withdrawn only in the cycle after its command is reported.
+- ``T_RFC_AB`` must be below 8 x floor(``T_REFI_PB`` / 4), which is 8 x tREFIpb_eff at ``TEMP_RATE_4X`` (872 at the default), and below floor(``T_REFI`` / 4), which is tREFI_eff at ``TEMP_RATE_4X``. Otherwise each REFab of quiesce step 3 lets a new tick reach every bank, and step 3 cannot end.
+- ``T_WRDATA`` must be 3 to 17 and at most floor((``T_WL`` - 1) / 2), and ``T_RDDATA_EN`` must be at least 1 (see DFI and PHY and Datapath).
+
+A timing set also holds the three DFI latencies of the channel, ``dfi_t_rddata_en``, ``dfi_t_wrdata`` and ``dfi_t_rdlat_max``, in controller cycles.
 
 .. list-table::
    :header-rows: 1
@@ -1308,7 +1315,7 @@ Initialization runs after every core reset. ``up_init_busy`` and ``mnt_ing_busy`
      - ``up_init_busy`` and ``mnt_ing_busy`` fall
      -
 
-The scheduler spaces the writes by tMRD. They carry the address in row[15:8] and the value in row[7:0].
+The scheduler spaces the writes by tMRD. They carry the address in row[15:8] and the value in row[7:0]. The values written to ``MR_RL``, ``MR_WL`` and ``MR_WR`` become the channel's kept values, which a timing-set update compares with the new set.
 
 .. list-table::
    :header-rows: 1
@@ -1462,9 +1469,11 @@ A PHY training request (``dfi_phymstr_req``), a timing-set update (``grp_chn_tse
    * - 4
      - when ``bke_mnt_idle`` is high, ``dp_mnt_busy`` is low and no bank owes a refresh, the request is acknowledged in the next cycle
 
-The reason is taken when the channel is quiet, in the order training, timing-set update, self-refresh. If the request has gone by then, the channel returns to normal operation without an acknowledge. Step 3 takes at most about ``ref_postpone_max`` REFab after the last line has finished (1,368 cycles at the defaults).
+The reason is taken when the channel is quiet, in the order training, timing-set update, self-refresh. If the request has gone by then, the channel returns to normal operation without an acknowledge. Neither ``dfi_phymstr_ack`` nor ``chn_grp_tset_ack`` is raised before initialization has ended, fill included, and at most one of them is high at a time. A training request that comes while ``chn_grp_tset_ack`` is high waits until that acknowledge has fallen and is then served by a new quiesce.
 
-While ``dfi_phymstr_ack`` or ``chn_grp_tset_ack`` is high, ``mnt_bke_hold`` and ``mnt_txq_stop`` are high and no command is issued but the mode-register writes of a timing-set update. Every timer keeps running, so ticks go on falling due, and no refresh is issued until the acknowledge falls. ``dfi_phymstr_ack`` falls in the cycle after ``dfi_phymstr_req`` falls, and normal operation resumes with it. ``chn_grp_tset_ack`` falls as given below.
+Ticks keep falling while step 3 runs. Each REFab lowers every debt by one, while tRFCab / (8 x tREFIpb_eff) new ticks reach each bank, so with every bank at the postpone limit step 3 takes about ``ref_postpone_max`` / (1 - tRFCab / (8 x tREFIpb_eff)) REFab after the last line has finished. At the default timing set this is 9 REFab (about 1,370 cycles) at ``TEMP_RATE_1X`` and 13 REFab (about 2,050 cycles) at ``TEMP_RATE_4X``. The ``T_RFC_AB`` rule of Timing keeps the ratio below one, so step 3 always ends.
+
+While ``dfi_phymstr_ack`` is high, ``mnt_bke_hold`` and ``mnt_txq_stop`` are high and no command is issued. Every timer keeps running, so ticks go on falling due, and no refresh is issued until the acknowledge falls. ``dfi_phymstr_ack`` falls in the cycle after ``dfi_phymstr_req`` falls, and normal operation resumes with it. ``chn_grp_tset_ack`` follows the rules of Timing-set update.
 
 Training window
 ^^^^^^^^^^^^^^^
@@ -1473,18 +1482,45 @@ The PHY must drop ``dfi_phymstr_req`` so that ``dfi_phymstr_ack`` is high for at
 
     W = (``ref_postpone_max`` - 2) x 8 x tREFIpb_eff at ``TEMP_RATE_4X``
 
-DRAM clocks, which is 5,232 tCK or 2,616 cycles at the defaults. The limit follows from the refresh debt. At the acknowledge no bank owes a refresh. A bank's ticks fall 8 x tREFIpb_eff apart, and the first may fall in the first cycle of the window, so a window of W brings a bank at most 1 + floor(W / (8 x tREFIpb_eff)) = ``ref_postpone_max`` - 1 ticks. No bank is therefore urgent when the window ends, and each has at least a full round of 8 x tREFIpb_eff (436 cycles at 4X) before it could reach its deadline, which leaves room for several urgent banks and the traffic that resumes with them. A pending refresh that reaches its deadline during a window is a violation, which is why the window is bounded. The limit is taken at the highest rate because the PHY cannot know the rate in advance. In all-bank mode the same derivation gives (``ref_postpone_max`` - 2) x tREFI_eff = 5,262 tCK at 4X, so W covers both modes.
+DRAM clocks, which is 5,232 tCK or 2,616 cycles at the defaults. The limit follows from the refresh debt. At the acknowledge no bank owes a refresh. A bank's ticks fall 8 x tREFIpb_eff apart, and the first may fall in the first cycle of the window, so a window of W brings a bank at most 1 + floor(W / (8 x tREFIpb_eff)) = ``ref_postpone_max`` - 1 ticks. No bank is therefore urgent when the window ends, and each has at least a full round of 8 x tREFIpb_eff (436 cycles at 4X) before it could reach its deadline, which leaves room for several urgent banks and the traffic that resumes with them. A pending refresh that reaches its deadline during a window is a violation, which is why the window is bounded. The limit is taken at the highest rate because the PHY cannot know the rate in advance. A PHY whose channel acknowledges a timing-set update must also accept the longer wait for its own acknowledge given under Timing-set update. In all-bank mode the same derivation gives (``ref_postpone_max`` - 2) x tREFI_eff = 5,262 tCK at 4X, so W covers both modes.
 
 Timing-set update
 ^^^^^^^^^^^^^^^^^
 
-The group raises ``grp_chn_tset_req``, and the channel quiesces and raises ``chn_grp_tset_ack``. While every channel acknowledges, the group switches the timing set and pulses ``grp_chn_tset_load`` in cycle L, then drops the request in cycle L + 1. The channel takes every interval and latency from the new set from cycle L, with the restart of running intervals given under Timing-set load in the microarchitecture. A new refresh interval makes a tick at once (see above).
+The group raises ``grp_chn_tset_req``, and the channel quiesces and raises ``chn_grp_tset_ack``. While every channel acknowledges, the group switches ``grp_chn_timing`` to the new set and pulses ``grp_chn_tset_load`` in cycle L, then drops the request in cycle L + 1. Every rule of the update is stated relative to cycle L. The ports of the group do not show it, so a testbench of the group observes the switch on ``grp_chn_tset_load`` at the boundary between the group registers and the channels.
 
-The channel keeps the values it last wrote to ``MR_RL``, ``MR_WL`` and ``MR_WR``. At the load it compares them with ``t_rl``, ``t_wl`` and ``t_wr`` of the new set and writes each register that differs, in the order ``MR_RL``, ``MR_WL``, ``MR_WR``, on the maintenance command port. The writes go out as in initialization. The first waits for the hold that the load starts (no command before slot 2(L + 3) plus the OR of the new lengths), and each further write waits tMRD after the previous one. No other command is issued between the load and the last write, so the scheduler, the read return and the write data path change their latencies together with the device, from a point at which no line is in flight. The command after the last write waits tMRD.
+Until the load comes, the channel keeps the rules of quiesce step 3. Its banks stay closed, no transaction is granted, no line is admitted and no scrub read is taken, but every tick that falls is paid by REFpb or REFab as in step 3, so the wait for the other channels does not add to the refresh debt. A refresh or RFMpb can still be decided in cycle L. None is decided after it until ``chn_grp_tset_ack`` falls.
 
-``chn_grp_tset_ack`` falls in cycle L + 2 when no register differs, and otherwise in the cycle after the scheduler has taken the last write. Normal operation resumes with it. The first read line after the update returns alone and measures the return offset again (see Read return), because the PHY's read timing moves with RL.
+.. list-table::
+   :header-rows: 1
 
-The acknowledge is high for the time the other channels take to quiesce, plus two cycles, plus the writes. The writes take at most 3 + ceil((H + 2 x ``t_mrd``) / 2) cycles after L, where H is the OR of the new lengths plus 4 (at most 1,027 DRAM clocks), and at the default timing set about 270 cycles. Like a training window, the whole acknowledge must stay within W of Training window, or a bank can pass its refresh deadline. Software that applies a set with long refresh or self-refresh intervals while the channels carry a heavy refresh debt must therefore keep ``ref_postpone_max`` high enough.
+   * - item
+     - rule at a load in cycle L
+   * - intervals, latencies and DFI latencies
+     - the new set governs every command decided in cycle L or later (on the bus in cycle L + 1 or later) and every pair whose first command is one of these
+   * - interval running at the load
+     - ends no earlier than the later of its old end and its new length after p0 of cycle L + 2
+   * - load hold
+     - no command goes on the bus before slot 2(L + 3) + H - 4, where H is the OR of the new lengths plus 4 (at most 1,027 DRAM clocks, 515 at the default set)
+   * - refresh interval
+     - counted with the new tREFIpb or tREFI from cycle L + 1, and when the interval changed, a tick falls in cycle L + 2 and the interval restarts there
+   * - mode-register writes
+     - the first when the load hold ends, each further one and the next command tMRD after the previous write
+   * - ``chn_grp_tset_ack``
+     - falls in cycle L + 2 when no register differs, and otherwise in the cycle after the scheduler has taken the last write
+
+At the load the channel compares its kept values of ``MR_RL``, ``MR_WL`` and ``MR_WR`` with ``t_rl``, ``t_wl`` and ``t_wr`` of the new set. It writes each register that differs, in the order ``MR_RL``, ``MR_WL``, ``MR_WR``, on the maintenance command port, and keeps the value written. The writes go out as in initialization. From cycle L + 2 to the last write no other command goes on the bus, so the scheduler, the read return and the write data path change their latencies together with the device, from a point at which no line is in flight. ``mnt_txq_stop`` stays high until the acknowledge falls, and ``mnt_bke_hold``, which is low while the channel waits for the load, is high from cycle L + 1 until then. Normal operation resumes when the acknowledge falls. The first read line after the update returns alone and measures the return offset again (see Read return), because the PHY's read timing moves with RL.
+
+After cycle L + 1 the channel issues no refresh until the load hold has ended when nothing is written, or until tMRD after the last write. This refresh-free span S, counted from cycle L, is at most 3 + ceil((H + n x ``t_mrd``) / 2) cycles for n registers written. At the default set S is 258 cycles with nothing written and 272 cycles with all three written. At the load no bank owes more than one refresh, because the ticks that fell while the channel waited were paid. S must therefore be below W of Training window, with W taken from the smaller ``T_REFI_PB`` of the old and new sets, so that no bank owes more than ``ref_postpone_max`` - 1 when the channel resumes. At the default set W is 2,616 cycles. At the field limits (H of 1,027 and ``t_mrd`` of 255) S reaches 899 cycles, which needs a ``ref_postpone_max`` of at least 5 at the default ``T_REFI_PB``.
+
+The acknowledge of a channel is high for as long as the slowest channel takes to quiesce, plus two cycles, plus the writes. It does not bear on the refresh deadline, because the channel refreshes until the load. An update waits for training windows, because training has priority at every quiet point, and a PHY that keeps training delays the update without limit. A training request on a channel that already acknowledges the update waits until ``chn_grp_tset_ack`` falls. Provided no PHY asks for training again during the update, that wait is at most the sum of
+
+- W, for a training window running on another channel,
+- that channel's quiesce steps 2 and 3,
+- 2 cycles and the refresh-free span S,
+- step 3 of this channel's own quiesce for training, which pays the ticks of S.
+
+At the default set at ``TEMP_RATE_4X`` with every bank queue empty, this is about 2,616 + 2,050 + 274 + 1,900 cycles, or about 6,850 cycles, and the PHY must be able to wait that long.
 
 Power states
 ~~~~~~~~~~~~
@@ -1907,16 +1943,16 @@ Settings
    * - ``t_rl`` (timing set)
      - any
      - expected cycle of read beat 0
-   * - ``dfi_t_wrdata``
-     - 3 to 17
+   * - ``dfi_t_wrdata`` (timing set)
+     - 3 to 17, at most floor((WL - 1) / 2)
      - drain offset
-   * - ``dfi_t_rddata_en``
+   * - ``dfi_t_rddata_en`` (timing set)
      - 1 to 31
      - read enable offset
    * - ``rd_timeout``
      - 0 to 255
-     - return window of the first line after reset or a read fault
-   * - ``dfi_t_rdlat_max``
+     - return window of the first line after a restart
+   * - ``dfi_t_rdlat_max`` (timing set)
      - 0 to 31
      - shortest wait of a read fault recovery
    * - ``scrub_en``, ``scrub_interval``
@@ -1985,6 +2021,7 @@ condition                                                           answer
 address not in the map                                              PSLVERR, no effect
 write to the active timing set                                      PSLVERR, no effect
 write to either timing set or to ``TSET_CTRL`` while an apply runs  PSLVERR, no effect
+write of ``APPLY`` for a set that breaks a rule of Timing           PSLVERR, no effect
 core domain in reset, or its clear handshake not yet complete       PSLVERR, no effect
 APB clear handshake not yet complete, core domain running           wait states until it completes
 write to a read-only register or field                              OKAY, no effect
@@ -2009,7 +2046,7 @@ offset  register           access  reset       content
 0x020   ``PD_CTRL``        RW      0x00400001  power-down and self-refresh enables
 0x024   ``SR_IDLE``        RW      0x00002000  self-refresh idle time
 0x028   ``SCRUB_CTRL``     RW      0x10000000  patrol scrubber
-0x02C   ``DFI_CTRL``       RW      0x40100407  DFI latencies and read time-out
+0x02C   ``DFI_CTRL``       RW      0x40000000  read time-out
 0x030   ``FILL_ROWS``      RW      0x00010000  rows filled at initialization
 0x040   ``TSET_CTRL``      RW, WO  0x00000000  timing-set select and apply
 0x044   ``TSET_STATUS``    RO      0x00000000  active timing set, apply busy
@@ -2043,8 +2080,8 @@ Controller settings
 
 These registers hold every field of the controller settings (``ctrl_cfg_t`` in ``lbn_pkg``) and
 drive all eight channels. A write takes effect in the channels in the cycle after it is performed.
-The refresh, RFM and DFI settings must be changed only while the channels are idle, because the
-channels do not quiesce for them.
+The refresh, RFM and read time-out settings must be changed only while the channels are idle,
+because the channels do not quiesce for them.
 
 ==============  =====  ===================  =====  =============================================
 register        bits   field                reset  meaning
@@ -2069,9 +2106,6 @@ register        bits   field                reset  meaning
 ``SR_IDLE``     15:0   ``SR_IDLE``          8192   idle cycles before self-refresh
 ``SCRUB_CTRL``  0      ``SCRUB_EN``         0      patrol scrubber enabled
 ``SCRUB_CTRL``  31:16  ``INTERVAL``         4096   cycles between scrub reads
-``DFI_CTRL``    4:0    ``T_RDDATA_EN``      7      ``dfi_t_rddata_en``
-``DFI_CTRL``    12:8   ``T_WRDATA``         4      ``dfi_t_wrdata``
-``DFI_CTRL``    20:16  ``T_RDLAT_MAX``      16     longest PHY read latency
 ``DFI_CTRL``    31:24  ``RD_TIMEOUT``       64     cycles before a missing read is a fault
 ``FILL_ROWS``   16:0   ``ROWS``             65536  rows filled at initialization
 ==============  =====  ===================  =====  =============================================
@@ -2082,19 +2116,20 @@ starts, so software that wants a smaller fill must write it during the power-up 
 Timing sets and apply
 ^^^^^^^^^^^^^^^^^^^^^
 
-Two timing sets, A and B, each hold every field of ``timing_t`` in DRAM clocks. Both reset to the
+Two timing sets, A and B, each hold every field of ``timing_t``, in DRAM clocks except the DFI
+latencies. Both reset to the
 default timing table, and set A is active after reset. The channels see only the active set
 (``grp_chn_timing``), which is copied from the register set at the moment of an apply.
 
-======  ====  ============  ============  ===============  ==============
-offset  name  bits 7:0      bits 15:8     bits 23:16       bits 31:24
-======  ====  ============  ============  ===============  ==============
-+0x00   TIM0  ``T_RC`` 41   ``T_RAS`` 27  ``T_RP`` 15      ``T_RRD`` 2
-+0x04   TIM1  ``T_FAW`` 15  ``T_CCD`` 1   ``T_RCD_RD`` 15  ``T_RCD_WR`` 6
-+0x08   TIM2  ``T_RL`` 15   ``T_WL`` 9    ``T_WTR`` 3      ``T_RTP`` 4
-+0x0C   TIM3  ``T_WR`` 18   ``T_RTRS`` 1  ``T_RREFD`` 8    ``T_MRD`` 9
-+0x10   TIM4  ``T_XP`` 7    reserved      reserved         reserved
-======  ====  ============  ============  ===============  ==============
+======  ====  ============  ===================  ================  ===================
+offset  name  bits 7:0      bits 15:8            bits 23:16        bits 31:24
+======  ====  ============  ===================  ================  ===================
++0x00   TIM0  ``T_RC`` 41   ``T_RAS`` 27         ``T_RP`` 15       ``T_RRD`` 2
++0x04   TIM1  ``T_FAW`` 15  ``T_CCD`` 1          ``T_RCD_RD`` 15   ``T_RCD_WR`` 6
++0x08   TIM2  ``T_RL`` 15   ``T_WL`` 9           ``T_WTR`` 3       ``T_RTP`` 4
++0x0C   TIM3  ``T_WR`` 18   ``T_RTRS`` 1         ``T_RREFD`` 8     ``T_MRD`` 9
++0x10   TIM4  ``T_XP`` 7    ``T_RDDATA_EN`` 7    ``T_WRDATA`` 4    ``T_RDLAT_MAX`` 16
+======  ====  ============  ===================  ================  ===================
 
 ======  ====  =================  ===================
 offset  name  bits 9:0 or 11:0   bits 25:16 or 27:16
@@ -2105,8 +2140,12 @@ offset  name  bits 9:0 or 11:0   bits 25:16 or 27:16
 ======  ====  =================  ===================
 
 Each field is shown with its reset value. ``T_REFI_PB`` and ``T_REFI`` use 12-bit fields (11:0
-and 27:16), and the other four in TIM5 to TIM7 use 10-bit fields. The register reset values are TIM0 0x020F1B29, TIM1 0x060F010F, TIM2 0x0403090F, TIM3 0x09080112,
-TIM4 0x00000007, TIM5 0x015600FC, TIM6 0x015F00B4 and TIM7 0x0DB601B6.
+and 27:16), and the other four in TIM5 to TIM7 use 10-bit fields. The three DFI latencies in TIM4
+(``dfi_t_rddata_en``, ``dfi_t_wrdata`` and ``dfi_t_rdlat_max``, the longest PHY read latency)
+count controller cycles and use bits 4:0 of their byte. Bits 7:5 of each are reserved.
+
+The register reset values are TIM0 0x020F1B29, TIM1 0x060F010F, TIM2 0x0403090F, TIM3 0x09080112,
+TIM4 0x10040707, TIM5 0x015600FC, TIM6 0x015F00B4 and TIM7 0x0DB601B6.
 
 ===============  ====  ==========  ======  ====================================
 register         bits  field       access  meaning
@@ -2122,18 +2161,23 @@ naming that set and ``APPLY`` set, and polls ``BUSY``. The apply runs as follows
 
 1. The group raises ``grp_chn_tset_req`` to all channels.
 2. Each channel quiesces (admissions stop, lines in flight finish, banks close within their
-   timings, owed refreshes are paid) and raises ``chn_grp_tset_ack``.
+   timings, owed refreshes are paid) and raises ``chn_grp_tset_ack``. It keeps paying the
+   refreshes that fall due while it waits.
 3. When every acknowledge is high, the group copies the selected set to ``grp_chn_timing`` and, in
    the next cycle, pulses ``grp_chn_tset_load`` for one cycle with the new values present.
-4. In the cycle after the load pulse the group lowers ``grp_chn_tset_req``. Each channel restarts
-   every running interval with the larger of its remaining time and the new value, writes each of
-   ``MR_RL``, ``MR_WL`` and ``MR_WR`` whose value differs in the new set, then resumes and lowers
-   its acknowledge.
+4. In the cycle after the load pulse the group lowers ``grp_chn_tset_req``. Each channel holds
+   every interval running at the load to the later of its old end and its new length, writes each
+   of ``MR_RL``, ``MR_WL`` and ``MR_WR`` whose value differs in the new set, then resumes and
+   lowers its acknowledge.
 5. When every acknowledge is low, ``BUSY`` falls, ``ACTIVE`` shows the new set and
    ``IRQ_STATUS.TSET_DONE`` is set.
 
 ``grp_chn_timing`` does not change before every acknowledge is high. An apply that names the
-active set reloads the same values through the same sequence.
+active set reloads the same values through the same sequence. A write of ``TSET_CTRL`` with
+``APPLY`` set is checked against the rules of Timing on the set it names, and a set that breaks one
+of them is refused with PSLVERR, leaving ``SELECT`` and the active set unchanged. Software must
+also keep the refresh-free span of a timing-set update within the training-window limit (see
+Timing-set update), which the group does not check.
 
 Power state
 ^^^^^^^^^^^
