@@ -1,5 +1,6 @@
 module lbn_slot_timer #(
-    parameter int unsigned WIDTH = 8
+    parameter int unsigned WIDTH = 8,
+    parameter bit LOAD_LONGER = 1'b0
 ) (
     input  logic             clk,
     input  logic             rst_n,
@@ -27,7 +28,7 @@ module lbn_slot_timer #(
     if (!rst_n) begin
       count <= '0;
       slot  <= 1'b0;
-    end else if (load) begin
+    end else if (load && !(LOAD_LONGER && !load_slot && count_step >= load_count)) begin
       count <= load_count;
       slot  <= load_slot;
     end else begin
@@ -35,6 +36,8 @@ module lbn_slot_timer #(
     end
   end
 
+  // With LOAD_LONGER a load that starts in p0 keeps a running count that is
+  // at least as long, so a running interval is never cut short by a load.
   assign ready = {fits(count, slot, 3), fits(count, slot, 2)};
 
 endmodule

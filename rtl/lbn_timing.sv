@@ -366,8 +366,9 @@ module lbn_timing
   );
 
   // After a timing-set load every command waits for the OR of the new
-  // lengths, which is at least the longest of them. Every interval running
-  // at the load therefore ends no earlier than its new length, and the
+  // lengths, which is at least the longest of them, or for a longer count
+  // still running. Every interval running at the load therefore ends no
+  // earlier than its old end or its new length, and the
   // channel is quiesced then, so the wait costs no bandwidth. The wait shares
   // the timer with REFab and the command port, which wait for it to run out.
   // One decided in the cycle of the load is covered by the hold.
@@ -385,7 +386,8 @@ module lbn_timing
 
   // REFab stops every command for tRFCab, as the command port's commands do
   lbn_slot_timer #(
-      .WIDTH(HoldWidth)
+      .WIDTH(HoldWidth),
+      .LOAD_LONGER(1'b1)
   ) u_cmd (
       .clk(clk),
       .rst_n(rst_n),
