@@ -155,6 +155,7 @@ module lbn_channel
   logic                       dp_mnt_scrub_valid;
   line_addr_t                 dp_mnt_scrub_addr;
   logic                       dp_mnt_busy;
+  logic                       mnt_dp_rd_restart;
   logic                       dp_crg_ecc_sbe;
   logic                       dp_crg_ecc_dbe;
   line_addr_t                 dp_crg_ecc_addr;
@@ -387,6 +388,7 @@ module lbn_channel
       .crg_dp_scrub_addr    (crg_dp_scrub_addr),
       .dp_crg_scrub_next    (dp_crg_scrub_next),
       .dp_mnt_busy          (dp_mnt_busy),
+      .mnt_dp_rd_restart    (mnt_dp_rd_restart),
       .dp_crg_ecc_sbe       (dp_crg_ecc_sbe),
       .dp_crg_ecc_dbe       (dp_crg_ecc_dbe),
       .dp_crg_ecc_addr      (dp_crg_ecc_addr),
@@ -406,6 +408,7 @@ module lbn_channel
       .grp_chn_cfg        (grp_chn_cfg),
       .grp_chn_fill_rows  (grp_chn_fill_rows),
       .grp_chn_tset_req   (grp_chn_tset_req),
+      .grp_chn_tset_load  (grp_chn_tset_load),
       .chn_grp_tset_ack   (chn_grp_tset_ack),
       .grp_chn_pwr_req    (grp_chn_pwr_req),
       .chn_grp_pwr_state  (chn_grp_pwr_state),
@@ -428,6 +431,7 @@ module lbn_channel
       .dp_mnt_scrub_addr  (dp_mnt_scrub_addr),
       .mnt_dp_scrub_hold  (mnt_dp_scrub_hold),
       .dp_mnt_busy        (dp_mnt_busy),
+      .mnt_dp_rd_restart  (mnt_dp_rd_restart),
       .mnt_bke_adm_valid  (mnt_bke_adm_valid),
       .bke_mnt_adm_ready  (bke_mnt_adm_ready),
       .mnt_bke_adm        (mnt_bke_adm),

@@ -158,18 +158,13 @@ module lbn_grp_regs
         value[1]     = cfg.sr_en;
         value[25:16] = cfg.pd_idle;
       end
-      SrIdleWord: value[15:0] = cfg.sr_idle;
+      SrIdleWord:  value[15:0] = cfg.sr_idle;
       ScrubCtrlWord: begin
         value[0]     = cfg.scrub_en;
         value[31:16] = cfg.scrub_interval;
       end
-      DfiCtrlWord: begin
-        value[4:0]   = cfg.dfi_t_rddata_en;
-        value[12:8]  = cfg.dfi_t_wrdata;
-        value[20:16] = cfg.dfi_t_rdlat_max;
-        value[31:24] = cfg.rd_timeout;
-      end
-      default:    value = '0;
+      DfiCtrlWord: value[31:24] = cfg.rd_timeout;
+      default:     value = '0;
     endcase
     return value;
   endfunction
@@ -206,18 +201,13 @@ module lbn_grp_regs
         next.sr_en   = value[1];
         next.pd_idle = value[25:16];
       end
-      SrIdleWord: next.sr_idle = value[15:0];
+      SrIdleWord:  next.sr_idle = value[15:0];
       ScrubCtrlWord: begin
         next.scrub_en       = value[0];
         next.scrub_interval = value[31:16];
       end
-      DfiCtrlWord: begin
-        next.dfi_t_rddata_en = value[4:0];
-        next.dfi_t_wrdata    = value[12:8];
-        next.dfi_t_rdlat_max = value[20:16];
-        next.rd_timeout      = value[31:24];
-      end
-      default:    next = cfg;
+      DfiCtrlWord: next.rd_timeout = value[31:24];
+      default:     next = cfg;
     endcase
     return next;
   endfunction
@@ -230,7 +220,12 @@ module lbn_grp_regs
       3'd1: value = {t.t_rcd_wr, t.t_rcd_rd, t.t_ccd, t.t_faw};
       3'd2: value = {t.t_rtp, t.t_wtr, t.t_wl, t.t_rl};
       3'd3: value = {t.t_mrd, t.t_rrefd, t.t_rtrs, t.t_wr};
-      3'd4: value[7:0] = t.t_xp;
+      3'd4: begin
+        value[7:0]   = t.t_xp;
+        value[12:8]  = t.dfi_t_rddata_en;
+        value[20:16] = t.dfi_t_wrdata;
+        value[28:24] = t.dfi_t_rdlat_max;
+      end
       3'd5: begin
         value[9:0]   = t.t_rfc_pb;
         value[25:16] = t.t_rfc_ab;
@@ -257,7 +252,12 @@ module lbn_grp_regs
       3'd1:    {next.t_rcd_wr, next.t_rcd_rd, next.t_ccd, next.t_faw} = value;
       3'd2:    {next.t_rtp, next.t_wtr, next.t_wl, next.t_rl} = value;
       3'd3:    {next.t_mrd, next.t_rrefd, next.t_rtrs, next.t_wr} = value;
-      3'd4:    next.t_xp = value[7:0];
+      3'd4: begin
+        next.t_xp            = value[7:0];
+        next.dfi_t_rddata_en = value[12:8];
+        next.dfi_t_wrdata    = value[20:16];
+        next.dfi_t_rdlat_max = value[28:24];
+      end
       3'd5: begin
         next.t_rfc_pb = value[9:0];
         next.t_rfc_ab = value[25:16];
@@ -279,12 +279,35 @@ module lbn_grp_regs
   logic tset_busy;
   logic tset_locked;
   logic tset_apply;
+  logic tset_apply_bad;
   logic write_refused;
+  logic [1:0] tset_ok;
+
+  // An apply of a set that breaks a rule of the timing table is refused. A
+  // tRFCab of 8 tREFIpb at 4X or more would keep quiesce step 3 from ending.
+  for (genvar set = 0; set < 2; set++) begin : gen_tset_ok
+    logic ccd_ok;
+    logic rfc_min_ok;
+    logic rfc_ab_ok;
+    logic wrdata_ok;
+
+    assign ccd_ok = tset_q[set].t_ccd == 8'd1;
+    assign rfc_min_ok = tset_q[set].t_rfc_pb >= 10'd6 && tset_q[set].t_rfm_pb >= 10'd6
+        && tset_q[set].t_rfc_ab >= 10'd6;
+    assign rfc_ab_ok = 13'(tset_q[set].t_rfc_ab) < {tset_q[set].t_refi_pb[11:2], 3'b000}
+        && tset_q[set].t_rfc_ab < tset_q[set].t_refi[11:2];
+    assign wrdata_ok = tset_q[set].dfi_t_wrdata >= 5'd3 && tset_q[set].dfi_t_wrdata <= 5'd17
+        && {2'b00, tset_q[set].dfi_t_wrdata, 1'b1} <= tset_q[set].t_wl;
+    assign tset_ok[set] = ccd_ok && rfc_min_ok && rfc_ab_ok && wrdata_ok
+        && tset_q[set].dfi_t_rddata_en != 5'd0;
+  end
 
   assign tset_busy = tset_state_q != TSET_IDLE;
   assign tset_locked = tset_hit && (tset_busy || tset_sel == tset_active_q);
-  assign tset_apply = write_en && word == TsetCtrlWord && !tset_busy && brg_grg_wdata[TsetApplyBit];
-  assign write_refused = tset_locked || (word == TsetCtrlWord && tset_busy);
+  assign tset_apply_bad = brg_grg_wdata[TsetApplyBit] && !tset_ok[brg_grg_wdata[0]];
+  assign tset_apply = write_en && word == TsetCtrlWord && !tset_busy && brg_grg_wdata[TsetApplyBit]
+      && !tset_apply_bad;
+  assign write_refused = tset_locked || (word == TsetCtrlWord && (tset_busy || tset_apply_bad));
 
   // shared control registers
   always_ff @(posedge clk or negedge rst_n) begin
@@ -334,7 +357,9 @@ module lbn_grp_regs
       tset_select_q <= 1'b0;
       tset_active_q <= 1'b0;
     end else begin
-      if (write_en && word == TsetCtrlWord && !tset_busy) tset_select_q <= brg_grg_wdata[0];
+      if (write_en && word == TsetCtrlWord && !tset_busy && !tset_apply_bad) begin
+        tset_select_q <= brg_grg_wdata[0];
+      end
 
       case (tset_state_q)
         TSET_IDLE:    if (tset_apply) tset_state_q <= TSET_WAIT;

@@ -8,6 +8,7 @@ module lbn_init_seq
 
     input timing_t        grp_chn_timing,
     input logic    [16:0] grp_chn_fill_rows,
+    input logic           pwr_ini_tset_load,
 
     // phy and device reset
     output logic dfi_reset_n,
@@ -27,7 +28,8 @@ module lbn_init_seq
 
     // progress
     output logic ini_mnt_mrw_done,
-    output logic ini_mnt_done
+    output logic ini_mnt_done,
+    output logic ini_pwr_tset_busy
 );
 
   // device waits in controller cycles (900 tCK and 1800 tCK)
@@ -67,12 +69,42 @@ module lbn_init_seq
 
   assign fill_rows = grp_chn_fill_rows[16] ? 17'h10000 : grp_chn_fill_rows;
 
+  // latency registers last written, and those an update still has to write
+  localparam int unsigned NumKept = 3;
+
+  logic [NumKept-1:0][7:0] kept_q;
+  logic [NumKept-1:0][7:0] kept_new;
+  logic [NumKept-1:0] update_mask_q;
+  logic [NumKept-1:0] update_mask_d;
+  logic [NumKept-1:0] update_first;
+  logic [2:0] update_idx;
+  logic update_valid;
+
+  assign kept_new = {grp_chn_timing.t_wr, grp_chn_timing.t_wl, grp_chn_timing.t_rl};
+  assign update_valid = (state_q == INIT_DONE) && (update_mask_q != '0);
+
+  // lowest pending register first, which is the order MR_RL, MR_WL, MR_WR
+  always_comb begin
+    update_idx = 3'd2;
+    if (update_mask_q[0]) begin
+      update_idx = 3'd0;
+    end else if (update_mask_q[1]) begin
+      update_idx = 3'd1;
+    end
+  end
+
+  assign update_first = NumKept'(1) << update_idx;
+
   // mode-register values
+  logic [2:0] mrw_sel;
   logic [7:0] mrw_addr;
   logic [7:0] mrw_value;
+  logic mrw_take;
+
+  assign mrw_sel = (state_q == INIT_MRW) ? mrw_idx_q : update_idx;
 
   always_comb begin
-    case (mrw_idx_q)
+    case (mrw_sel)
       3'd0: begin
         mrw_addr  = MR_RL;
         mrw_value = grp_chn_timing.t_rl;
@@ -102,7 +134,32 @@ module lbn_init_seq
     ini_bke_cmd       = '0;
     ini_bke_cmd.op    = ROW_MRW;
     ini_bke_cmd.arg   = {mrw_addr, mrw_value};
-    ini_bke_cmd_valid = (state_q == INIT_MRW);
+    ini_bke_cmd_valid = (state_q == INIT_MRW) || update_valid;
+  end
+
+  assign mrw_take = ini_bke_cmd_valid && bke_ini_cmd_ready;
+
+  always_comb begin
+    update_mask_d = update_mask_q;
+    if (pwr_ini_tset_load) begin
+      for (int index = 0; index < NumKept; index++) begin
+        update_mask_d[index] = kept_new[index] != kept_q[index];
+      end
+    end else if (update_valid && bke_ini_cmd_ready) begin
+      update_mask_d = update_mask_q & ~update_first;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kept_q        <= '0;
+      update_mask_q <= '0;
+    end else begin
+      update_mask_q <= update_mask_d;
+      if (mrw_take && mrw_sel < 3'(NumKept)) begin
+        kept_q[mrw_sel[1:0]] <= mrw_value;
+      end
+    end
   end
 
   always_comb begin
@@ -221,5 +278,6 @@ module lbn_init_seq
   assign dfi_init_start = (state_q == INIT_PHY);
   assign ini_mnt_mrw_done = (state_q == INIT_FILL) || (state_q == INIT_DRAIN) || (state_q == INIT_DONE);
   assign ini_mnt_done = (state_q == INIT_DONE);
+  assign ini_pwr_tset_busy = update_mask_d != '0;
 
 endmodule

@@ -12,6 +12,7 @@ module lbn_maint
     input  ctrl_cfg_t         grp_chn_cfg,
     input  logic       [16:0] grp_chn_fill_rows,
     input  logic              grp_chn_tset_req,
+    input  logic              grp_chn_tset_load,
     output logic              chn_grp_tset_ack,
     input  pwr_state_e        grp_chn_pwr_req,
     output pwr_state_e        chn_grp_pwr_state,
@@ -40,6 +41,7 @@ module lbn_maint
     input  line_addr_t dp_mnt_scrub_addr,
     output logic       mnt_dp_scrub_hold,
     input  logic       dp_mnt_busy,
+    output logic       mnt_dp_rd_restart,
 
     // bank engine
     output logic                      mnt_bke_adm_valid,
@@ -72,6 +74,7 @@ module lbn_maint
   bq_entry_t                 ini_bke_adm;
   logic                      ini_mnt_mrw_done;
   logic                      ini_mnt_done;
+  logic                      ini_pwr_tset_busy;
 
   logic                      pwr_bke_cmd_valid;
   mnt_cmd_t                  pwr_bke_cmd;
@@ -83,6 +86,7 @@ module lbn_maint
   logic                      pwr_ref_sr_exit;
   logic                      pwr_ref_chan_idle;
   logic                      pwr_dp_scrub_hold;
+  logic                      pwr_ini_tset_load;
 
   logic                      ref_pwr_owed;
   logic                      ref_pwr_need;
@@ -95,6 +99,7 @@ module lbn_maint
       .rst_n            (rst_n),
       .grp_chn_timing   (grp_chn_timing),
       .grp_chn_fill_rows(grp_chn_fill_rows),
+      .pwr_ini_tset_load(pwr_ini_tset_load),
       .dfi_reset_n      (dfi_reset_n),
       .dfi_init_start   (dfi_init_start),
       .dfi_init_complete(dfi_init_complete),
@@ -106,7 +111,8 @@ module lbn_maint
       .ini_bke_adm      (ini_bke_adm),
       .bke_mnt_idle     (bke_mnt_idle),
       .ini_mnt_mrw_done (ini_mnt_mrw_done),
-      .ini_mnt_done     (ini_mnt_done)
+      .ini_mnt_done     (ini_mnt_done),
+      .ini_pwr_tset_busy(ini_pwr_tset_busy)
   );
 
   lbn_power u_power (
@@ -116,8 +122,10 @@ module lbn_maint
       .grp_chn_cfg       (grp_chn_cfg),
       .grp_chn_pwr_req   (grp_chn_pwr_req),
       .grp_chn_tset_req  (grp_chn_tset_req),
+      .grp_chn_tset_load (grp_chn_tset_load),
       .dfi_phymstr_req   (dfi_phymstr_req),
       .ini_pwr_done      (ini_mnt_done),
+      .ini_pwr_tset_busy (ini_pwr_tset_busy),
       .up_req_valid      (up_req_valid),
       .ing_mnt_busy      (ing_mnt_busy),
       .txq_mnt_empty     (txq_mnt_empty),
@@ -137,6 +145,7 @@ module lbn_maint
       .pwr_ref_sr_exit   (pwr_ref_sr_exit),
       .pwr_ref_chan_idle (pwr_ref_chan_idle),
       .pwr_dp_scrub_hold (pwr_dp_scrub_hold),
+      .pwr_ini_tset_load (pwr_ini_tset_load),
       .dfi_phymstr_ack   (dfi_phymstr_ack),
       .chn_grp_tset_ack  (chn_grp_tset_ack),
       .chn_grp_pwr_state (chn_grp_pwr_state)
@@ -176,9 +185,10 @@ module lbn_maint
       .bke_ref_act_bank  (bke_mnt_act_bank)
   );
 
-  // command port, mode-register writes during initialization and power commands after it
-  assign mnt_bke_cmd_valid = ini_mnt_done ? pwr_bke_cmd_valid : ini_bke_cmd_valid;
-  assign mnt_bke_cmd = ini_mnt_done ? pwr_bke_cmd : ini_bke_cmd;
+  // Command port. Power commands are presented only outside the timing-set
+  // acknowledge, so they never meet a mode-register write of an update.
+  assign mnt_bke_cmd_valid = ini_bke_cmd_valid || (ini_mnt_done && pwr_bke_cmd_valid);
+  assign mnt_bke_cmd = ini_bke_cmd_valid ? ini_bke_cmd : pwr_bke_cmd;
 
   // admission port, fill writes during initialization and patrol-scrub reads after it
   always_comb begin
@@ -195,6 +205,7 @@ module lbn_maint
   end
 
   assign mnt_dp_scrub_hold = pwr_dp_scrub_hold;
+  assign mnt_dp_rd_restart = dfi_phymstr_ack || chn_grp_tset_ack;
   assign mnt_txq_stop      = pwr_txq_stop;
   assign mnt_bke_close_all = pwr_bke_close_all;
   assign mnt_bke_hold      = pwr_bke_hold || !ini_mnt_mrw_done;

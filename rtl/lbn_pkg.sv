@@ -169,6 +169,9 @@ package lbn_pkg;
     logic [9:0]  t_xs;
     logic [11:0] t_refi_pb;
     logic [11:0] t_refi;
+    logic [4:0]  dfi_t_rddata_en;
+    logic [4:0]  dfi_t_wrdata;
+    logic [4:0]  dfi_t_rdlat_max;
   } timing_t;
 
   localparam timing_t TIMING_DEFAULT = '{
@@ -194,7 +197,10 @@ package lbn_pkg;
       t_rfm_pb: 10'd180,
       t_xs: 10'd351,
       t_refi_pb: 12'd438,
-      t_refi: 12'd3510
+      t_refi: 12'd3510,
+      dfi_t_rddata_en: 5'd7,
+      dfi_t_wrdata: 5'd4,
+      dfi_t_rdlat_max: 5'd16
   };
 
   // controller settings shared by all channels, in controller cycles unless noted
@@ -220,9 +226,6 @@ package lbn_pkg;
     logic        scrub_en;
     logic [15:0] scrub_interval;
     logic [7:0]  rd_timeout;
-    logic [4:0]  dfi_t_rddata_en;
-    logic [4:0]  dfi_t_wrdata;
-    logic [4:0]  dfi_t_rdlat_max;
   } ctrl_cfg_t;
 
   localparam ctrl_cfg_t CTRL_CFG_DEFAULT = '{
@@ -246,10 +249,7 @@ package lbn_pkg;
       sr_idle: 16'd8192,
       scrub_en: 1'b0,
       scrub_interval: 16'd4096,
-      rd_timeout: 8'd64,
-      dfi_t_rddata_en: 5'd7,
-      dfi_t_wrdata: 5'd4,
-      dfi_t_rdlat_max: 5'd16
+      rd_timeout: 8'd64
   };
 
   // request after decode, stage 1

@@ -8,10 +8,12 @@ module lbn_power
     input ctrl_cfg_t  grp_chn_cfg,
     input pwr_state_e grp_chn_pwr_req,
     input logic       grp_chn_tset_req,
+    input logic       grp_chn_tset_load,
     input logic       dfi_phymstr_req,
 
     // channel activity
     input logic ini_pwr_done,
+    input logic ini_pwr_tset_busy,
     input logic up_req_valid,
     input logic ing_mnt_busy,
     input logic txq_mnt_empty,
@@ -35,6 +37,7 @@ module lbn_power
     output logic pwr_ref_sr_exit,
     output logic pwr_ref_chan_idle,
     output logic pwr_dp_scrub_hold,
+    output logic pwr_ini_tset_load,
 
     // handshakes
     output logic       dfi_phymstr_ack,
@@ -54,7 +57,8 @@ module lbn_power
     PWR_SR_ENTER = 4'd8,
     PWR_SR       = 4'd9,
     PWR_SR_EXIT  = 4'd10,
-    PWR_SR_PAY   = 4'd11
+    PWR_SR_PAY   = 4'd11,
+    PWR_TSET_MRW = 4'd12
   } pwr_fsm_e;
 
   pwr_fsm_e state_q;
@@ -163,7 +167,15 @@ module lbn_power
       end
 
       PWR_TSET: begin
-        if (!grp_chn_tset_req) begin
+        if (grp_chn_tset_load) begin
+          state_d = PWR_TSET_MRW;
+        end else if (!grp_chn_tset_req) begin
+          state_d = PWR_RUN;
+        end
+      end
+
+      PWR_TSET_MRW: begin
+        if (!grp_chn_tset_req && !ini_pwr_tset_busy) begin
           state_d = PWR_RUN;
         end
       end
@@ -241,20 +253,24 @@ module lbn_power
   end
 
   // Commands stop from the entry request until the exit command is out, so
-  // nothing can share a cycle with PDE, PDX, SRE or SRX.
-  assign pwr_bke_hold = state_q == PWR_TRAIN || state_q == PWR_TSET || low_power
+  // nothing can share a cycle with PDE, PDX, SRE or SRX. A channel that waits
+  // for the timing-set load is not held, so that it keeps paying refreshes.
+  assign pwr_bke_hold = state_q == PWR_TRAIN || state_q == PWR_TSET_MRW || low_power
       || state_q == PWR_SR_ENTER || state_q == PWR_SR || state_q == PWR_SR_EXIT;
   assign pwr_txq_stop = state_q != PWR_RUN;
-  assign pwr_bke_close_all = state_q == PWR_QUIESCE || state_q == PWR_PD_ENTER
-      || state_q == PWR_SR_ENTER;
-  assign pwr_ref_pay = state_q == PWR_QUIESCE || state_q == PWR_SR_PAY;
+  assign pwr_bke_close_all = state_q == PWR_QUIESCE || state_q == PWR_TSET
+      || state_q == PWR_PD_ENTER || state_q == PWR_SR_ENTER;
+  assign pwr_ref_pay = state_q == PWR_QUIESCE || state_q == PWR_TSET || state_q == PWR_SR_PAY;
   assign pwr_ref_freeze = state_q == PWR_SR || state_q == PWR_SR_EXIT;
   assign pwr_ref_sr_exit = state_q == PWR_SR_EXIT && bke_pwr_cmd_ready;
   assign pwr_ref_chan_idle = state_q == PWR_RUN && traffic_idle;
   assign pwr_dp_scrub_hold = state_q != PWR_RUN;
 
+  // a channel that has not acknowledged ignores a load
+  assign pwr_ini_tset_load = grp_chn_tset_load && state_q == PWR_TSET;
+
   assign dfi_phymstr_ack = state_q == PWR_TRAIN;
-  assign chn_grp_tset_ack = state_q == PWR_TSET;
+  assign chn_grp_tset_ack = state_q == PWR_TSET || state_q == PWR_TSET_MRW;
 
   always_comb begin
     case (state_q)

@@ -10,6 +10,7 @@ module lbn_read_capture
     input logic [7:0] t_rl,
     input logic [7:0] rd_timeout,
     input logic [4:0] dfi_t_rdlat_max,
+    input logic       mnt_dp_rd_restart,
 
     // issued reads and dfi read data
     input logic      bke_dp_rd_start_valid,
@@ -223,7 +224,7 @@ module lbn_read_capture
     if (!rst_n) begin
       offset_valid_q <= 1'b0;
       offset_q <= '0;
-    end else if (fault) begin
+    end else if (fault || mnt_dp_rd_restart) begin
       offset_valid_q <= 1'b0;
     end else if (offset_learn) begin
       offset_valid_q <= 1'b1;

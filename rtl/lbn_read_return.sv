@@ -9,6 +9,7 @@ module lbn_read_return
     input logic [7:0] t_rl,
     input logic [7:0] rd_timeout,
     input logic [4:0] dfi_t_rdlat_max,
+    input logic       mnt_dp_rd_restart,
 
     // issued reads and dfi read data
     input logic      bke_dp_rd_start_valid,
@@ -92,6 +93,7 @@ module lbn_read_return
       .t_rl                   (t_rl),
       .rd_timeout             (rd_timeout),
       .dfi_t_rdlat_max        (dfi_t_rdlat_max),
+      .mnt_dp_rd_restart      (mnt_dp_rd_restart),
       .bke_dp_rd_start_valid  (bke_dp_rd_start_valid),
       .bke_dp_rd_start        (bke_dp_rd_start),
       .dfi_rddata_valid       (dfi_rddata_valid),

@@ -9,6 +9,10 @@ module lbn_power_chk
     input logic ref_pwr_owed,
     input logic dfi_phymstr_req,
     input logic grp_chn_tset_req,
+    input logic grp_chn_tset_load,
+    input logic pwr_ini_tset_load,
+    input logic ini_pwr_done,
+    input logic ini_pwr_tset_busy,
     input logic dfi_phymstr_ack,
     input logic chn_grp_tset_ack,
 
@@ -17,6 +21,8 @@ module lbn_power_chk
     input mnt_cmd_t       pwr_bke_cmd,
     input logic           pwr_bke_hold,
     input logic           pwr_txq_stop,
+    input logic           pwr_bke_close_all,
+    input logic           pwr_ref_pay,
     input logic           pwr_ref_freeze,
     input logic           pwr_dp_scrub_hold,
     input logic     [9:0] stay_q,
@@ -59,15 +65,56 @@ module lbn_power_chk
   train_ack_released_a :
   assert property (dfi_phymstr_ack && !dfi_phymstr_req |=> !dfi_phymstr_ack);
 
-  tset_ack_released_a :
-  assert property (chn_grp_tset_ack && !grp_chn_tset_req |=> !chn_grp_tset_ack);
-
   one_ack_a :
   assert property (!(dfi_phymstr_ack && chn_grp_tset_ack));
 
-  // nothing but the maintenance port while acknowledged or in a low-power state
+  no_ack_in_init_a :
+  assert property (!ini_pwr_done |-> !dfi_phymstr_ack && !chn_grp_tset_ack);
+
+  // The timing-set acknowledge lasts from the quiet point to the last
+  // mode-register write. Until the load the channel refreshes with its banks
+  // closed, and from the cycle after it only the command port may issue.
+  logic tset_loaded_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tset_loaded_q <= 1'b0;
+    end else if (pwr_ini_tset_load) begin
+      tset_loaded_q <= 1'b1;
+    end else if (!chn_grp_tset_ack) begin
+      tset_loaded_q <= 1'b0;
+    end
+  end
+
+  load_while_acknowledged_a :
+  assert property (pwr_ini_tset_load |-> chn_grp_tset_ack && grp_chn_tset_req && !tset_loaded_q);
+
+  load_taken_a :
+  assert property (grp_chn_tset_load && chn_grp_tset_ack && !tset_loaded_q |-> pwr_ini_tset_load);
+
+  tset_wait_refreshes_a :
+  assert property (chn_grp_tset_ack && !tset_loaded_q |-> !pwr_bke_hold && pwr_txq_stop
+      && pwr_bke_close_all && pwr_ref_pay && !pwr_bke_cmd_valid);
+
+  tset_writes_held_a :
+  assert property (tset_loaded_q && chn_grp_tset_ack |-> pwr_bke_hold && pwr_txq_stop
+      && !pwr_ref_pay && !pwr_bke_cmd_valid);
+
+  tset_ack_held_for_writes_a :
+  assert property (ini_pwr_tset_busy && tset_loaded_q && chn_grp_tset_ack |=> chn_grp_tset_ack);
+
+  tset_ack_falls_without_writes_a :
+  assert property (pwr_ini_tset_load ##1 !ini_pwr_tset_busy |=> !chn_grp_tset_ack);
+
+  tset_ack_falls_after_writes_a :
+  assert property (tset_loaded_q && !grp_chn_tset_req && !ini_pwr_tset_busy |=> !chn_grp_tset_ack);
+
+  tset_busy_only_after_load_a :
+  assert property (ini_pwr_tset_busy && !pwr_ini_tset_load |-> tset_loaded_q);
+
+  // nothing but the maintenance port in a training window or a low-power state
   window_holds_a :
-  assert property (dfi_phymstr_ack || chn_grp_tset_ack |-> pwr_bke_hold && pwr_txq_stop);
+  assert property (dfi_phymstr_ack |-> pwr_bke_hold && pwr_txq_stop);
 
   low_power_holds_a :
   assert property (chn_grp_pwr_state != PWR_ACTIVE |-> pwr_bke_hold && pwr_txq_stop && pwr_dp_scrub_hold);
@@ -129,6 +176,10 @@ bind lbn_power lbn_power_chk u_power_chk (
     .ref_pwr_owed     (ref_pwr_owed),
     .dfi_phymstr_req  (dfi_phymstr_req),
     .grp_chn_tset_req (grp_chn_tset_req),
+    .grp_chn_tset_load(grp_chn_tset_load),
+    .pwr_ini_tset_load(pwr_ini_tset_load),
+    .ini_pwr_done     (ini_pwr_done),
+    .ini_pwr_tset_busy(ini_pwr_tset_busy),
     .dfi_phymstr_ack  (dfi_phymstr_ack),
     .chn_grp_tset_ack (chn_grp_tset_ack),
     .pwr_bke_cmd_valid(pwr_bke_cmd_valid),
@@ -136,6 +187,8 @@ bind lbn_power lbn_power_chk u_power_chk (
     .pwr_bke_cmd      (pwr_bke_cmd),
     .pwr_bke_hold     (pwr_bke_hold),
     .pwr_txq_stop     (pwr_txq_stop),
+    .pwr_bke_close_all(pwr_bke_close_all),
+    .pwr_ref_pay      (pwr_ref_pay),
     .pwr_ref_freeze   (pwr_ref_freeze),
     .pwr_dp_scrub_hold(pwr_dp_scrub_hold),
     .stay_q           (stay_q),

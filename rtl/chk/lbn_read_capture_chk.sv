@@ -32,7 +32,8 @@ module lbn_read_capture_chk
     input logic                   stray_early,
     input logic                   overdue,
     input logic                   missing,
-    input logic                   merge_write_poisoned
+    input logic                   merge_write_poisoned,
+    input logic                   mnt_dp_rd_restart
 );
 
   // The block without its same-cycle term, which a line start raises by itself while the
@@ -160,6 +161,17 @@ module lbn_read_capture_chk
     cover property (merge_write_poisoned);
   end
 
+  // A training window or timing-set update restarts the offset measurement, and the channel
+  // raises its acknowledge only with no read outstanding.
+  restart_without_reads_a :
+  assert property (mnt_dp_rd_restart |-> issued_empty && !probe && !settle && !bke_dp_rd_start_valid);
+
+  restart_forgets_offset_a :
+  assert property (mnt_dp_rd_restart |=> !offset_valid);
+
+  cov_restart_after_offset :
+  cover property (offset_valid && mnt_dp_rd_restart);
+
 endmodule
 
 bind lbn_read_capture lbn_read_capture_chk #(
@@ -194,5 +206,6 @@ bind lbn_read_capture lbn_read_capture_chk #(
     .stray_early            (stray_early),
     .overdue                (overdue),
     .missing                (missing),
-    .merge_write_poisoned   (merge_write_valid && |merge_write_poison)
+    .merge_write_poisoned   (merge_write_valid && |merge_write_poison),
+    .mnt_dp_rd_restart      (mnt_dp_rd_restart)
 );
