@@ -120,7 +120,7 @@ void Harness::apply_model_settings() {
   for (int ch = 0; ch < kChannels; ++ch) {
     device_[ch]->set_timing(timing_);
     device_[ch]->set_cfg(cfg_);
-    phy_[ch]->set_cfg(cfg_);
+    phy_[ch]->set_timing(timing_);
   }
 }
 

@@ -52,8 +52,8 @@ std::string col_cmd_text(const ColCmd& c) {
   return text;
 }
 
-const std::array<FieldDesc, 23>& timing_fields() {
-  static const std::array<FieldDesc, 23> fields = {{
+const std::array<FieldDesc, 26>& timing_fields() {
+  static const std::array<FieldDesc, 26> fields = {{
       {"t_rc", 8, &Timing::t_rc, nullptr},
       {"t_ras", 8, &Timing::t_ras, nullptr},
       {"t_rp", 8, &Timing::t_rp, nullptr},
@@ -77,12 +77,15 @@ const std::array<FieldDesc, 23>& timing_fields() {
       {"t_xs", 10, &Timing::t_xs, nullptr},
       {"t_refi_pb", 12, &Timing::t_refi_pb, nullptr},
       {"t_refi", 12, &Timing::t_refi, nullptr},
+      {"dfi_t_rddata_en", 5, &Timing::dfi_t_rddata_en, nullptr},
+      {"dfi_t_wrdata", 5, &Timing::dfi_t_wrdata, nullptr},
+      {"dfi_t_rdlat_max", 5, &Timing::dfi_t_rdlat_max, nullptr},
   }};
   return fields;
 }
 
-const std::array<FieldDesc, 24>& ctrl_fields() {
-  static const std::array<FieldDesc, 24> fields = {{
+const std::array<FieldDesc, 21>& ctrl_fields() {
+  static const std::array<FieldDesc, 21> fields = {{
       {"ref_en", 1, nullptr, &CtrlCfg::ref_en},
       {"ref_pb_en", 1, nullptr, &CtrlCfg::ref_pb_en},
       {"ref_postpone_max", 4, nullptr, &CtrlCfg::ref_postpone_max},
@@ -104,9 +107,6 @@ const std::array<FieldDesc, 24>& ctrl_fields() {
       {"scrub_en", 1, nullptr, &CtrlCfg::scrub_en},
       {"scrub_interval", 16, nullptr, &CtrlCfg::scrub_interval},
       {"rd_timeout", 8, nullptr, &CtrlCfg::rd_timeout},
-      {"dfi_t_rddata_en", 5, nullptr, &CtrlCfg::dfi_t_rddata_en},
-      {"dfi_t_wrdata", 5, nullptr, &CtrlCfg::dfi_t_wrdata},
-      {"dfi_t_rdlat_max", 5, nullptr, &CtrlCfg::dfi_t_rdlat_max},
   }};
   return fields;
 }

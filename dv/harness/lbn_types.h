@@ -132,17 +132,17 @@ const char* col_op_name(ColOp op);
 std::string row_cmd_text(const RowCmd& c);
 std::string col_cmd_text(const ColCmd& c);
 
-// device timing set in DRAM clocks
+// device timing set in DRAM clocks, and the DFI latencies in controller cycles
 struct Timing {
   int t_rc, t_ras, t_rp, t_rrd, t_faw, t_ccd, t_rcd_rd, t_rcd_wr, t_rl, t_wl, t_wtr, t_rtp, t_wr,
-      t_rtrs, t_rrefd, t_mrd, t_xp, t_rfc_pb, t_rfc_ab, t_rfm_pb, t_xs, t_refi_pb, t_refi;
+      t_rtrs, t_rrefd, t_mrd, t_xp, t_rfc_pb, t_rfc_ab, t_rfm_pb, t_xs, t_refi_pb, t_refi, dfi_t_rddata_en,
+      dfi_t_wrdata, dfi_t_rdlat_max;
 };
 
 struct CtrlCfg {
   int ref_en, ref_pb_en, ref_postpone_max, ref_pullin_max, ref_early_debt, rfm_en, rfm_threshold,
       rfm_ref_decrement, page_idle_close, wq_high_mark, wq_low_mark, wq_age_max, drain_max, streak_max,
-      pd_en, pd_idle, sr_en, sr_idle, scrub_en, scrub_interval, rd_timeout, dfi_t_rddata_en,
-      dfi_t_wrdata, dfi_t_rdlat_max;
+      pd_en, pd_idle, sr_en, sr_idle, scrub_en, scrub_interval, rd_timeout;
 };
 
 struct FieldDesc {
@@ -152,8 +152,8 @@ struct FieldDesc {
   int CtrlCfg::*ctrl;
 };
 
-const std::array<FieldDesc, 23>& timing_fields();
-const std::array<FieldDesc, 24>& ctrl_fields();
+const std::array<FieldDesc, 26>& timing_fields();
+const std::array<FieldDesc, 21>& ctrl_fields();
 unsigned timing_width();
 unsigned ctrl_width();
 

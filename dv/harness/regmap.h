@@ -32,10 +32,7 @@ inline std::vector<std::pair<uint32_t, uint32_t>> ctrl_writes(const CtrlCfg& c) 
       {LBN_SR_IDLE, LBN_FIELD(c.sr_idle, LBN_SR_IDLE_SR_IDLE)},
       {LBN_SCRUB_CTRL, LBN_FIELD(c.scrub_en, LBN_SCRUB_CTRL_SCRUB_EN) |
                            LBN_FIELD(c.scrub_interval, LBN_SCRUB_CTRL_INTERVAL)},
-      {LBN_DFI_CTRL, LBN_FIELD(c.dfi_t_rddata_en, LBN_DFI_CTRL_T_RDDATA_EN) |
-                         LBN_FIELD(c.dfi_t_wrdata, LBN_DFI_CTRL_T_WRDATA) |
-                         LBN_FIELD(c.dfi_t_rdlat_max, LBN_DFI_CTRL_T_RDLAT_MAX) |
-                         LBN_FIELD(c.rd_timeout, LBN_DFI_CTRL_RD_TIMEOUT)},
+      {LBN_DFI_CTRL, LBN_FIELD(c.rd_timeout, LBN_DFI_CTRL_RD_TIMEOUT)},
   };
 }
 
@@ -51,7 +48,9 @@ inline std::vector<std::pair<uint32_t, uint32_t>> timing_writes(unsigned set, co
                             LBN_FIELD(t.t_wtr, LBN_TIM2_T_WTR) | LBN_FIELD(t.t_rtp, LBN_TIM2_T_RTP)},
       {base + LBN_TIM3, LBN_FIELD(t.t_wr, LBN_TIM3_T_WR) | LBN_FIELD(t.t_rtrs, LBN_TIM3_T_RTRS) |
                             LBN_FIELD(t.t_rrefd, LBN_TIM3_T_RREFD) | LBN_FIELD(t.t_mrd, LBN_TIM3_T_MRD)},
-      {base + LBN_TIM4, LBN_FIELD(t.t_xp, LBN_TIM4_T_XP)},
+      {base + LBN_TIM4, LBN_FIELD(t.t_xp, LBN_TIM4_T_XP) | LBN_FIELD(t.dfi_t_rddata_en, LBN_TIM4_T_RDDATA_EN) |
+                            LBN_FIELD(t.dfi_t_wrdata, LBN_TIM4_T_WRDATA) |
+                            LBN_FIELD(t.dfi_t_rdlat_max, LBN_TIM4_T_RDLAT_MAX)},
       {base + LBN_TIM5, LBN_FIELD(t.t_rfc_pb, LBN_TIM5_T_RFC_PB) | LBN_FIELD(t.t_rfc_ab, LBN_TIM5_T_RFC_AB)},
       {base + LBN_TIM6, LBN_FIELD(t.t_rfm_pb, LBN_TIM6_T_RFM_PB) | LBN_FIELD(t.t_xs, LBN_TIM6_T_XS)},
       {base + LBN_TIM7, LBN_FIELD(t.t_refi_pb, LBN_TIM7_T_REFI_PB) | LBN_FIELD(t.t_refi, LBN_TIM7_T_REFI)},

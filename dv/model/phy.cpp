@@ -72,13 +72,13 @@ void PhyModel::schedule_read(uint64_t cycle, int slot, uint32_t line) {
     beat.drop = (drop_mask >> k) & 1;
     put_read_beat(first + k, beat);
   }
-  rddata_en_expected_.insert(cycle + cfg_.dfi_t_rddata_en);
-  rddata_en_expected_.insert(cycle + cfg_.dfi_t_rddata_en + 1);
+  rddata_en_expected_.insert(cycle + timing_.dfi_t_rddata_en);
+  rddata_en_expected_.insert(cycle + timing_.dfi_t_rddata_en + 1);
 }
 
 void PhyModel::schedule_write(uint64_t cycle, uint32_t line) {
   for (unsigned k = 0; k < 2; ++k) {
-    uint64_t due = cycle + cfg_.dfi_t_wrdata + k;
+    uint64_t due = cycle + timing_.dfi_t_wrdata + k;
     if (write_beats_.count(due)) violation(cycle, -1, "write data", "write_collision", "two write beats due in one cycle");
     write_beats_[due] = WriteBeat{line, k};
   }

@@ -29,7 +29,7 @@ class PhyModel {
   PhyModel(int ch, Reporter& reporter, DeviceModel& device, DutIo& io, const std::vector<Observer*>& observers,
            uint64_t seed);
 
-  void set_cfg(const CtrlCfg& cfg) { cfg_ = cfg; }
+  void set_timing(const Timing& timing) { timing_ = timing; }
   void set_init_delay(int cycles) { init_delay_ = cycles; }
 
   // end of a cycle: sample every DFI output of the cycle
@@ -108,7 +108,7 @@ class PhyModel {
   DutIo& io_;
   const std::vector<Observer*>& observers_;
   uint64_t random_state_;
-  CtrlCfg cfg_{};
+  Timing timing_{};
 
   // init handshake
   int init_delay_ = 12;

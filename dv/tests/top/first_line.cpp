@@ -138,12 +138,14 @@ class FirstLineTest {
     // The recovery waits T_RDLAT_MAX after the last RD start. It is raised to
     // cover the added PHY latency, and in the recovery cases it also opens a
     // gap in the RDs that marks the first line after the recovery.
-    h_.cfg().dfi_t_rdlat_max = std::min(31, std::max(h_.cfg().dfi_t_rdlat_max, 16 + extra));
-    if (recovery || alone) h_.cfg().dfi_t_rdlat_max = std::max(h_.cfg().dfi_t_rdlat_max, gap_ + 4);
+    Timing timing = h_.timing();
+    timing.dfi_t_rdlat_max = std::min(31, std::max(timing.dfi_t_rdlat_max, 16 + extra));
+    if (recovery || alone) timing.dfi_t_rdlat_max = std::max(timing.dfi_t_rdlat_max, gap_ + 4);
+    if (timing.dfi_t_rdlat_max != h_.timing().dfi_t_rdlat_max) env_.apply_timing(timing);
     env_.write_ctrl();
     env_.write_reg(window_ + LBN_CHN_LOG_CTRL, 1);
     std::printf("first_line: ch%d RL %d rd_timeout %d T_RDLAT_MAX %d extra latency %d drop mask %u%s\n", ch_,
-                h_.timing().t_rl, timeout, h_.cfg().dfi_t_rdlat_max, extra, drop, recovery ? " after a recovery" : "");
+                h_.timing().t_rl, timeout, h_.timing().dfi_t_rdlat_max, extra, drop, recovery ? " after a recovery" : "");
 
     make_stream();
     write_stream();
