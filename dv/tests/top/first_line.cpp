@@ -172,15 +172,13 @@ class FirstLineTest {
     throw TestFailure(text);
   }
 
-  // The mode registers take RL only during initialization, which follows a
-  // core reset that also resets the timing sets. The new set is applied
-  // after initialization and MR_RL of every device model is set to match.
+  // A core reset restores the reset timing set, so RL is applied after
+  // initialization, and the update writes MR_RL of every device.
   void bring_up_with_rl(int rl) {
     env_.bring_up();
     Timing timing = h_.timing();
     timing.t_rl = rl;
     env_.apply_timing(timing);
-    for (int ch = 0; ch < kChannels; ++ch) h_.device(ch).set_mode_register(MR_RL, rl);
   }
 
   // Distinct lines over every bank, four lines of a row in each bank. Ahead
