@@ -50,10 +50,7 @@ static const reg_info_t regs[] = {
     {LBN_SR_IDLE, LBN_SR_IDLE_RESET, LBN_SR_IDLE_SR_IDLE_MASK, 0, 0},
     {LBN_SCRUB_CTRL, LBN_SCRUB_CTRL_RESET,
      LBN_SCRUB_CTRL_SCRUB_EN_MASK | LBN_SCRUB_CTRL_INTERVAL_MASK, 0, 0},
-    {LBN_DFI_CTRL, LBN_DFI_CTRL_RESET,
-     LBN_DFI_CTRL_T_RDDATA_EN_MASK | LBN_DFI_CTRL_T_WRDATA_MASK | LBN_DFI_CTRL_T_RDLAT_MAX_MASK |
-         LBN_DFI_CTRL_RD_TIMEOUT_MASK,
-     0, 0},
+    {LBN_DFI_CTRL, LBN_DFI_CTRL_RESET, LBN_DFI_CTRL_RD_TIMEOUT_MASK, 0, 0},
     {LBN_FILL_ROWS, LBN_FILL_ROWS_RESET, LBN_FILL_ROWS_ROWS_MASK, 0, 0},
     {LBN_TSET_CTRL, LBN_TSET_CTRL_RESET, LBN_TSET_CTRL_SELECT_MASK, 0, 0},
     {LBN_TSET_STATUS, LBN_TSET_STATUS_RESET, 0, 0, REG_LIVE},
@@ -67,7 +64,10 @@ static const reg_info_t regs[] = {
     {LBN_TIM1, LBN_TIM1_RESET, 0xFFFFFFFFu, 0, REG_TSET},
     {LBN_TIM2, LBN_TIM2_RESET, 0xFFFFFFFFu, 0, REG_TSET},
     {LBN_TIM3, LBN_TIM3_RESET, 0xFFFFFFFFu, 0, REG_TSET},
-    {LBN_TIM4, LBN_TIM4_RESET, LBN_TIM4_T_XP_MASK, 0, REG_TSET},
+    {LBN_TIM4, LBN_TIM4_RESET,
+     LBN_TIM4_T_XP_MASK | LBN_TIM4_T_RDDATA_EN_MASK | LBN_TIM4_T_WRDATA_MASK |
+         LBN_TIM4_T_RDLAT_MAX_MASK,
+     0, REG_TSET},
     {LBN_TIM5, LBN_TIM5_RESET, LBN_TIM5_T_RFC_PB_MASK | LBN_TIM5_T_RFC_AB_MASK, 0, REG_TSET},
     {LBN_TIM6, LBN_TIM6_RESET, LBN_TIM6_T_RFM_PB_MASK | LBN_TIM6_T_XS_MASK, 0, REG_TSET},
     {LBN_TIM7, LBN_TIM7_RESET, LBN_TIM7_T_REFI_PB_MASK | LBN_TIM7_T_REFI_MASK, 0, REG_TSET},
@@ -160,9 +160,6 @@ static const field_info_t cfg_fields[] = {
     FIELD("scrub_en", LBN_SCRUB_CTRL, SCRUB_EN),
     FIELD("scrub_interval", LBN_SCRUB_CTRL, INTERVAL),
     FIELD("rd_timeout", LBN_DFI_CTRL, RD_TIMEOUT),
-    FIELD("dfi_t_rddata_en", LBN_DFI_CTRL, T_RDDATA_EN),
-    FIELD("dfi_t_wrdata", LBN_DFI_CTRL, T_WRDATA),
-    FIELD("dfi_t_rdlat_max", LBN_DFI_CTRL, T_RDLAT_MAX),
     FIELD("fill_rows", LBN_FILL_ROWS, ROWS),
 };
 
@@ -179,6 +176,9 @@ static const field_info_t tim_fields[] = {
     TIM("t_rfc_ab", TIM5, T_RFC_AB),  TIM("t_rfm_pb", TIM6, T_RFM_PB),
     TIM("t_xs", TIM6, T_XS),          TIM("t_refi_pb", TIM7, T_REFI_PB),
     TIM("t_refi", TIM7, T_REFI),
+    TIM("dfi_t_rddata_en", TIM4, T_RDDATA_EN),
+    TIM("dfi_t_wrdata", TIM4, T_WRDATA),
+    TIM("dfi_t_rdlat_max", TIM4, T_RDLAT_MAX),
 };
 
 int lbn_cfg_field_count(void) { return (int)(sizeof(cfg_fields) / sizeof(cfg_fields[0])); }

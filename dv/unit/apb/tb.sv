@@ -558,9 +558,6 @@ module tb;
       "scrub_en": return 64'(cfg.scrub_en);
       "scrub_interval": return 64'(cfg.scrub_interval);
       "rd_timeout": return 64'(cfg.rd_timeout);
-      "dfi_t_rddata_en": return 64'(cfg.dfi_t_rddata_en);
-      "dfi_t_wrdata": return 64'(cfg.dfi_t_wrdata);
-      "dfi_t_rdlat_max": return 64'(cfg.dfi_t_rdlat_max);
       "fill_rows": return 64'(dut.grp_chn_fill_rows);
       default: $fatal(1, "no settings field %s", name);
     endcase
@@ -592,6 +589,9 @@ module tb;
       "t_xs": return 64'(timing.t_xs);
       "t_refi_pb": return 64'(timing.t_refi_pb);
       "t_refi": return 64'(timing.t_refi);
+      "dfi_t_rddata_en": return 64'(timing.dfi_t_rddata_en);
+      "dfi_t_wrdata": return 64'(timing.dfi_t_wrdata);
+      "dfi_t_rdlat_max": return 64'(timing.dfi_t_rdlat_max);
       default: $fatal(1, "no timing field %s", name);
     endcase
     return 0;
@@ -795,9 +795,34 @@ module tb;
     check_timing(dut.grp_chn_timing, set, {what, " after apply"});
   endtask
 
+  // A random timing-set word bent to the rules of the timing table, so that the apply is taken.
+  function automatic logic [31:0] legal_timing_word(int reg_index, logic [31:0] value);
+    case (reg_index)
+      1: value[15:8] = 8'd1;
+      2: value[15:14] = 2'b11;
+      4: begin
+        value[8] = 1'b1;
+        value[20:16] = {2'b00, value[18:16]} + 5'd3;
+      end
+      5: begin
+        value[9] = 1'b1;
+        value[25:16] = {4'd0, value[21:16]} | 10'd6;
+      end
+      6: value[9] = 1'b1;
+      7: begin
+        value[11] = 1'b1;
+        value[27] = 1'b1;
+      end
+      default: ;
+    endcase
+    return value;
+  endfunction
+
   task automatic test_apply();
     bit error;
     logic [31:0] status;
+    logic [31:0] tim7;
+    logic [31:0] select_before;
     force_stand_ins();
     for (int channel = 0; channel < NUM_CHANNELS; channel++)
       ack_delay[channel] = $urandom_range(1, 40);
@@ -806,12 +831,23 @@ module tb;
     // new values into the shadow set, then apply
     for (int reg_index = 0; reg_index < 8; reg_index++) begin
       int addr = lbn_addr_tset(1, reg_index * 4);
-      logic [31:0] value = $urandom();
+      logic [31:0] value = legal_timing_word(reg_index, $urandom());
       write_ok(addr, value);
       foreach (regs[index]) begin
         if (regs[index].addr == addr) written[addr] = value & regs[index].rw;
       end
     end
+    // a tREFIpb that puts tRFCab above 8 tREFIpb at 4X makes the apply refused
+    tim7 = written[lbn_addr_tset(1, 28)];
+    read_value(addr_of("LBN_TSET_CTRL"), select_before);
+    write_ok(lbn_addr_tset(1, 28), {tim7[31:12], 12'd0});
+    apb_write(addr_of("LBN_TSET_CTRL"), addr_of("LBN_TSET_CTRL_SELECT_MASK") | addr_of(
+              "LBN_TSET_CTRL_APPLY_MASK"), error);
+    check(error, "apply of a set with tRFCab above 8 tREFIpb at 4X not refused");
+    read_expect(addr_of("LBN_TSET_STATUS"), 0, '1, "nothing applied after a refused apply");
+    read_expect(addr_of("LBN_TSET_CTRL"), select_before, '1,
+                "select unchanged after a refused apply");
+    write_ok(lbn_addr_tset(1, 28), tim7);
     apply_set(1, "apply set B");
     read_expect(addr_of("LBN_IRQ_STATUS"), addr_of("LBN_IRQ_TSET_DONE_MASK"), addr_of(
                 "LBN_IRQ_TSET_DONE_MASK"), "apply done status");
@@ -965,7 +1001,7 @@ module tb;
 
     // self-refresh on idle counts only with sr_en
     @(negedge clk);
-    pwr_stand_in[(sleeper + 1) % NUM_CHANNELS] = PWR_SELF_REF;
+    pwr_stand_in[(sleeper+1)%NUM_CHANNELS] = PWR_SELF_REF;
     wait_clk(3);
     check(!pwr_ack, "ack with a channel in self-refresh and sr_en clear");
     write_ok(pd_ctrl, pd_en_mask | sr_en_mask);
@@ -1355,21 +1391,25 @@ module tb;
       wait_clk(20);
       preset_high(cycle_top, occ_top);
       cycle_count = cycle_top << 4;
-      occ_count = occ_top << 10;
+      occ_count   = occ_top << 10;
       cycle_watch = 1'b1;
       write_ok(base + addr_of("LBN_CHN_CNT_CTRL"), addr_of("LBN_CHN_CNT_CTRL_ENABLE_MASK"));
-      for (int sample = 0; sample < 12; sample++) begin
+      for (int sample = 0; sample < 12; sample ++) begin
         wait_clk($urandom_range(0, 40));
         read_value(base + addr_of("LBN_CHN_CNT_CYCLE"), low);
         check(64'(low) == (cycle_at_read & cycle_mask), $sformatf(
               "pass %0d: running cycles %h, expected %h", pass, low, cycle_at_read & cycle_mask));
         read_value(base + addr_of("LBN_CHN_CNT_OCC_LO"), low);
         check(64'(low) == (occ_at_read & 64'hffff_ffff), $sformatf(
-              "pass %0d: running occupancy %h, expected %h", pass, low, occ_at_read & 64'hffff_ffff));
+              "pass %0d: running occupancy %h, expected %h", pass, low, occ_at_read & 64'hffff_ffff
+              ));
         read_value(base + addr_of("LBN_CHN_CNT_OCC_HI"), high);
         check(64'(high) == ((occ_at_read & occ_mask) >> 32), $sformatf(
-              "pass %0d: running occupancy upper bits %h, expected %h", pass, high,
-              (occ_at_read & occ_mask) >> 32));
+              "pass %0d: running occupancy upper bits %h, expected %h",
+              pass,
+              high,
+              (occ_at_read & occ_mask) >> 32
+              ));
       end
       write_ok(base + addr_of("LBN_CHN_CNT_CTRL"), 0);
       wait_clk(4);
@@ -1382,7 +1422,8 @@ module tb;
       read_wide(base + addr_of("LBN_CHN_CNT_OCC_LO"), wide);
       check(64'(wide) == (occ_count & occ_mask), $sformatf(
             "pass %0d: stopped occupancy %h, expected %h", pass, wide, occ_count & occ_mask));
-      check(cycle_count >= (64'(1) << 32), $sformatf("pass %0d: cycle counter never wrapped", pass));
+      check(cycle_count >= (64'(1) << 32), $sformatf("pass %0d: cycle counter never wrapped", pass
+            ));
       write_ok(base + addr_of("LBN_CHN_CNT_CTRL"), addr_of("LBN_CHN_CNT_CTRL_CLEAR_MASK"));
     end
     occ_level = 0;
