@@ -151,6 +151,7 @@ module tb;
   line_addr_t crg_dp_scrub_addr;
   line_addr_t dp_crg_scrub_next;
   logic       dp_mnt_busy;
+  logic       mnt_dp_rd_restart;
   logic       dp_crg_ecc_sbe;
   logic       dp_crg_ecc_dbe;
   line_addr_t dp_crg_ecc_addr;
@@ -212,6 +213,7 @@ module tb;
       .crg_dp_scrub_addr    (crg_dp_scrub_addr),
       .dp_crg_scrub_next    (dp_crg_scrub_next),
       .dp_mnt_busy          (dp_mnt_busy),
+      .mnt_dp_rd_restart    (mnt_dp_rd_restart),
       .dp_crg_ecc_sbe       (dp_crg_ecc_sbe),
       .dp_crg_ecc_dbe       (dp_crg_ecc_dbe),
       .dp_crg_ecc_addr      (dp_crg_ecc_addr),
@@ -276,6 +278,8 @@ module tb;
   int scrub_fixes;
   int scrub_fix_logs;
   int stream_fault_mark;
+  int restart_watch;
+  int restart_beat1;
 
   // coverage counts
   int started[7];
@@ -570,6 +574,15 @@ module tb;
     if (!directed && $urandom_range(3, 0) == 0) return;
     void'(column_queue.pop_front());
     started[op.kind]++;
+    // the first line after a restart returns alone, through its settle cycle
+    if (restart_watch == 2 && op.kind <= OpScrub) begin
+      check(cycle >= restart_beat1 + 2, $sformatf(
+            "line started in cycle %0d behind the first line after a restart, whose beat 1 is due in %0d",
+            cycle,
+            restart_beat1
+            ));
+      restart_watch = 0;
+    end
     // directed lines start in slot 0 where they can, the case an even RL cannot tell from a shift
     if (next_free_slot > 2 * cycle) slot = 1;
     else if (op.slot_wanted >= 0) slot = op.slot_wanted;
@@ -583,8 +596,12 @@ module tb;
       bke_dp_rd_start.start_p1 = slot[0];
       decode_plan(op);
       phy_schedule(op, slot);
-      rddata_en_expected[cycle+int'(grp_chn_cfg.dfi_t_rddata_en)]++;
-      rddata_en_expected[cycle+int'(grp_chn_cfg.dfi_t_rddata_en)+1]++;
+      if (restart_watch == 1) begin
+        restart_beat1 = cycle + 2 + (int'(grp_chn_timing.t_rl) + slot + 3) / 2 + op.delay[1];
+        restart_watch = 2;
+      end
+      rddata_en_expected[cycle+int'(grp_chn_timing.dfi_t_rddata_en)]++;
+      rddata_en_expected[cycle+int'(grp_chn_timing.dfi_t_rddata_en)+1]++;
       if (op.kind == OpRead || op.kind == OpLink) begin
         Expect entry;
         entry = new(op, 1'b0);
@@ -609,7 +626,7 @@ module tb;
         entry.line = op.line;
         entry.zero = op.kind == OpFill;
         entry.beat = beat;
-        write_expected[cycle+int'(grp_chn_cfg.dfi_t_wrdata)+beat] = entry;
+        write_expected[cycle+int'(grp_chn_timing.dfi_t_wrdata)+beat] = entry;
       end
       if (op.kind == OpDrain) drained_queue.push_back(op.line);
     end
@@ -1134,6 +1151,59 @@ module tb;
     grp_chn_cfg.rd_timeout = timeout_saved;
   endtask
 
+  // A training window or a timing-set update restarts the read return with nothing outstanding.
+  // The next line returns alone and measures the offset again at the new PHY latency and RL, so a
+  // stream behind it runs without a fault.
+  task automatic restart_case(string name, int rl, int late_before, int late_after);
+    Op ops[$];
+    Op op;
+    logic [7:0] timeout_saved;
+    logic [7:0] rl_saved;
+    timeout_saved = grp_chn_cfg.rd_timeout;
+    rl_saved = grp_chn_timing.t_rl;
+    grp_chn_cfg.rd_timeout = 8'd64;
+
+    // a stream at the old latency with a known offset
+    lost_lead_line(name);
+    for (int pass = 0; pass < 2; pass++) begin
+      ops = {};
+      for (int index = 0; index < (pass == 0 ? 1 : StreamLines); index++) begin
+        op = directed_read(OpRead, 0);
+        op.delay[0] = late_before;
+        op.delay[1] = late_before;
+        ops.push_back(op);
+      end
+      fault_case({name, pass == 0 ? ", lead line" : ", stream before"}, ops, 0);
+    end
+
+    // the window or update, which may change RL
+    @(negedge clk);
+    mnt_dp_rd_restart = 1'b1;
+    if (rl > 0) grp_chn_timing.t_rl = 8'(rl);
+    repeat (3) @(negedge clk);
+    mnt_dp_rd_restart = 1'b0;
+    restart_watch = 1;
+
+    ops = {};
+    for (int index = 0; index < StreamLines; index++) begin
+      op = directed_read(OpRead, 0);
+      op.delay[0] = late_after;
+      op.delay[1] = late_after;
+      ops.push_back(op);
+    end
+    fault_case({name, ", stream after"}, ops, 0);
+    check(restart_watch == 0, {name, ": no line followed the first line after the restart"});
+    restart_watch = 0;
+
+    // the phy goes back to its usual latency, measured after a lost line
+    grp_chn_timing.t_rl = rl_saved;
+    lost_lead_line({name, ", back"});
+    ops = {};
+    ops.push_back(directed_read(OpRead, 0));
+    fault_case({name, ", back, lead line"}, ops, 0);
+    grp_chn_cfg.rd_timeout = timeout_saved;
+  endtask
+
   // The first line after a recovery, with a stream right behind it. The lines behind it wait
   // until its beat 0 is in, so a lost beat is a fault at that line.
   task automatic first_line_fault(string name, int timeout, bit [1:0] lost, int kind = OpRead);
@@ -1267,7 +1337,7 @@ module tb;
     // stray atom on an idle channel, then a clean read
     faults_before = fault_logs;
     stray_atom(cycle + 3);
-    wait_cycles(2 * int'(grp_chn_cfg.dfi_t_rdlat_max) + 10);
+    wait_cycles(2 * int'(grp_chn_timing.dfi_t_rdlat_max) + 10);
     check(fault_logs - faults_before == 1, "stray atom: one read fault logged");
     ops = {};
     op  = directed_read(OpRead, 0);
@@ -1318,6 +1388,12 @@ module tb;
     first_line_fault("first line, beat 0 lost, narrow window", 8, 2'b01);
     first_line_fault("first line, beat 0 lost, tight window", 0, 2'b01);
     first_line_stray("first line, stray beat ahead", OpRead);
+
+    // the offset is measured again after a training window and after a timing-set update
+    restart_case("training window, slower phy", 0, 3, 11);
+    restart_case("training window, faster phy", 0, 20, 0);
+    restart_case("update to an even RL", int'(grp_chn_timing.t_rl) + 1, 5, 2);
+    restart_case("update to a shorter RL", int'(grp_chn_timing.t_rl) - 1, 2, 7);
 
     if (!ECC_EN) return;
 
@@ -1506,6 +1582,9 @@ module tb;
     scrub_fixes = 0;
     scrub_fix_logs = 0;
     stream_fault_mark = 0;
+    restart_watch = 0;
+    restart_beat1 = 0;
+    mnt_dp_rd_restart = 1'b0;
     scrub_load_pending = 1'b0;
     scrub_load_value = '0;
     scrub_loads = 0;
@@ -1524,8 +1603,8 @@ module tb;
     grp_chn_cfg.rd_timeout = 8'd0;
     if ($value$plusargs("rl=%d", value)) grp_chn_timing.t_rl = 8'(value);
     if ($value$plusargs("timeout=%d", value)) grp_chn_cfg.rd_timeout = 8'(value);
-    if ($value$plusargs("wrdata=%d", value)) grp_chn_cfg.dfi_t_wrdata = 5'(value);
-    if ($value$plusargs("rddata_en=%d", value)) grp_chn_cfg.dfi_t_rddata_en = 5'(value);
+    if ($value$plusargs("wrdata=%d", value)) grp_chn_timing.dfi_t_wrdata = 5'(value);
+    if ($value$plusargs("rddata_en=%d", value)) grp_chn_timing.dfi_t_rddata_en = 5'(value);
     grp_chn_cfg.scrub_en = 1'b0;
 
     for (int index = 0; index < AddressPool; index++) begin
