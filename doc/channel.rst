@@ -139,15 +139,15 @@ The channel must fit in 20,000 standard cells after synthesis with every feature
      - 5,080
      - 5,346
    * - refresh, RFM, power, init
-     - 250 flops (eight 5-bit debts, eight 8-bit activation counts, 13-bit interval counter, 25 request flops, idle and residency timers, fill address), eight saturating subtractors and 16 threshold compares (about 550), debt steps and compares (about 300), interval scaling (about 150), power and init state machines (about 450)
+     - 278 flops (eight 5-bit debts, eight 8-bit activation counts, 13-bit interval counter, 25 request flops, idle and residency timers, fill address, three kept 8-bit mode-register values and their 3-bit write mask), eight saturating subtractors and 16 threshold compares (about 550), debt steps and compares (about 300), interval scaling (about 150), three 8-bit mode-register compares (about 50), power and init state machines (about 450)
      - 1,400
-     - 1,950
-     - 2,081
+     - 2,060
+     - 2,232
    * - datapath (codec, buffers' control, read return, scrubber, DFI data)
      - recounted without the DFI registers and the zero gating: eight encoders (about 740) and eight decoders with correction (about 2,760), write-buffer write-port mux (576), read-buffer write mux for the copies (576), mask and poison write registers (160), issued-read and completion FIFO control, window checks, announcements of arriving beats, drain and read-enable schedules and scrubber (about 1,400)
      - 5,300
      - 6,210
-     - 7,317
+     - 7,289
    * - channel registers and counters
      - 430 flops (upper 28 bits of nine counters behind clock gates, their 4-bit and 10-bit lower parts, carry and service state, ECC and protocol logs, interrupt status, read word), one shared 28-bit incrementer with its 9-way multiplexer (about 180), lower-part adders and clears (about 110), read multiplexer of 18 words (about 250), logs and interrupts (about 100)
      - 1,200
@@ -156,8 +156,8 @@ The channel must fit in 20,000 standard cells after synthesis with every feature
    * - channel total
      -
      - 20,000
-     - 25,310
-     - 29,634
+     - 25,420
+     - 29,356
 
 The maintenance and register rows are recounted at two cells per flop. Both units stay over their lines of 1,400 and 1,200 cells. The registers hold 294 counter flops (588 cells) at the widths that the specification needs, and the activation and debt counters of the eight banks alone take about 1,000 cells.
 
@@ -311,7 +311,7 @@ The queues alone were synthesized for ASAP7 at the slow corner and 450 MHz (``ma
      - 1
      - +113.4 ps
 
-The channel alone (``make synth TOP=lbn_channel``, 29,634 cells) meets the clock with 11.3 ps to spare, on a register read port. Synthesized whole (``make synth TOP=lbn_group``, 238,425 cells), the group misses by 201.8 ps. Its worst paths are the queue scan, from the registered grant bank through the per-bank summaries and the admission masks to the ready vector of the write entries, the push decision, which still reaches the insert of the next request through the lookup and the ingress decision, and the interval adder of the refresh unit (149.1 ps short in an earlier run of the same design). The guard compare and the bank engine's same-cycle ACT are no longer among its worst paths. The synthesis tool's own layout estimate, which counts the buffer trees that placement builds, calls the clock met with 19 ps to spare, but the reported path slack is the figure of record until the layout is run. The group result varies by over 100 ps between runs of RTL that differs only in structure, so a single run does not rank small changes.
+The channel alone (``make synth TOP=lbn_channel``, 29,356 cells) misses the clock by 35.5 ps, on a register read port through the counter service multiplexer of ``lbn_chan_regs``, and by 32.3 ps from a bank-queue head to the queue count of the bank engine. An earlier run of the channel before the mode-register writes of a timing-set update were added met the clock with 11.3 ps to spare on the same read port, and neither path passes through the logic that was added. Synthesized whole (``make synth TOP=lbn_group``, 238,425 cells), the group misses by 201.8 ps. Its worst paths are the queue scan, from the registered grant bank through the per-bank summaries and the admission masks to the ready vector of the write entries, the push decision, which still reaches the insert of the next request through the lookup and the ingress decision, and the interval adder of the refresh unit (149.1 ps short in an earlier run of the same design). The guard compare and the bank engine's same-cycle ACT are no longer among its worst paths. The synthesis tool's own layout estimate, which counts the buffer trees that placement builds, calls the clock met with 19 ps to spare, but the reported path slack is the figure of record until the layout is run. The group result varies by over 100 ps between runs of RTL that differs only in structure, so a single run does not rank small changes.
 
 The queues miss their line of 5,000 cells by about 6,000. The flops that the entries must keep come to 1,632 (about 3,300 cells at two cells a flop), and with the tail rows, counters and grant registers the queues hold about 1,900 flops. The rest is the logic that each of the 64 entries needs every cycle: the lookup compares, the bank-indexed eligibility, broadcast and tail-clear selects, the per-bank summaries and the dependency clear. The write line addresses and read signatures with their compares (about 2,500 cells) were counted with the ingress in the budget, but the port interface between the units keeps them in the queues, and the ingress line of 2,900 would not hold them beside its own 2,380 cells either. The front end (queues and ingress) therefore comes to about 13,500 cells against 7,900.
 

@@ -1501,7 +1501,7 @@ Until the load comes, the channel keeps the rules of quiesce step 3. Its banks s
    * - interval running at the load
      - ends no earlier than the later of its old end and its new length after p0 of cycle L + 2
    * - load hold
-     - no command goes on the bus before slot 2(L + 3) + H - 4, where H is the OR of the new lengths plus 4 (at most 1,027 DRAM clocks, 515 at the default set)
+     - no command goes on the bus before slot 2(L + 1) + H, where H is the OR of the new lengths plus 4 (at most 1,027 DRAM clocks, 515 at the default set)
    * - refresh interval
      - counted with the new tREFIpb or tREFI from cycle L + 1, and when the interval changed, a tick falls in cycle L + 2 and the interval restarts there
    * - mode-register writes
@@ -1511,7 +1511,7 @@ Until the load comes, the channel keeps the rules of quiesce step 3. Its banks s
 
 At the load the channel compares its kept values of ``MR_RL``, ``MR_WL`` and ``MR_WR`` with ``t_rl``, ``t_wl`` and ``t_wr`` of the new set. It writes each register that differs, in the order ``MR_RL``, ``MR_WL``, ``MR_WR``, on the maintenance command port, and keeps the value written. The writes go out as in initialization. From cycle L + 2 to the last write no other command goes on the bus, so the scheduler, the read return and the write data path change their latencies together with the device, from a point at which no line is in flight. ``mnt_txq_stop`` stays high until the acknowledge falls, and ``mnt_bke_hold``, which is low while the channel waits for the load, is high from cycle L + 1 until then. Normal operation resumes when the acknowledge falls. The first read line after the update returns alone and measures the return offset again (see Read return), because the PHY's read timing moves with RL.
 
-After cycle L + 1 the channel issues no refresh until the load hold has ended when nothing is written, or until tMRD after the last write. This refresh-free span S, counted from cycle L, is at most 3 + ceil((H + n x ``t_mrd``) / 2) cycles for n registers written. At the default set S is 258 cycles with nothing written and 272 cycles with all three written. At the load no bank owes more than one refresh, because the ticks that fell while the channel waited were paid. S must therefore be below W of Training window, with W taken from the smaller ``T_REFI_PB`` of the old and new sets, so that no bank owes more than ``ref_postpone_max`` - 1 when the channel resumes. At the default set W is 2,616 cycles. At the field limits (H of 1,027 and ``t_mrd`` of 255) S reaches 899 cycles, which needs a ``ref_postpone_max`` of at least 5 at the default ``T_REFI_PB``.
+After cycle L + 1 the channel issues no refresh until the load hold has ended when nothing is written, or until tMRD after the last write. This refresh-free span S, counted from cycle L, is at most 3 + ceil((H + n x ``t_mrd``) / 2) cycles for n registers written. At the default set S is about 258 cycles with nothing written and about 272 cycles with all three written. At the load no bank owes more than one refresh, because the ticks that fell while the channel waited were paid. S must therefore be below W of Training window, with W taken from the smaller ``T_REFI_PB`` of the old and new sets, so that no bank owes more than ``ref_postpone_max`` - 1 when the channel resumes. At the default set W is 2,616 cycles. At the field limits (H of 1,027 and ``t_mrd`` of 255) S reaches 899 cycles, which needs a ``ref_postpone_max`` of at least 5 at the default ``T_REFI_PB``.
 
 The acknowledge of a channel is high for as long as the slowest channel takes to quiesce, plus two cycles, plus the writes. It does not bear on the refresh deadline, because the channel refreshes until the load. An update waits for training windows, because training has priority at every quiet point, and a PHY that keeps training delays the update without limit. A training request on a channel that already acknowledges the update waits until ``chn_grp_tset_ack`` falls. Provided no PHY asks for training again during the update, that wait is at most the sum of
 

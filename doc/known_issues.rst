@@ -14,13 +14,17 @@ Missed targets
      - make target
      - reason
    * - at most 20,000 cells per channel with every feature built in, macros excluded
-     - 29,634 cells
+     - 29,356 cells
      - ``make synth TOP=lbn_channel``
-     - Every unit but the ingress is over its budget line when synthesized alone: transaction queues 11,258 against 5,000, datapath 7,317 against 5,300, bank engine 5,346 against 4,000, maintenance 2,081 against 1,400, channel registers 1,386 against 1,200. The queues' entry flops alone need about 3,300 cells. The read buffer's two rows of 64x64 macros, which the layout needs, add a 512-bit row multiplexer to the datapath. Two area passes were made on each unit, and the savings not taken are listed in ``channel.rst``.
+     - Every unit but the ingress is over its budget line when synthesized alone: transaction queues 11,258 against 5,000, datapath 7,289 against 5,300, bank engine 5,346 against 4,000, maintenance 2,232 against 1,400, channel registers 1,386 against 1,200. The queues' entry flops alone need about 3,300 cells. The read buffer's two rows of 64x64 macros, which the layout needs, add a 512-bit row multiplexer to the datapath. Two area passes were made on each unit, and the savings not taken are listed in ``channel.rst``.
+   * - 450 MHz on ASAP7 at the slow corner, for one channel
+     - worst setup slack -35.5 ps (29,356 cells)
+     - ``make synth TOP=lbn_channel``
+     - The worst paths run from the counter service pointer of ``lbn_chan_regs`` to the register read data port and from a bank-queue head to the queue count of the bank engine. Neither passes through the mode-register write logic of the timing-set update, whose addition moved the channel from +11.3 ps to this figure. No attempt on these paths has been made yet.
    * - 450 MHz on ASAP7 at the slow corner, for the group
      - worst setup slack -201.8 ps (238,425 cells)
      - ``make synth TOP=lbn_group``
-     - The channel alone meets the clock with 11.3 ps to spare (``make synth TOP=lbn_channel``), and so do the queues alone in both guard builds. In the group the worst paths run from the queues' registered grant bank (``grant_bank_onehot_q``) through the per-bank summaries to the registered ready vector of the write entries, from the push decision through the lookup to the ingress decision, and through the refresh unit's interval adder. No port lies on these paths. The group figure moves by over 100 ps between versions of the RTL that differ only in structure (-117.6 ps to -344.6 ps in this round of changes), and the synthesis tool's layout estimate calls the clock met. Two attempts were made on these paths. Storing each queue entry's bank one-hot and taking the lookup off the same-cycle push are the next steps.
+     - The channel alone misses the clock by 35.5 ps (``make synth TOP=lbn_channel``, row above), and the queues alone meet it in both guard builds. In the group the worst paths run from the queues' registered grant bank (``grant_bank_onehot_q``) through the per-bank summaries to the registered ready vector of the write entries, from the push decision through the lookup to the ingress decision, and through the refresh unit's interval adder. No port lies on these paths. The group figure moves by over 100 ps between versions of the RTL that differ only in structure (-117.6 ps to -344.6 ps in this round of changes), and the synthesis tool's layout estimate calls the clock met. Two attempts were made on these paths. Storing each queue entry's bank one-hot and taking the lookup off the same-cycle push are the next steps.
 
 Failing tests
 -------------
@@ -32,7 +36,7 @@ Weaknesses
 
 - With the patrol scrubber at a short interval, ``rand_maint`` saw no self-refresh entry, because each scrub read ends the idle time that self-refresh waits for.
 - ``TopEnv::apply_timing`` in ``dv/tests/top/top_env.h`` checks the new timing set from the start of an apply, while the harness checks the looser of the two sets until the apply ends. This is safe for ``corner_train_tfaw``, which only lengthens tFAW, and would report false violations for a set with shorter intervals.
-- A PHY whose read latency changes, for example after a training window, takes one read fault, and the reads outstanding at that moment return with the error flag.
+- A PHY whose read latency changes at any time other than a training window or a timing-set update takes one read fault, and the reads outstanding at that moment return with the error flag.
 - ``top_first_line_scrub`` places one read line directly behind the patrol read, but the next one follows only after a gap. A shifted stream would then end in a fault at that read line, which returns with the flag, so the test would pass even if the first line did not return alone.
 - The ``top_first_line_recovery_*`` tests take the first line after a recovery to be the first RD after 20 cycles without one, with ``T_RDLAT_MAX`` at 24. A gap of that length in a saturating stream for another reason would move the drop to a line that is not the first after a recovery.
 - The ``top_first_line_*_rl16`` tests do not initialize the device at RL 16. They set ``MR_RL`` of the device models after a timing-set apply (see the verification notes).

@@ -102,7 +102,7 @@ The default test runs all but ``rfm_quiet`` and ``dr15`` in sequence. Run one wi
 
 Datapath
 --------
-The codec test (``dv/unit/ecc``) checks the encoder and decoder against a model built from the column rule above, which decodes by searching for the codeword one flip away. It covers every single-bit error in 64 words, every double-bit error in 40 random words, and poisoned words. The read-return test (``dv/unit/rr``) runs the datapath with a stand-in ingress, bank engine and PHY and checks every upstream beat, DFI write beat, release, log and merge against a model of the write buffer and the DRAM, with random ``up_rdata_ready`` stalls while drains use the write-data RAM. It covers forwarded, linked and plain reads, RMW merges with and without a double-bit error, a dropped, a late, an early and a stray beat, lines one cycle early and late in each start slot, a beat lost inside a saturating stream at ``rd_timeout`` 0 and 64, the first line after a recovery with a saturating stream behind it and beat 0, beat 1 or both lost (``rd_timeout`` 0, 8 and 64) or a stray beat just ahead of it, as a read and as an RMW, a lost line, an RMW and a scrub read caught by a fault, the scrubber with patrol addresses loaded through its register port, and a reset in the middle of traffic followed by writes and reads from the first cycle after it. It runs in both builds and from a random start state, and the fault cases run at RL = 15 and RL = 16. The bound checkers (``lbn_read_capture_chk``, ``lbn_read_output_chk``, ``lbn_dfi_data_chk``, ``lbn_wbuf_chk``, ``lbn_scrub_chk``, ``lbn_ram_fifo_chk``) hold FIFO overflow and underflow, port ownership, output stability under a stall and beat order.
+The codec test (``dv/unit/ecc``) checks the encoder and decoder against a model built from the column rule above, which decodes by searching for the codeword one flip away. It covers every single-bit error in 64 words, every double-bit error in 40 random words, and poisoned words. The read-return test (``dv/unit/rr``) runs the datapath with a stand-in ingress, bank engine and PHY and checks every upstream beat, DFI write beat, release, log and merge against a model of the write buffer and the DRAM, with random ``up_rdata_ready`` stalls while drains use the write-data RAM. It covers forwarded, linked and plain reads, RMW merges with and without a double-bit error, a dropped, a late, an early and a stray beat, lines one cycle early and late in each start slot, a beat lost inside a saturating stream at ``rd_timeout`` 0 and 64, the first line after a recovery with a saturating stream behind it and beat 0, beat 1 or both lost (``rd_timeout`` 0, 8 and 64) or a stray beat just ahead of it, as a read and as an RMW, a restart for a training window or a timing-set update with nothing outstanding, after which the first line must return alone and a stream must run clean at a PHY latency 8 cycles later or 20 cycles earlier, or at RL raised or lowered by one, a lost line, an RMW and a scrub read caught by a fault, the scrubber with patrol addresses loaded through its register port, and a reset in the middle of traffic followed by writes and reads from the first cycle after it. It runs in both builds and from a random start state, and the fault cases run at RL = 15 and RL = 16. The bound checkers (``lbn_read_capture_chk``, ``lbn_read_output_chk``, ``lbn_dfi_data_chk``, ``lbn_wbuf_chk``, ``lbn_scrub_chk``, ``lbn_ram_fifo_chk``) hold FIFO overflow and underflow, port ownership, output stability under a stall and beat order.
 
 Read faults at the top level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -135,7 +135,7 @@ Every run with a lost beat checks the following at the ports, with the expected 
    * - ``top_first_line_alone*``
      - no beat lost on the first line. The next RD must not go before beat 0 of the first line after reset, or of the first line after a recovery, is delivered by the PHY, also with a PHY 8 cycles late
 
-The mode registers are written only during the initialization that follows a core reset, which also restores the timing sets. The ``_rl16`` tests therefore apply RL 16 through timing set B after initialization and set ``MR_RL`` of the device models to match.
+A core reset restores the reset timing set, so the ``_rl16`` tests apply RL 16 through timing set B after initialization, and the update writes ``MR_RL`` of every device.
 
 Formal proofs
 -------------
