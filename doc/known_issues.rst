@@ -29,7 +29,7 @@ Missed targets
 Failing tests
 -------------
 
-- ``top_rl_set_after_init`` applies a timing set with RL 16 after initialization, while the device keeps the RL 15 written at initialization. The read return takes the new RL at once, so the first read started in slot 1 is taken as a read fault and completes with the error flag (no data is returned wrong). The specification says that such a set takes effect at the next initialization, but a core reset makes the reset timing set active again, and an apply requested during initialization is served only after the mode registers are written. A timing set with other mode-register latencies therefore cannot reach the device. The fix is either a re-initialization that keeps the active set or a read return timed by the latencies written to the device, together with a specification of how software changes them.
+No test of ``dv/tests.list`` is known to fail.
 
 Weaknesses
 ----------
@@ -39,7 +39,6 @@ Weaknesses
 - A PHY whose read latency changes at any time other than a training window or a timing-set update takes one read fault, and the reads outstanding at that moment return with the error flag.
 - ``top_first_line_scrub`` places one read line directly behind the patrol read, but the next one follows only after a gap. A shifted stream would then end in a fault at that read line, which returns with the flag, so the test would pass even if the first line did not return alone.
 - The ``top_first_line_recovery_*`` tests take the first line after a recovery to be the first RD after 20 cycles without one, with ``T_RDLAT_MAX`` at 24. A gap of that length in a saturating stream for another reason would move the drop to a line that is not the first after a recovery.
-- The ``top_first_line_*_rl16`` tests do not initialize the device at RL 16. They set ``MR_RL`` of the device models after a timing-set apply (see the verification notes).
 - ``top_queue_scrub_meets_miss`` checks data only. The DFI does not show whether a row miss entered the bank queue behind a patrol-scrub line, so the test reports the ACTs per meeting and does not hold them to a limit.
 - The signature hash of the queues is not visible to the testbench, so the narrow-signature tests sweep every ordered choice of three or four rows and rely on two of any three rows sharing a one-bit signature. They do not know which of their sequences produced a refused push.
 - A maintenance admission into an empty bank queue drops that bank's tail row in the queues, because its row is not known there. A push right after a patrol-scrub or fill line is then treated as a miss even where it hits the open row. This costs performance only.
