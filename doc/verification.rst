@@ -862,7 +862,7 @@ By test the runs were ``rand_mixed`` 111, ``stress`` 55, ``rand_maint`` 45, ``ra
 
 A run counted under testbench failed because of the harness or a check of the test, not of the design. Four runs with a timing set shorter than the default reported tRREFD while the apply ran, before the device model checked the looser set during an apply. Eight ``rand_maint`` runs with one kind of event failed its check for every kind, which now covers only the kinds selected, and one run at a longer first default of ``+event_gap`` ended before every kind had occurred. With ``rfm_threshold`` 3 and ``rfm_ref_decrement`` 2, ``dr10_rfm_no_guard`` finds the refresh that the decrement pulls in before its head miss and not between the two misses, and ``queue_sig_collision`` expects the guard, so it fails in the build without it. ``stress`` checks the credits 200 cycles after the last completion, which is too early when RFMpb follows every fourth activation or when all-bank refresh runs at a short tREFI, so it now takes ``+settle``. With a scrub read every cycle and bits flipped in flight, ``rand_errors`` also flips bits in patrol-scrub reads, which the transaction model expects on upstream lines, and never sees the channels quiet.
 
-The failures in the design or the specification have three causes. Each is kept as a test of ``dv/tests.list``. Two were settled in the specification and the checkers: a lowered postpone limit leaves the debts above it to urgent refreshes and bounds the debt by the highest limit since reset, and a scrub read offered on the admission port is withdrawn when the maintenance hold rises, which keeps scrub lines out of the bank queues during a quiesce. The third was settled by the mode-register writes of a timing-set update, and ``top_rl_set_after_init`` now passes.
+The failures in the design or the specification have three causes. Each is kept as a test of ``dv/tests.list``. Two were settled in the specification and the checkers: a lowered postpone limit leaves the debts above it to urgent refreshes and bounds the debt by the highest limit since reset, and a scrub read offered on the admission port is withdrawn when the maintenance hold rises, which keeps scrub lines out of the bank queues during a quiesce. The third was settled by the mode-register writes of a timing-set update, and ``top_rl_set_after_init`` now passes. ``top_rl_wl_wr_set_after_init`` applies RL 16, WL 11 and tWR 20 after initialization under the same traffic, so that the update writes all three mode registers (cover point ``cov_update_three``).
 
 .. list-table::
    :header-rows: 1
