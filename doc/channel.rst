@@ -142,7 +142,7 @@ The channel must fit in 20,000 standard cells after synthesis with every feature
      - 278 flops (eight 5-bit debts, eight 8-bit activation counts, 13-bit interval counter, 25 request flops, idle and residency timers, fill address, three kept 8-bit mode-register values and their 3-bit write mask), eight saturating subtractors and 16 threshold compares (about 550), debt steps and compares (about 300), interval scaling (about 150), three 8-bit mode-register compares (about 50), power and init state machines (about 450)
      - 1,400
      - 2,060
-     - 2,232
+     - 2,253
    * - datapath (codec, buffers' control, read return, scrubber, DFI data)
      - recounted without the DFI registers and the zero gating: eight encoders (about 740) and eight decoders with correction (about 2,760), write-buffer write-port mux (576), read-buffer write mux for the copies (576), mask and poison write registers (160), issued-read and completion FIFO control, window checks, announcements of arriving beats, drain and read-enable schedules and scrubber (about 1,400)
      - 5,300

@@ -16,7 +16,7 @@ Missed targets
    * - at most 20,000 cells per channel with every feature built in, macros excluded
      - 29,356 cells
      - ``make synth TOP=lbn_channel``
-     - Every unit but the ingress is over its budget line when synthesized alone: transaction queues 11,258 against 5,000, datapath 7,289 against 5,300, bank engine 5,346 against 4,000, maintenance 2,232 against 1,400, channel registers 1,386 against 1,200. The queues' entry flops alone need about 3,300 cells. The read buffer's two rows of 64x64 macros, which the layout needs, add a 512-bit row multiplexer to the datapath. Two area passes were made on each unit, and the savings not taken are listed in ``channel.rst``.
+     - Every unit but the ingress is over its budget line when synthesized alone: transaction queues 11,258 against 5,000, datapath 7,289 against 5,300, bank engine 5,346 against 4,000, maintenance 2,253 against 1,400, channel registers 1,386 against 1,200. The queues' entry flops alone need about 3,300 cells. The read buffer's two rows of 64x64 macros, which the layout needs, add a 512-bit row multiplexer to the datapath. Two area passes were made on each unit, and the savings not taken are listed in ``channel.rst``.
    * - 450 MHz on ASAP7 at the slow corner, for one channel
      - worst setup slack -35.5 ps (29,356 cells)
      - ``make synth TOP=lbn_channel``
