@@ -1277,7 +1277,7 @@ The maintenance unit (``lbn_maint``) runs the device initialization, keeps the r
    * - module
      - function
    * - ``lbn_init_seq``
-     - PHY initialization handshake, device reset and power-up waits, mode-register writes, initialization fill
+     - PHY initialization handshake, device reset and power-up waits, mode-register writes of initialization and of a timing-set update, initialization fill
    * - ``lbn_refresh``
      - refresh interval counter, per-bank debt, refresh and RFM requests, activation counters
    * - ``lbn_power``
