@@ -16,6 +16,8 @@ module tb;
   logic [16:0] fill_rows;
   logic tset_req;
   logic tset_ack;
+  logic tset_load;
+  logic rd_restart;
   pwr_state_e pwr_req;
   pwr_state_e pwr_state;
   logic dfi_reset_n;
@@ -73,6 +75,7 @@ module tb;
       .grp_chn_cfg        (cfg),
       .grp_chn_fill_rows  (fill_rows),
       .grp_chn_tset_req   (tset_req),
+      .grp_chn_tset_load  (tset_load),
       .chn_grp_tset_ack   (tset_ack),
       .grp_chn_pwr_req    (pwr_req),
       .chn_grp_pwr_state  (pwr_state),
@@ -95,6 +98,7 @@ module tb;
       .dp_mnt_scrub_addr  (scrub_addr),
       .mnt_dp_scrub_hold  (scrub_hold),
       .dp_mnt_busy        (dp_busy),
+      .mnt_dp_rd_restart  (rd_restart),
       .mnt_bke_adm_valid  (adm_valid),
       .bke_mnt_adm_ready  (adm_ready),
       .mnt_bke_adm        (adm),
@@ -604,6 +608,7 @@ module tb;
   bit prev_ack_tset;
   bit prev_phymstr_req;
   bit prev_tset_req;
+  bit tset_loaded;
   bit work_before;
   bit pde_shown;
   bit deadline_reported[NUM_BANKS];
@@ -714,8 +719,15 @@ module tb;
     end
     if (phymstr_ack && !prev_phymstr_req) fail("dfi_phymstr_ack without a request");
     if (tset_ack && !prev_tset_req) fail("chn_grp_tset_ack without a request");
-    if ((phymstr_ack || tset_ack) && !(hold && txq_stop))
-      fail("commands allowed during an acknowledged window");
+    // a channel waiting for the timing-set load keeps refreshing, and holds from the load on
+    if (phymstr_ack && !(hold && txq_stop)) fail("commands allowed during an acknowledged window");
+    if (tset_ack && !txq_stop) fail("grants allowed during a timing-set acknowledge");
+    if (tset_ack && tset_loaded && !hold) fail("commands allowed after the timing-set load");
+    if (tset_ack && !tset_loaded && hold)
+      fail("refresh held while waiting for the timing-set load");
+    if (rd_restart != (phymstr_ack || tset_ack)) fail("read restart differs from the acknowledges");
+    if (tset_load) tset_loaded = 1'b1;
+    else if (!tset_ack) tset_loaded = 1'b0;
     if (train_rise) stat_train++;
     if (tset_rise) stat_tset++;
     prev_ack_train = phymstr_ack;
@@ -1046,6 +1058,8 @@ module tb;
     clear_engine();
     fill_rows = 17'(rows);
     tset_req = 1'b0;
+    tset_load = 1'b0;
+    tset_loaded = 1'b0;
     pwr_req = PWR_ACTIVE;
     phymstr_req = 1'b0;
     dfi_init_complete = 1'b0;
@@ -1374,8 +1388,11 @@ module tb;
     for (int wait_cycles = 0; wait_cycles < 20000 && !tset_ack; wait_cycles++) step();
     if (!tset_ack) fail("no timing-set acknowledge");
     set_refi(300 + pick(200), 3000 + pick(1000), 1'b1);
-    run(3);
-    tset_req = 1'b0;
+    step();
+    tset_load = 1'b1;
+    step();
+    tset_load = 1'b0;
+    tset_req  = 1'b0;
     for (int wait_cycles = 0; wait_cycles < 100 && tset_ack; wait_cycles++) step();
     run(20000);
 
