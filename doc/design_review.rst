@@ -181,12 +181,12 @@ The plan of the channel was reviewed before any RTL by reviewers who had no part
      - Channel 0 is in a training window while channels 1 to 7 already acknowledge a timing-set request at ``TEMP_RATE_4X``. They issue no refresh while they wait, and after a window of about 2,100 cycles and the quiesce of channel 0 that follows, a bank of channel 1 owes 9 refreshes before the load and 11 by the end of the load hold.
      - missed deadline
      - A channel that acknowledges keeps refreshing by the rules of quiesce step 3 until the load, so only the span from the load to the end of the writes is free of refreshes. The specification states that an update waits for training windows and that a PHY that keeps training delays it.
-     - ``lbn_power_chk`` (refresh only before the load) in every test, ``top_tset_*`` apply against training (to be run at integration)
+     - ``lbn_power_chk`` (refresh only before the load) in every test, ``refresh_*`` (a load pulsed under traffic, hold checked before and after it), ``top_tset_*`` apply against training (to be run at integration)
    * - DR27
      - The step 3 bound left out the ticks that fall while step 3 runs. At 4X it takes 13 REFab instead of 8, a tRFCab of 872 or more at the default tREFIpb never lets it end, and the stated acknowledge limit left out the load hold and the tMRD after the last write.
      - missed deadline, hang
      - Step 3 bound recomputed. ``T_RFC_AB`` must be below 8 x tREFIpb_eff and tREFI_eff at 4X, and an apply of a set that breaks it is refused. The refresh-free span from the load to the end of the hold or tMRD after the last write is stated with its bound, and must stay within W taken from the smaller ``T_REFI_PB`` of the two sets.
-     - ``top_tset_*`` random applies (to be run at integration), ``lbn_refresh_chk`` debt limit in every test
+     - ``apb_fourstate`` (an apply that breaks the ``T_RFC_AB`` rule is refused), ``top_tset_*`` random applies (to be run at integration), ``lbn_refresh_chk`` debt limit in every test
    * - DR28
      - An apply during the power-up waits of initialization is acknowledged, and an ``MR_RL`` write from an unset kept value goes out while ``dfi_reset_n`` is still low.
      - timing violation
@@ -201,7 +201,7 @@ The plan of the channel was reviewed before any RTL by reviewers who had no part
      - An apply changes WL to 8 while ``dfi_t_wrdata`` stays 4 in ``DFI_CTRL``, so write data reaches the PHY a cycle late for the device and is written wrong without an error. ``dfi_t_rddata_en`` and ``dfi_t_rdlat_max`` likewise stayed fixed while RL moved.
      - data corruption
      - The three DFI latencies move into the timing set (TIM4 bytes 1 to 3) and switch at the load with RL and WL. An apply of a set that breaks a rule of Timing, including the WL rule of ``T_WRDATA``, is refused with PSLVERR.
-     - ``top_tset_*`` RL 16 and WL 10 under traffic (to be run at integration), ``top_first_line_*_rl16``
+     - ``top_rl_set_after_init``, ``top_rl_wl_wr_set_after_init``, ``top_first_line_*_rl16``, ``rr_*`` restart cases, ``top_tset_*`` RL 16 and WL 10 under traffic (to be run at integration)
    * - DR31
      - The load hold replaced the running count of the shared stop timer, so a set with shorter lengths applied right after the REFab of step 3 let an MRW go 75 slots inside the old tRFCab.
      - timing violation
