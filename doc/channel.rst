@@ -63,7 +63,7 @@ Bank engine to datapath
 
 ``bke_dp_wr_start_valid`` is asserted in the cycle that carries the first WR of a line, with the write-buffer line. The datapath reads both beats from the write-data RAM at a fixed offset and drives them on the DFI write lanes ``dfi_t_wrdata`` and ``dfi_t_wrdata`` + 1 cycles after that cycle. With ``bke_dp_wr_start_zero`` the line is written with zeros and valid check bits (initialization fill), read from line 31, which the write buffer clears after reset. After the second beat of a non-zero line is read, ``dp_ing_drained_*`` reports the line.
 
-``bke_dp_rd_start_valid`` is asserted in the cycle that carries the first RD of a line, with ``rd_issue_t``, and pushes the issued-read FIFO. ``rd_issue_t.start_p1`` is 1 when that RD went in slot p1, so that the datapath knows the cycle in which the PHY returns the line. ``dfi_rddata_en`` is asserted for two cycles starting ``dfi_t_rddata_en`` cycles after that cycle. For an RMW line the datapath merges the decoded old data into the write buffer under the inverse of the line's mask and then reports ``dp_bke_rmw_done_*`` with the bank, after which the bank engine runs the line's write phase. ``dp_bke_rd_block`` stops new read lines during a read fault recovery, and while the first read line after reset or a recovery is out, so that this line returns alone and its return offset is measured without a line behind it.
+``bke_dp_rd_start_valid`` is asserted in the cycle that carries the first RD of a line, with ``rd_issue_t``, and pushes the issued-read FIFO. ``rd_issue_t.start_p1`` is 1 when that RD went in slot p1, so that the datapath knows the cycle in which the PHY returns the line. ``dfi_rddata_en`` is asserted for two cycles starting ``dfi_t_rddata_en`` cycles after that cycle. For an RMW line the datapath merges the decoded old data into the write buffer under the inverse of the line's mask and then reports ``dp_bke_rmw_done_*`` with the bank, after which the bank engine runs the line's write phase. ``dp_bke_rd_block`` stops new read lines during a read fault recovery, and while the first read line after a restart (core reset, recovery, training window or timing-set update) is out, so that this line returns alone and its return offset is measured without a line behind it.
 
 Maintenance
 -----------
@@ -106,8 +106,11 @@ The group broadcasts ``grp_chn_cfg`` and ``grp_chn_timing`` from its own flops, 
      - refresh interval
      - registered at the input of ``lbn_refresh``
    * - ``t_xs``, ``t_rl``, ``t_wl``, ``t_wr``
-     - self-refresh residency, mode-register values
+     - self-refresh residency, mode-register values and their compare at a load
      - single-cycle path into ``lbn_power`` and ``lbn_init_seq`` flops
+   * - ``dfi_t_wrdata``, ``dfi_t_rddata_en``, ``dfi_t_rdlat_max``
+     - write drain and read enable schedules, fault wait
+     - single-cycle path into ``lbn_datapath`` flops, changed only while no line is in flight
 
 Cell budget
 -----------
@@ -138,15 +141,15 @@ The channel must fit in 20,000 standard cells after synthesis with every feature
      - 5,080
      - 5,346
    * - refresh, RFM, power, init
-     - 250 flops (eight 5-bit debts, eight 8-bit activation counts, 13-bit interval counter, 25 request flops, idle and residency timers, fill address), 16 subtractors whose borrows are the threshold compares (about 550), debt steps and compares (about 300), interval scaling (about 150), power and init state machines (about 450)
+     - 278 flops (eight 5-bit debts, eight 8-bit activation counts, 13-bit interval counter, 25 request flops, idle and residency timers, fill address, three kept 8-bit mode-register values and their 3-bit write mask), eight saturating subtractors and 16 threshold compares (about 550), debt steps and compares (about 300), interval scaling (about 150), three 8-bit mode-register compares (about 50), power and init state machines (about 450)
      - 1,400
-     - 1,950
-     - 1,988
+     - 2,060
+     - 2,253
    * - datapath (codec, buffers' control, read return, scrubber, DFI data)
      - recounted without the DFI registers and the zero gating: eight encoders (about 740) and eight decoders with correction (about 2,760), write-buffer write-port mux (576), read-buffer write mux for the copies (576), mask and poison write registers (160), issued-read and completion FIFO control, window checks, announcements of arriving beats, drain and read-enable schedules and scrubber (about 1,400)
      - 5,300
      - 6,210
-     - 7,317
+     - 7,289
    * - channel registers and counters
      - 430 flops (upper 28 bits of nine counters behind clock gates, their 4-bit and 10-bit lower parts, carry and service state, the one-hot select of the shared counter, ECC and protocol logs, interrupt status, read word), one shared 28-bit incrementer with its 9-way multiplexer (about 180), lower-part adders and clears (about 110), read multiplexer of 18 words (about 250), logs and interrupts (about 100)
      - 1,200
@@ -155,8 +158,8 @@ The channel must fit in 20,000 standard cells after synthesis with every feature
    * - channel total
      -
      - 20,000
-     - 25,310
-     - 29,622
+     - 25,420
+     - 29,356
 
 The maintenance and register rows are recounted at two cells per flop. Both units stay over their lines of 1,400 and 1,200 cells. The registers hold 294 counter flops (588 cells) at the widths that the specification needs, and the activation and debt counters of the eight banks alone take about 1,000 cells.
 
@@ -379,7 +382,7 @@ The queues alone were synthesized for ASAP7 at the slow corner and 450 MHz (``ma
      - 1
      - +94.7 ps
 
-The channel alone (``make synth TOP=lbn_channel``, 29,622 cells) misses the clock by 51.8 ps, in the queue scan. The five builds are listed in the table below. Every one of them misses on paths in the transaction queues or the bank scheduler, while the synthesis tool's own layout estimate calls each of them met by 2 to 16 ps. The tool spends any time to spare on area until its estimate is nearly met, and the reported worst path then lies in whichever unit that trade left shortest, so a change in one unit moves the channel's worst path into another. Synthesized whole (``make synth TOP=lbn_group``, 235,486 cells), the group misses by 182.4 ps. Its worst paths are the queue scan, from the registered grant bank through the per-bank summaries and the admission masks to the ready vector of the write entries, the push decision, which still reaches the insert of the next request through the lookup and the ingress decision, and the bank engine's read start, from the bank-queue head. No path of the refresh unit is among the five worst that synthesis reports. The guard compare and the bank engine's same-cycle ACT are no longer among its worst paths. The synthesis tool's own layout estimate, which counts the buffer trees that placement builds, calls the clock met with 18 ps to spare, but the reported path slack is the figure of record until the layout is run. The group result varies by over 100 ps between runs of RTL that differs only in structure, so a single run does not rank small changes.
+The channel alone (``make synth TOP=lbn_channel``, 29,356 cells) misses the clock by 35.5 ps, on a register read port through the counter service multiplexer of ``lbn_chan_regs``, and by 32.3 ps from a bank-queue head to the queue count of the bank engine. An earlier run of the channel before the mode-register writes of a timing-set update were added met the clock with 11.3 ps to spare on the same read port, and neither path passes through the logic that was added. Synthesized whole (``make synth TOP=lbn_group``, 238,425 cells), the group misses by 201.8 ps. Its worst paths are the queue scan, from the registered grant bank through the per-bank summaries and the admission masks to the ready vector of the write entries, the push decision, which still reaches the insert of the next request through the lookup and the ingress decision, and the interval adder of the refresh unit (149.1 ps short in an earlier run of the same design). The guard compare and the bank engine's same-cycle ACT are no longer among its worst paths. The synthesis tool's own layout estimate, which counts the buffer trees that placement builds, calls the clock met with 19 ps to spare, but the reported path slack is the figure of record until the layout is run. The group result varies by over 100 ps between runs of RTL that differs only in structure, so a single run does not rank small changes.
 
 .. list-table::
    :header-rows: 1
@@ -635,4 +638,6 @@ The lengths are taken from ``grp_chn_timing`` in the cycle that loads them, with
 Timing-set load
 ^^^^^^^^^^^^^^^
 
-A load in cycle L restarts every interval still running at p0 of cycle L + 2 on the bus, and it then ends no earlier than its new length after that slot (DR11). The engine meets this with the timer of the commands that stop every other command, loaded in cycle L: no command goes on the bus before slot 2(L + 3) plus the OR of every new length (which is at least the longest). REFab and the command port wait for this timer like every other command. One decided in the cycle of the load is covered, because the hold is longer than its new length. The channel is quiesced at a load, so the wait costs no bandwidth.
+An interval running at a load in cycle L ends no earlier than the later of its old end and its new length after p0 of cycle L + 2 (DR11, DR31). The bank and channel timers keep their old counts, and the timer of the commands that stop every other command is loaded in cycle L with the larger of its running count and the hold, so no command goes on the bus before slot 2(L + 3) plus the OR of every new length (which is at least the longest). The larger count is kept when a REFab, SRX or PDX shortly before the load still runs longer than the hold. REFab and the command port wait for this timer like every other command. A refresh decided in the cycle of the load is covered, because the hold is longer than its new length. The channel is quiesced at a load, so the wait costs no bandwidth.
+
+The mode-register writes of an update come from ``lbn_init_seq`` on the command port, which ``lbn_maint`` passes to the scheduler after initialization whenever a write is pending, and otherwise passes the power commands. The two never meet, because power commands are only presented outside the timing-set acknowledge. ``lbn_power`` lowers ``mnt_bke_hold`` while the channel waits for the load, so the quiesced channel keeps refreshing, and raises it from cycle L + 1 until the acknowledge falls.

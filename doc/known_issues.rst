@@ -14,17 +14,17 @@ Missed targets
      - make target
      - reason
    * - at most 20,000 cells per channel with every feature built in, macros excluded
-     - 29,622 cells
+     - 29,356 cells
      - ``make synth TOP=lbn_channel``
-     - Every unit but the ingress is over its budget line when synthesized alone: transaction queues 11,258 against 5,000, datapath 7,317 against 5,300, bank engine 5,346 against 4,000, maintenance 1,988 against 1,400, channel registers 1,356 against 1,200. The queues' entry flops alone need about 3,300 cells. The read buffer's two rows of 64x64 macros, which the layout needs, add a 512-bit row multiplexer to the datapath. Two area passes were made on each unit, and the savings not taken are listed in ``channel.rst``.
+     - Every unit but the ingress is over its budget line when synthesized alone: transaction queues 11,258 against 5,000, datapath 7,289 against 5,300, bank engine 5,346 against 4,000, maintenance 2,253 against 1,400, channel registers 1,386 against 1,200. The queues' entry flops alone need about 3,300 cells. The read buffer's two rows of 64x64 macros, which the layout needs, add a 512-bit row multiplexer to the datapath. Two area passes were made on each unit, and the savings not taken are listed in ``channel.rst``.
    * - 450 MHz on ASAP7 at the slow corner, for one channel
-     - worst setup slack -51.8 ps (29,622 cells), and -6.8 ps to -102.9 ps in the other four builds
-     - ``make synth TOP=lbn_channel``, ``BUILD_NAME`` for the other builds
-     - Every build misses on paths in the transaction queues or the bank scheduler (table in ``channel.rst``), while the synthesis tool's layout estimate calls each build met by 2 to 16 ps. The tool spends time to spare on area until its own estimate is nearly met, so the reported worst path moves between units from one version of the RTL to the next. The refresh unit and the register read port are no longer among the failing paths.
+     - worst setup slack -35.5 ps (29,356 cells)
+     - ``make synth TOP=lbn_channel``
+     - The worst paths run from the counter service pointer of ``lbn_chan_regs`` to the register read data port and from a bank-queue head to the queue count of the bank engine. Neither passes through the mode-register write logic of the timing-set update, whose addition moved the channel from +11.3 ps to this figure. No attempt on these paths has been made yet.
    * - 450 MHz on ASAP7 at the slow corner, for the group
      - worst setup slack -182.4 ps (235,486 cells)
      - ``make synth TOP=lbn_group``
-     - The queues alone meet the clock in both guard builds. In the group the worst paths run from the queues' registered grant bank (``grant_bank_onehot_q``) through the per-bank summaries to the registered ready vector of the write entries, from the push decision through the lookup to the ingress decision, and from the bank-queue head to the bank engine's read start (``bke_dp_rd_start``). No port lies on these paths. The group figure moves by over 100 ps between versions of the RTL that differ only in structure (-117.6 ps to -344.6 ps in this round of changes), and the synthesis tool's layout estimate calls the clock met. Two attempts were made on these paths. Storing each queue entry's bank one-hot and taking the lookup off the same-cycle push are the next steps.
+     - The channel alone misses the clock by 35.5 ps (``make synth TOP=lbn_channel``, row above), and the queues alone meet it in both guard builds. In the group the worst paths run from the queues' registered grant bank (``grant_bank_onehot_q``) through the per-bank summaries to the registered ready vector of the write entries, from the push decision through the lookup to the ingress decision, and through the refresh unit's interval adder. No port lies on these paths. The group figure moves by over 100 ps between versions of the RTL that differ only in structure (-117.6 ps to -344.6 ps in this round of changes), and the synthesis tool's layout estimate calls the clock met. Two attempts were made on these paths. Storing each queue entry's bank one-hot and taking the lookup off the same-cycle push are the next steps.
 
 Failing tests
 -------------
@@ -41,9 +41,8 @@ Weaknesses
 - With the patrol scrubber at a short interval, ``rand_maint`` saw no self-refresh entry, because each scrub read ends the idle time that self-refresh waits for.
 - The load of a timing-set update is internal to the group, so the device models place it from the DFI (see the verification notes). An update that writes no mode register shows no load at the ports, and the device models hold every rule to the looser of the two sets from the ``APPLY`` write until ``BUSY`` is seen low. The hold after the load and the restart of running intervals are checked against the earliest possible load cycle, so a late violation of either can pass.
 - ``rand_maint`` applies its timing sets without the harness's apply and holds the device models to the looser of the two sets until ``BUSY`` falls, so its applies check neither the switch at the load nor the mode-register writes.
-- A PHY whose read latency changes, for example after a training window, takes one read fault, and the reads outstanding at that moment return with the error flag.
+- A PHY whose read latency changes at any time other than a training window or a timing-set update takes one read fault, and the reads outstanding at that moment return with the error flag.
 - The ``top_first_line_recovery_*`` tests take the first line after a recovery to be the first RD after 20 cycles without one, with ``T_RDLAT_MAX`` at 24. A gap of that length in a saturating stream for another reason would move the drop to a line that is not the first after a recovery.
-- The ``top_first_line_*_rl16`` tests do not initialize the device at RL 16. They set ``MR_RL`` of the device models after a timing-set apply (see the verification notes).
 - A push refused for a false hit is not visible at the ports or in the registers. The narrow-signature tests compute the signature of every request and count the cases in which the specification predicts a refused push, but they cannot count the refusals themselves. ``top_queue_sig_collision_narrow_sig`` sees the refusal only through its effect, the order of the ACTs. ``top_sweep_rand_mixed_two_rows_narrow_sig`` uses rows 0 and 1, whose one-bit signatures differ, so it never takes a false hit, and ``top_queue_rand_mixed_four_rows_narrow_sig``, which does, checks data only.
 - ``top_queue_scrub_meets_miss`` sees the guard at a patrol-scrub line only through the auto-precharge rule of the bank engine, which the channel microarchitecture states and the interface specification does not. A change of the page policy needs a new check there. Only the meetings in which the miss was granted in the cycle of the admission tell a miss held back from one pushed behind, and the test does not see the grant, so it holds every meeting that qualifies to the rule (6 of 96 at seed 1).
 - A maintenance admission into an empty bank queue drops that bank's tail row in the queues, because its row is not known there. A push right after a patrol-scrub or fill line is then treated as a miss even where it hits the open row. This costs performance only.

@@ -102,7 +102,7 @@ The default test runs all but ``rfm_quiet`` and ``dr15`` in sequence. Run one wi
 
 Datapath
 --------
-The codec test (``dv/unit/ecc``) checks the encoder and decoder against a model built from the column rule above, which decodes by searching for the codeword one flip away. It covers every single-bit error in 64 words, every double-bit error in 40 random words, and poisoned words. The read-return test (``dv/unit/rr``) runs the datapath with a stand-in ingress, bank engine and PHY and checks every upstream beat, DFI write beat, release, log and merge against a model of the write buffer and the DRAM, with random ``up_rdata_ready`` stalls while drains use the write-data RAM. It covers forwarded, linked and plain reads, RMW merges with and without a double-bit error, a dropped, a late, an early and a stray beat, lines one cycle early and late in each start slot, a beat lost inside a saturating stream at ``rd_timeout`` 0 and 64, the first line after a recovery with a saturating stream behind it and beat 0, beat 1 or both lost (``rd_timeout`` 0, 8 and 64) or a stray beat just ahead of it, as a read and as an RMW, a lost line, an RMW and a scrub read caught by a fault, the scrubber with patrol addresses loaded through its register port, and a reset in the middle of traffic followed by writes and reads from the first cycle after it. It runs in both builds and from a random start state, and the fault cases run at RL = 15 and RL = 16. The bound checkers (``lbn_read_capture_chk``, ``lbn_read_output_chk``, ``lbn_dfi_data_chk``, ``lbn_wbuf_chk``, ``lbn_scrub_chk``, ``lbn_ram_fifo_chk``) hold FIFO overflow and underflow, port ownership, output stability under a stall and beat order.
+The codec test (``dv/unit/ecc``) checks the encoder and decoder against a model built from the column rule above, which decodes by searching for the codeword one flip away. It covers every single-bit error in 64 words, every double-bit error in 40 random words, and poisoned words. The read-return test (``dv/unit/rr``) runs the datapath with a stand-in ingress, bank engine and PHY and checks every upstream beat, DFI write beat, release, log and merge against a model of the write buffer and the DRAM, with random ``up_rdata_ready`` stalls while drains use the write-data RAM. It covers forwarded, linked and plain reads, RMW merges with and without a double-bit error, a dropped, a late, an early and a stray beat, lines one cycle early and late in each start slot, a beat lost inside a saturating stream at ``rd_timeout`` 0 and 64, the first line after a recovery with a saturating stream behind it and beat 0, beat 1 or both lost (``rd_timeout`` 0, 8 and 64) or a stray beat just ahead of it, as a read and as an RMW, a restart for a training window or a timing-set update with nothing outstanding, after which the first line must return alone and a stream must run clean at a PHY latency 8 cycles later or 20 cycles earlier, or at RL raised or lowered by one, a lost line, an RMW and a scrub read caught by a fault, the scrubber with patrol addresses loaded through its register port, and a reset in the middle of traffic followed by writes and reads from the first cycle after it. It runs in both builds and from a random start state, and the fault cases run at RL = 15 and RL = 16. The bound checkers (``lbn_read_capture_chk``, ``lbn_read_output_chk``, ``lbn_dfi_data_chk``, ``lbn_wbuf_chk``, ``lbn_scrub_chk``, ``lbn_ram_fifo_chk``) hold FIFO overflow and underflow, port ownership, output stability under a stall and beat order.
 
 Read faults at the top level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -135,7 +135,7 @@ Every run with a lost beat checks the following at the ports, with the expected 
    * - ``top_first_line_alone*``
      - no beat lost on the first line. The next RD must not go before beat 0 of the first line after reset, or of the first line after a recovery, is delivered by the PHY, also with a PHY 8 cycles late
 
-The ``_rl16`` tests apply RL 16 through timing set B after initialization and then set ``MR_RL`` of the device models themselves, so they do not depend on the mode-register writes of the update.
+A core reset restores the reset timing set, so the ``_rl16`` tests apply RL 16 through timing set B after initialization, and the update writes ``MR_RL`` of every device.
 
 Timing-set updates
 ------------------
@@ -1011,7 +1011,7 @@ By test the runs were ``rand_mixed`` 111, ``stress`` 55, ``rand_maint`` 45, ``ra
 
 A run counted under testbench failed because of the harness or a check of the test, not of the design. Four runs with a timing set shorter than the default reported tRREFD while the apply ran, before the device model checked the looser set during an apply. Eight ``rand_maint`` runs with one kind of event failed its check for every kind, which now covers only the kinds selected, and one run at a longer first default of ``+event_gap`` ended before every kind had occurred. With ``rfm_threshold`` 3 and ``rfm_ref_decrement`` 2, ``dr10_rfm_no_guard`` finds the refresh that the decrement pulls in before its head miss and not between the two misses, and ``queue_sig_collision`` expects the guard, so it fails in the build without it. ``stress`` checks the credits 200 cycles after the last completion, which is too early when RFMpb follows every fourth activation or when all-bank refresh runs at a short tREFI, so it now takes ``+settle``. With a scrub read every cycle and bits flipped in flight, ``rand_errors`` also flips bits in patrol-scrub reads, which the transaction model expects on upstream lines, and never sees the channels quiet.
 
-The failures in the design or the specification have three causes. Each is kept as a test of ``dv/tests.list``. Two were settled in the specification and the checkers: a lowered postpone limit leaves the debts above it to urgent refreshes and bounds the debt by the highest limit since reset, and a scrub read offered on the admission port is withdrawn when the maintenance hold rises, which keeps scrub lines out of the bank queues during a quiesce. ``top_rl_set_after_init`` still fails and is listed in ``dv/known_fail.list``.
+The failures in the design or the specification have three causes. Each is kept as a test of ``dv/tests.list``. Two were settled in the specification and the checkers: a lowered postpone limit leaves the debts above it to urgent refreshes and bounds the debt by the highest limit since reset, and a scrub read offered on the admission port is withdrawn when the maintenance hold rises, which keeps scrub lines out of the bank queues during a quiesce. The third was settled by the mode-register writes of a timing-set update, and ``top_rl_set_after_init`` now passes. ``top_rl_wl_wr_set_after_init`` applies RL 16, WL 11 and tWR 20 after initialization under the same traffic, so that the update writes all three mode registers (cover point ``cov_update_three``).
 
 .. list-table::
    :header-rows: 1

@@ -143,12 +143,14 @@ class FirstLineTest {
     // The recovery waits T_RDLAT_MAX after the last RD start. It is raised to
     // cover the added PHY latency, and in the recovery cases it also opens a
     // gap in the RDs that marks the first line after the recovery.
-    h_.cfg().dfi_t_rdlat_max = std::min(31, std::max(h_.cfg().dfi_t_rdlat_max, 16 + extra));
-    if (recovery || alone) h_.cfg().dfi_t_rdlat_max = std::max(h_.cfg().dfi_t_rdlat_max, gap_ + 4);
+    Timing timing = h_.timing();
+    timing.dfi_t_rdlat_max = std::min(31, std::max(timing.dfi_t_rdlat_max, 16 + extra));
+    if (recovery || alone) timing.dfi_t_rdlat_max = std::max(timing.dfi_t_rdlat_max, gap_ + 4);
+    if (timing.dfi_t_rdlat_max != h_.timing().dfi_t_rdlat_max) env_.apply_timing(timing);
     env_.write_ctrl();
     env_.write_reg(window_ + LBN_CHN_LOG_CTRL, 1);
     std::printf("first_line: ch%d RL %d rd_timeout %d T_RDLAT_MAX %d extra latency %d drop mask %u%s\n", ch_,
-                h_.timing().t_rl, timeout, h_.cfg().dfi_t_rdlat_max, extra, drop, recovery ? " after a recovery" : "");
+                h_.timing().t_rl, timeout, h_.timing().dfi_t_rdlat_max, extra, drop, recovery ? " after a recovery" : "");
 
     make_stream();
     write_stream();
@@ -175,15 +177,13 @@ class FirstLineTest {
     throw TestFailure(text);
   }
 
-  // The mode registers take RL only during initialization, which follows a
-  // core reset that also resets the timing sets. The new set is applied
-  // after initialization and MR_RL of every device model is set to match.
+  // A core reset restores the reset timing set, so RL is applied after
+  // initialization, and the update writes MR_RL of every device.
   void bring_up_with_rl(int rl) {
     env_.bring_up();
     Timing timing = h_.timing();
     timing.t_rl = rl;
     env_.apply_timing(timing);
-    for (int ch = 0; ch < kChannels; ++ch) h_.device(ch).set_mode_register(MR_RL, rl);
   }
 
   // Distinct lines over every bank, four lines of a row in each bank. Ahead
