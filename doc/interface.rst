@@ -1902,7 +1902,7 @@ The channel has a read fault when, while no recovery runs:
 - beat 1 does not arrive in the cycle after beat 0;
 - a beat arrives in the settle cycle of the first line after a restart.
 
-The beat that shows the fault is dropped. Recovery then runs in three steps.
+The fault cycle is the cycle of the beat that shows the fault, or the cycle in which beat 1 was due. A beat 0 that has not arrived when due is taken as a fault in the cycle after its due cycle, because a beat in the due cycle itself is still accepted. The beat that shows the fault is dropped. Recovery then runs in three steps.
 
 1. ``dp_bke_rd_block`` is asserted in the next cycle and stays high until recovery ends. A line that the bank engine decided in the fault cycle still starts in the first cycle of the block, and none starts later. The datapath drops every beat while it waits. The wait lasts ``dfi_t_rdlat_max`` cycles, restarting the count at a line start that still arrives, and at least until the last cycle in which a beat of an issued line may arrive has passed. That cycle is the line's expected beat 0 cycle plus the return offset plus 1, or plus ``rd_timeout`` + 1 for a line issued while the offset was not known, so a late beat of a faulted line is never taken for a line issued after the recovery.
 2. Every line still in the issued-read FIFO is completed in order, one beat per cycle, through the normal write path with every word marked uncorrectable. A read completes upstream with the error flag set and its tag is released as usual. An RMW writes its merge with the poison bit set in every word that its mask does not fully cover and reports ``dp_bke_rmw_done_*``. A scrub read is dropped. A line whose beat 0 had already been accepted completes only its beat 1 this way. A fault taken while the first line after a restart is out, up to and including its settle cycle, completes both beats of that line this way, because a beat accepted as its beat 0 may have been its beat 1 or a stray beat. Nothing of that line has been given before.

@@ -277,14 +277,15 @@ class TrainRestart {
     h_.step(gap_);
     stop_traffic();
 
-    // beat 0 of the first line with the new latency is missed at its due
-    // cycle, or arrives early, at the expected cycle plus the lower latency
+    // beat 0 of the first line with the new latency arrives early, at the
+    // expected cycle plus the lower latency, or is missed at its due cycle,
+    // which is taken as a fault in the next cycle
     for (int ch : channels_) {
       std::string who = "ch" + std::to_string(ch) + ": ";
       const std::vector<ReadLine>& lines = watch_.lines[ch];
       if (lines.size() <= lines_from[ch]) fail(who + "no read line after the change");
       const ReadLine& first = lines[lines_from[ch]];
-      uint64_t fault = beat0_due(first) + static_cast<uint64_t>(std::min(start, latency));
+      uint64_t fault = beat0_due(first) + static_cast<uint64_t>(std::min(start, latency)) + (latency > start ? 1 : 0);
       std::set<uint32_t> expected;
       for (size_t i = lines_from[ch]; i < lines.size() && lines[i].rd_cycle <= fault + 1; ++i) {
         expected.insert(lines[i].line);
