@@ -251,6 +251,30 @@ The narrow-signature tests run the build ``narrow_sig`` (``ROW_SIG_W`` = 1), whe
 
 The random part of the collision test counts the requests that follow another row of the same signature in their bank (749 of 3,000 at seed 1, 508 of 2,000 in ``top_sweep_queue_sig_collision_narrow_sig``). ``top_queue_rand_mixed_four_rows_narrow_sig`` runs ``rand_mixed`` over rows 0 to 3, two pairs with a shared signature, and checks data only. ``top_sweep_rand_mixed_two_rows_narrow_sig`` uses rows 0 and 1, which never share a signature at this width. In the default build the same tests (``top_queue_guard_pattern``, ``top_queue_dr16_sequence``) use rows 40 to 43, whose 2-bit signatures all differ, so they predict no refused push.
 
+Planted faults of two top-level tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The two faults below are deliberate test bugs. Each was applied to a copy of the tree, never to the design, and run against the tests named, first with every assertion on and then with the assertions that fired removed from the copy, so that the test's own checks were seen to catch the fault. The unchanged copy passed all three tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - old text
+     - new text
+     - test
+     - result
+   * - ``rtl/lbn_read_capture.sv``
+     - ``assign dp_bke_rd_block = !running || probe_block || (!issued_in_ready && !issued_empty);``
+     - ``assign dp_bke_rd_block = !running || (!issued_in_ready && !issued_empty);``
+     - ``top_first_line_scrub``, ``top_first_line_scrub_window0``
+     - fail on ``blocked_start_a`` and ``probe_alone_a``, and without them on the test's own check that the line behind the patrol read started while a patrol beat could still arrive
+   * - ``rtl/lbn_txq_core.sv``
+     - ``assign push_bank_empty = |(granted_bank & bke_txq_bank_empty);``
+     - ``assign push_bank_empty = |granted_bank;``
+     - ``top_queue_scrub_meets_miss``
+     - fail on ``miss_push_empty_a``, and without it on the test's own check that the patrol line ended in a plain RD followed by a PRE while the miss waited
+
 Formal proofs
 -------------
 
