@@ -473,7 +473,7 @@ Bank queues
 
 Each bank queue holds two lines in push order. A push from the transaction queues (``txq_bke_push_valid``) is always taken. The maintenance admission port (``mnt_bke_adm_valid``, ``bke_mnt_adm_ready``) takes a line only when its bank queue is empty as the cycle starts and no push arrives from the transaction queues in the same cycle, because a grant made by the queues in that cycle may still push the same bank one cycle later. ``bke_mnt_adm_ready`` is low during reset and in the first cycle after it.
 
-``bke_txq_bank_empty`` and ``bke_txq_bank_full`` are registered and include every push and every line start up to the previous cycle. ``bke_txq_bank_block[b]`` is the OR of ``mnt_bke_ref_urgent[b]``, ``mnt_bke_rfm_req[b]`` (RFM builds) and ``mnt_bke_refab_req`` as they stood in the previous cycle. It is taken from the request flops to keep the maintenance unit off the queues' grant path. A line granted in the cycle a stop rises is still pushed and waits in its bank queue, because the stop reaches the ACT pick in that cycle. ``bke_txq_tail_clear[b]`` is high in the cycle that carries a PRE, REFpb or RFMpb of bank b, a PREA while bank b is open, or a REFab, when the bank queue is empty after the pushes of the deciding cycle. For an auto-precharge it is high one cycle after the line's first column command.
+``bke_txq_bank_empty`` and ``bke_txq_bank_full`` are registered and include every push and every line start up to the previous cycle. ``bke_txq_bank_block[b]`` is the OR of ``mnt_bke_ref_urgent[b]``, ``mnt_bke_rfm_req[b]`` (RFM builds) and ``mnt_bke_refab_req`` as they stood in the previous cycle. It is taken from the request flops to keep the maintenance unit off the queues' grant path. The queues register the flag once more, so they see a stop raised in cycle r from cycle r + 2. Lines granted in cycles r and r + 1 are still pushed and wait in their bank queue, because the stop reaches the ACT pick in cycle r. ``bke_txq_tail_clear[b]`` is high in the cycle that carries a PRE, REFpb or RFMpb of bank b, a PREA while bank b is open, or a REFab, when the bank queue is empty after the pushes of the deciding cycle. For an auto-precharge it is high one cycle after the line's first column command.
 
 A queue entry keeps the row and line column of its line, a read flag and one field that depends on the kind. A read keeps its tag and link there. The other kinds keep their write-buffer line, if any, and their kind in two of the spare bits.
 

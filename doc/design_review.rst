@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan of the channel was reviewed before any RTL by reviewers who had no part in it and were given only the requirements and the plan. They worked concrete cases through it and reported faults shown with a failing case. A second round on the revised plan added the R rows, a review of the queue and area redesign added DR16 to DR19, a review of the rule that the first read line after reset or a recovery returns alone added DR20 to DR25, a review of the mode-register writes at a timing-set update added DR26 to DR32, and the Murphi models of the ordering rules added the M rows. Each row gives the failing case, its severity, the fix taken and the test or run that covers it.
+The plan of the channel was reviewed before any RTL by reviewers who had no part in it and were given only the requirements and the plan. They worked concrete cases through it and reported faults shown with a failing case. A second round on the revised plan added the R rows, a review of the queue and area redesign added DR16 to DR19, a review of the rule that the first read line after reset or a recovery returns alone added DR20 to DR25, a review of the mode-register writes at a timing-set update added DR26 to DR32, a review of the queue admission from the previous cycle's bank state and of the lookup against registered entries added DR33 to DR37, and the Murphi models of the ordering rules added the M rows. Each row gives the failing case, its severity, the fix taken and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -212,3 +212,28 @@ The plan of the channel was reviewed before any RTL by reviewers who had no part
      - spec gap
      - ``grp_chn_tset_load`` is named as the point at which a testbench observes the switch, every rule is stated relative to it, and the refresh unit counts with the new interval from cycle L + 1.
      - text, the harness probe (to be run at integration)
+   * - DR33
+     - A write decided in the grant cycle of an older pinned write to its line took no dependency under the ordering rules, so when the guard cancelled the older write's push the newer one could reach the device first and the older bytes would land over it. An unpinned granting write was given a new entry in one table and a coalesce in the ingress table.
+     - data corruption (specification)
+     - The RTL already kept a dependency on a granting write until its push goes ahead and coalesced into an unpinned granting write, cancelling its push. The ordering rules, the chain paragraph and the meeting-point row now state this.
+     - ``top_queue_dr16_cancel_narrow_sig``, ``top_queue_dr17_pick_coalesce_narrow_sig``, ``lbn_hazard_chk`` and the pipeline model. A directed test of a read linked in that cycle was not added.
+   * - DR34
+     - A row hit granted in the cycle in which a patrol-scrub line enters the empty queue of its bank would be pushed behind that line of another row.
+     - performance (guard rule)
+     - The RTL already compares the pushed row with a dropped tail row in the cycle in which the queues first see an admission, so the hit is cancelled. The specification now states this.
+     - ``top_queue_scrub_meets_miss`` and ``lbn_txn_queue_chk`` (a miss only into an empty bank queue)
+   * - DR35
+     - The credit table returned a read credit when the read is granted, which since the lookup change includes a cancelled push, so a read cancelled and pushed later would return two credits.
+     - spec gap
+     - The read-queue credit comes back when the read is pushed into its bank queue, as the upstream protocol and the RTL already did.
+     - every top-level test (the harness checks that the slice holds 32 read credits at the end)
+   * - DR36
+     - The miss rule reads the previous cycle, so a hit that becomes ready in the grant cycle is not seen and a miss to the same bank goes first, costing one activation.
+     - performance
+     - Stated as an exception of the miss rule. The hit summary was not widened.
+     - ``top_perf_spmv`` (bytes per activate against FR-FCFS)
+   * - DR37
+     - The wait bound named only the grant cycle for an admission that cancels a miss, and the bank-engine text allowed only the grant of the cycle in which a refresh stop rises, while the queues see the stop two cycles later.
+     - spec gap
+     - Both sentences corrected. Two line times fit within the margin of the refresh deadline rule.
+     - ``lbn_refresh_chk`` debt limit in every test

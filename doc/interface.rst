@@ -534,18 +534,18 @@ line for that cycle.
      - a granted write W
      - Held in stage 1 for one cycle.
    * - write
-     - W unpinned and not granting
+     - W unpinned
      - Coalesced into W under its own mask. The write-buffer credit is
-       returned at once.
+       returned at once. A granting W has its push cancelled.
    * - write
-     - W pinned, or granting
-     - New entry. It depends on W when W is pinned and not granting, and has
-       no dependency otherwise.
+     - W pinned
+     - New entry that depends on W. A dependency on a granting W is cleared
+       only by a push of W that goes ahead.
    * - write
      - no write to the line
      - New entry with no dependency.
    * - scrub correction
-     - W unpinned and not granting
+     - W unpinned
      - Dropped, because W rewrites the line with fresh check bits.
    * - scrub correction
      - any other case
@@ -593,18 +593,15 @@ write granted and drained before the beats of a write coalesced into it loses
 those bytes, and the late beats land in a line that may already belong to
 another write.
 
-A dependency is never set on a write that is granting or granted, and this
-holds for the dependency that a linked read takes over as well. The clear of
-stage 3 acts on the dependency flops as they stand, so a dependency written in
-the same cycle on the entry being cleared would never clear, and the read or
-write holding it would wait forever. The insert path therefore sees the push
-of the current cycle, and only a push that goes ahead.
+A dependency on a write that is granting is written into the entry flops in
+that cycle and is cleared in the next cycle only if the write's push goes
+ahead, so it stays when the guard cancels the push. This holds for the
+dependency that a linked read takes over as well. No request is decided
+against a granted write, because the ingress holds it for that cycle, so no
+dependency is written on an entry in the cycle that stage 3 clears it.
 
 A write has a dependency only on the entry it matched. The queued entries of
-one line form a chain in which each depends on the one before it, except an
-entry inserted while the one before it was granting or granted. That one is
-already on its way into the bank queue, and its bank is masked from the scan
-of the next cycle, so the later entry still reaches the bank queue after it. A
+one line form a chain in which each depends on the one before it. A
 linked read takes over the dependency of its write and is therefore granted
 after the write that its own write waits for, so its device read follows that
 write in the bank queue.
@@ -712,7 +709,7 @@ Credits and tags
      - count per cycle
    * - read queue
      - at the hazard decision of a forwarded read, otherwise when the read is
-       granted (stage 3)
+       pushed into its bank queue (stage 3, a push that goes ahead)
      - 0 to 2
    * - write buffer
      - at the hazard decision of a coalesced write, otherwise when the line is
@@ -755,8 +752,9 @@ Meeting points
    * - same bank, different rows
      - Bank queue order follows the grant order, which is free.
    * - same write-buffer line
-     - Later writes coalesce while the line is unpinned and not granting or
-       granted. Pinned lines are never written by the upstream.
+     - Later writes coalesce while the line is unpinned, and a coalesce into a
+       granting write cancels its push. Pinned lines are never written by the
+       upstream.
    * - same tag
      - Second read held at the ingress until the first one's second beat has
        been returned.
@@ -1230,7 +1228,7 @@ Without the guard (``GUARD_EN`` = 0), every entry of an accepting bank is admitt
 * A hit is admitted when its bank accepts and the bank's streak is not full.
 * A miss is admitted when its bank accepts, ``bke_txq_bank_empty[b]`` was set in the previous cycle with no push to bank b in that cycle, and no hit was ready for the bank in the previous cycle unless its streak is full.
 
-The last rule keeps an empty bank queue from taking a miss while a hit to the open row is waiting, which would cost an extra activation. The streak counter of each bank is cleared when no miss waits for the bank in the current cycle or when a miss is pushed to it, and it counts up, saturating at 15, for each hit pushed to it while a miss waits. A waiting miss therefore sees at most ``streak_max`` hits admitted ahead of it before hits to its bank stop. A maintenance admission in the cycle before a miss is granted is not seen by the miss rule, and the guard at the push cancels that miss.
+The last rule keeps an empty bank queue from taking a miss while a hit to the open row is waiting, which would cost an extra activation. Because the rule reads the previous cycle, a hit that becomes ready in the cycle of the grant (by its insert or the end of its fill) is not seen, and a miss granted then goes first at the cost of one activation. This costs performance only. The streak counter of each bank is cleared when no miss waits for the bank in the current cycle or when a miss is pushed to it, and it counts up, saturating at 15, for each hit pushed to it while a miss waits. A waiting miss therefore sees at most ``streak_max`` hits admitted ahead of it before hits to its bank stop. A maintenance admission in the cycle before a miss is granted is not seen by the miss rule, and the guard at the push cancels that miss. In the cycle in which the queues first see an admission (the cycle after it, when ``bke_txq_bank_empty[b]`` falls with no push from the queues), the guard compares the pushed row with a dropped tail row for that bank, so a hit granted in the cycle of the admission is cancelled as well and no line of another row is pushed behind the admitted line.
 
 Scan and grant
 ~~~~~~~~~~~~~~
@@ -1271,7 +1269,7 @@ Wait bound
 
 The bound counts from the cycle in which an entry is waiting until it is pushed. The queues are assumed to be neither stopped nor in a quiesce window. Let :math:`T` be the longest time a line holds the head of its bank queue. With the default timing, one per-bank refresh (126 cycles), one RFM (90), a row cycle and an RMW round trip bound it by :math:`T = 300` cycles.
 
-A cancelled push costs its entry one grant. An entry granted on a false hit is cancelled once and then waits as a miss, whose grant goes into an empty bank queue and is pushed unless a maintenance admission entered that bank queue in the grant cycle. Its hit bit is set again only when its bank's tail row changes to a row of the same signature, which takes a miss pushed to the bank, so an entry loses at most one grant to a false hit for each miss pushed to its bank, and one to each admission. A write loses one more grant to each write that coalesces into it in its grant cycle, and each such write holds the ingress until its data is written.
+A cancelled push costs its entry one grant. An entry granted on a false hit is cancelled once and then waits as a miss, whose grant goes into an empty bank queue and is pushed unless a maintenance admission entered that bank queue in the grant cycle or the cycle before it. Its hit bit is set again only when its bank's tail row changes to a row of the same signature, which takes a miss pushed to the bank, so an entry loses at most one grant to a false hit for each miss pushed to its bank, and one to each admission. A write loses one more grant to each write that coalesces into it in its grant cycle, and each such write holds the ingress until its data is written.
 
 While an epoch is urgent, its old entries only leave and no new entry is ready, so each push of an old entry comes within
 
