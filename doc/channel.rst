@@ -129,37 +129,37 @@ The channel must fit in 20,000 standard cells after synthesis with every feature
      - request register, 32-line free list, 64-bit tag vector, two-bit pin counts (a fourth linked read waits at the ingress), write-response FIFO, credits, decision
      - 2,900
      - 900 (first count, one cell a flop)
-     - 2,362
+     - 2,357
    * - transaction queues
      - recounted at two cells a flop: entry flops of bank, hit, age, dependency and status bits, read columns and signatures and write line addresses (about 3,300), tail rows, counters, grant registers and registered bank flags and summaries (about 560), 64 lookup compares (about 1,250), per-entry eligibility, broadcast and per-bank summaries (about 2,200), dependency clear (about 550), two 32-entry scans (about 500), ten row comparators (about 330), state updates and control (about 1,000), row, column and payload in the slot macro
      - 5,000
      - 9,680
-     - 11,207
+     - 11,051
    * - bank engine, scheduler and timing
      - recounted at two cells per flop: 16 bank-queue entries of 32 bits (1,024), 24 bank timers of 8 or 10 bits and 8 channel timers, each with a slot bit, and the bank tRCD flags (700), bank state, request and block flops, age order, datapath starts and DFI command registers (560), about three gates per timer bit (900), queue reads and the push and admission row compares (520), picks, slot packing and control (1,340)
      - 4,000
      - 5,080
-     - 5,346
+     - 5,453
    * - refresh, RFM, power, init
      - 278 flops (eight 5-bit debts, eight 8-bit activation counts, 13-bit interval counter, 25 request flops, idle and residency timers, fill address, three kept 8-bit mode-register values and their 3-bit write mask), eight saturating subtractors and 16 threshold compares (about 550), debt steps and compares (about 300), interval scaling (about 150), three 8-bit mode-register compares (about 50), power and init state machines (about 450)
      - 1,400
      - 2,060
-     - 2,253
+     - 2,163
    * - datapath (codec, buffers' control, read return, scrubber, DFI data)
      - recounted without the DFI registers and the zero gating: eight encoders (about 740) and eight decoders with correction (about 2,760), write-buffer write-port mux (576), read-buffer write mux for the copies (576), mask and poison write registers (160), issued-read and completion FIFO control, window checks, announcements of arriving beats, drain and read-enable schedules and scrubber (about 1,400)
      - 5,300
      - 6,210
-     - 7,289
+     - 7,332
    * - channel registers and counters
      - 430 flops (upper 28 bits of nine counters behind clock gates, their 4-bit and 10-bit lower parts, carry and service state, the one-hot select of the shared counter, ECC and protocol logs, interrupt status, read word), one shared 28-bit incrementer with its 9-way multiplexer (about 180), lower-part adders and clears (about 110), read multiplexer of 18 words (about 250), logs and interrupts (about 100)
      - 1,200
      - 1,490
-     - 1,356
+     - 1,371
    * - channel total
      -
      - 20,000
      - 25,420
-     - 29,356
+     - 29,594
 
 The maintenance and register rows are recounted at two cells per flop. Both units stay over their lines of 1,400 and 1,200 cells. The registers hold 294 counter flops (588 cells) at the widths that the specification needs, and the activation and debt counters of the eight banks alone take about 1,000 cells.
 
@@ -361,60 +361,43 @@ The signature width ``ROW_SIG_W`` trades entry flops and compare gates against f
      - 98.6%
      - 95.8%
 
-The queues alone were synthesized for ASAP7 at the slow corner and 450 MHz (``make synth TOP=lbn_txn_queue``), with the slot memory in one 64x64 register-file macro.
+The queues alone were synthesized for ASAP7 at the slow corner and 450 MHz (``make synth TOP=lbn_txn_queue``), with the slot memory in one 64x64 register-file macro. They have 11,051 cells and 306.6 ps to spare in the default build.
 
-.. list-table::
+The queues miss their line of 5,000 cells by about 6,000. The flops that the entries must keep come to 1,632 (about 3,300 cells at two cells a flop), and with the tail rows, counters, grant registers and registered bank view the queues hold about 2,000 flops. The rest is the logic that each of the 64 entries needs every cycle: the lookup compares, the bank-indexed eligibility, broadcast and tail-clear selects, the per-bank summaries and the dependency clear. The write line addresses and read signatures with their compares (about 2,500 cells) were counted with the ingress in the budget, but the port interface between the units keeps them in the queues, and the ingress line of 2,900 would not hold them beside its own 2,380 cells either. The front end (queues and ingress) therefore comes to about 13,500 cells against 7,900.
+
+Synthesis timing
+----------------
+
+The clock is met by structure rather than by the synthesis settings alone. The queue scan admits grants from the bank state and per-bank summaries of the previous cycle, which the queues register themselves, so no bank-engine input and no summary reaches the grant in the same cycle. The guard at the push still reads the emptiness of its own cycle and stays exact. The lookup compares only the entries as registered at the start of the cycle, and a request that finds a write in its push cycle is held for that cycle, so the push decision no longer reaches the ingress decision. The ingress drives the lookup from its own copy of the address, which synthesis must not merge with the request register. The refresh interval counter forms every value it can load from flops, and the late run and tick conditions only choose among them.
+
+Synthesis aims at 0.9 of the period and every report times the full 2,222 ps. At an aim of 1 the synthesis tool spends any time to spare on area until its own layout estimate is just met, while the reported paths count wires from the die area. That left the group, whose die is eight channels wide, up to 300 ps short on paths that the channel alone met, and it moved the worst path between units from one version of the RTL to the next. At 0.9 the channel is smaller than it was at 1 (29,594 cells against 29,634 before these changes).
+
+.. list-table:: Channel builds (``make synth TOP=lbn_channel BUILD_NAME=<build>``) and the group
    :header-rows: 1
 
    * - build
      - cells
-     - registers
-     - macros
      - worst setup slack
-   * - default
-     - 11,207
-     - 1,955
-     - 1
-     - +80.2 ps
-   * - ``GUARD_EN`` = 0 (``PARAMS="GUARD_EN=0"``)
-     - 10,018
-     - 1,915
-     - 1
-     - +94.7 ps
-
-The channel alone (``make synth TOP=lbn_channel``, 29,356 cells) misses the clock by 35.5 ps, on a register read port through the counter service multiplexer of ``lbn_chan_regs``, and by 32.3 ps from a bank-queue head to the queue count of the bank engine. An earlier run of the channel before the mode-register writes of a timing-set update were added met the clock with 11.3 ps to spare on the same read port, and neither path passes through the logic that was added. Synthesized whole (``make synth TOP=lbn_group``, 238,425 cells), the group misses by 201.8 ps. Its worst paths are the queue scan, from the registered grant bank through the per-bank summaries and the admission masks to the ready vector of the write entries, the push decision, which still reaches the insert of the next request through the lookup and the ingress decision, and the interval adder of the refresh unit (149.1 ps short in an earlier run of the same design). The guard compare and the bank engine's same-cycle ACT are no longer among its worst paths. The synthesis tool's own layout estimate, which counts the buffer trees that placement builds, calls the clock met with 19 ps to spare, but the reported path slack is the figure of record until the layout is run. The group result varies by over 100 ps between runs of RTL that differs only in structure, so a single run does not rank small changes.
-
-.. list-table::
-   :header-rows: 1
-
-   * - build (``BUILD_NAME``)
-     - cells
-     - worst setup slack
-     - worst path
    * - ``default``
-     - 29,622
-     - -51.8 ps
-     - queue scan, read entry to ``grant_bank_onehot_q``
+     - 29,594
+     - +218.3 ps
    * - ``no_ecc``
-     - 25,010
-     - -102.9 ps
-     - bank timer through the pick to the timer's own load (``u_timing``)
+     - 24,609
+     - +127.3 ps
    * - ``no_guard``
-     - 29,620
-     - -34.4 ps
-     - ``grant_write_onehot_q`` to the ready vector of the write entries
+     - 28,127
+     - +205.1 ps
    * - ``no_rfm``
-     - 29,188
-     - -76.4 ps
-     - bank-queue head to the age order of the scheduler (``older_q``)
+     - 28,728
+     - +186.2 ps
    * - ``no_counters``
-     - 28,371
-     - -6.8 ps
-     - queue scan, write entry to ``grant_bank_onehot_q``
+     - 28,696
+     - +226.1 ps
+   * - group (``make synth TOP=lbn_group``)
+     - 237,926
+     - +12.9 ps
 
-The channel alone (``make synth TOP=lbn_channel``, 29,452 cells) meets the clock with 45.3 ps to spare. Its worst paths run from the slot memory through the guard compare and about 1.5 ns of further logic to the ready vector of the write entries. In the queues alone the same start had 775 ps to spare at the ready vector before the page hints counted the granted entry, so the channel path is taken to leave the queues through the lookup and return through the ingress decision and the insert. The net names of the netlist do not show the route. Synthesized whole (``make synth TOP=lbn_group``, 238,011 cells, before the page hints counted the granted entry), the group misses by 306.6 ps. The five worst paths start at the slot memory of one channel and run through the guard compare and the push decision to the ready vector of the write entries, which is the route of the channel's next paths above. The queue scan and the admission masks are no longer among them. The synthesis tool's own layout estimate, which counts the buffer trees that placement builds, calls the clock met with 1 ps to spare, but the reported path slack is the figure of record until the layout is run. The group result varies by over 100 ps between runs of RTL that differs only in structure, so a single run does not rank small changes.
-
-The queues miss their line of 5,000 cells by about 6,000. The flops that the entries must keep come to 1,632 (about 3,300 cells at two cells a flop), and with the tail rows, counters, grant registers and registered bank view the queues hold about 2,000 flops. The rest is the logic that each of the 64 entries needs every cycle: the lookup compares, the bank-indexed eligibility, broadcast and tail-clear selects, the per-bank summaries and the dependency clear. The write line addresses and read signatures with their compares (about 2,500 cells) were counted with the ingress in the budget, but the port interface between the units keeps them in the queues, and the ingress line of 2,900 would not hold them beside its own 2,380 cells either. The front end (queues and ingress) therefore comes to about 13,500 cells against 7,900.
+The group keeps only 12.9 ps, on paths that have about 200 ps in the channel alone, because its wires are estimated over the whole die. The layout places one channel at a time, and the routed channel keeps the setup slack given under Layout.
 
 Datapath implementation
 -----------------------

@@ -14,17 +14,9 @@ Missed targets
      - make target
      - reason
    * - at most 20,000 cells per channel with every feature built in, macros excluded
-     - 29,356 cells
+     - 29,594 cells
      - ``make synth TOP=lbn_channel``
-     - Every unit but the ingress is over its budget line when synthesized alone: transaction queues 11,258 against 5,000, datapath 7,289 against 5,300, bank engine 5,346 against 4,000, maintenance 2,253 against 1,400, channel registers 1,386 against 1,200. The queues' entry flops alone need about 3,300 cells. The read buffer's two rows of 64x64 macros, which the layout needs, add a 512-bit row multiplexer to the datapath. Two area passes were made on each unit, and the savings not taken are listed in ``channel.rst``.
-   * - 450 MHz on ASAP7 at the slow corner, for one channel
-     - worst setup slack -35.5 ps (29,356 cells)
-     - ``make synth TOP=lbn_channel``
-     - The worst paths run from the counter service pointer of ``lbn_chan_regs`` to the register read data port and from a bank-queue head to the queue count of the bank engine. Neither passes through the mode-register write logic of the timing-set update, whose addition moved the channel from +11.3 ps to this figure. No attempt on these paths has been made yet.
-   * - 450 MHz on ASAP7 at the slow corner, for the group
-     - worst setup slack -182.4 ps (235,486 cells)
-     - ``make synth TOP=lbn_group``
-     - The channel alone misses the clock by 35.5 ps (``make synth TOP=lbn_channel``, row above), and the queues alone meet it in both guard builds. In the group the worst paths run from the queues' registered grant bank (``grant_bank_onehot_q``) through the per-bank summaries to the registered ready vector of the write entries, from the push decision through the lookup to the ingress decision, and through the refresh unit's interval adder. No port lies on these paths. The group figure moves by over 100 ps between versions of the RTL that differ only in structure (-117.6 ps to -344.6 ps in this round of changes), and the synthesis tool's layout estimate calls the clock met. Two attempts were made on these paths. Storing each queue entry's bank one-hot and taking the lookup off the same-cycle push are the next steps.
+     - Every unit but the ingress is over its budget line when synthesized alone: transaction queues 11,051 against 5,000, datapath 7,332 against 5,300, bank engine 5,453 against 4,000, maintenance 2,163 against 1,400, channel registers 1,371 against 1,200. The queues' entry flops alone need about 3,300 cells. The read buffer's two rows of 64x64 macros, which the layout needs, add a 512-bit row multiplexer to the datapath. Two area passes were made on each unit, and the savings not taken are listed in ``channel.rst``.
 
 Failing tests
 -------------
