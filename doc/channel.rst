@@ -191,22 +191,22 @@ Port delays are 30% of the period as maximum and 5% as minimum delay, at every i
      - 9.4 to 10.7
    * - ``lbn_apb_bridge``
      - clk
-     - 79.0 to 88.6
-     - 40.9 to 46.6
+     - 67.7 to 76.5
+     - 34.5 to 38.9
    * - ``lbn_apb_bridge``
      - pclk
-     - 69.3 to 76.7
-     - 36.0 to 40.0
+     - 75.5 to 83.5
+     - 39.8 to 43.8
    * - ``lbn_grp_regs``
      - clk
-     - 78.5 to 99.1
-     - 46.9 to 58.7
+     - 84.4 to 102.3
+     - 48.6 to 60.5
    * - ``lbn_channel``
      - clk
-     - 213.0 to 468.9
-     - 122.1 to 274.3
+     - 148.6 to 435.7
+     - 85.3 to 244.5
 
-The earliest arrivals of the channel are at its register-file macros. Its flip-flops, from which the ports are timed, are reached from 235.0 ps at BC to 468.9 ps at WC, and the macros up to 113 ps before the first flip-flop.
+The earliest arrivals of the channel are at its register-file macros, which the tree reaches before its first flip-flop, from which the ports are timed.
 
 A unit passes when the router leaves no violation, every net of two or more pins is routed, the rule check of the finished layout finds no violation, and the worst setup and hold slack are at least 0 ps at both corners. The figures of each unit are written to ``build/pnr/<top>/layout_checks.rpt``, and the routed netlist, SDC, DEF, ODB, GDS and SPEF are kept beside it as ``6_final.*``. Cells are counted after layout without fill and tap cells, so they include the port, clock-tree, repair and hold buffers. Hold buffers are counted by their instance names (``hold`` and a number).
 
@@ -236,49 +236,49 @@ A unit passes when the router leaves no violation, every net of two or more pins
      - +31.7 / 0
      - 0
      - yes
-     - 35 s
+     - 1,195 s
    * - ``lbn_apb_bridge``
-     - 751
+     - 753
      - 0
      - 285.7 µm²
-     - 36.1%
-     - +1,321.6 / 0
-     - +63.5 / 0
-     - +1,438.6 / 0
-     - +29.2 / 0
+     - 36.0%
+     - +1,326.5 / 0
+     - +62.2 / 0
+     - +1,442.8 / 0
+     - +28.9 / 0
      - 0
      - yes
-     - 37 s
+     - 65 s
    * - ``lbn_grp_regs``
-     - 4,214
+     - 4,443
      - 0
-     - 1,778.6 µm²
-     - 34.6%
-     - +599.3 / 0
-     - +84.0 / 0
-     - +749.4 / 0
-     - +38.5 / 0
+     - 1,873.2 µm²
+     - 34.5%
+     - +585.7 / 0
+     - +76.4 / 0
+     - +743.1 / 0
+     - +35.1 / 0
      - 0
      - yes
-     - 61 s
+     - 63 s
    * - ``lbn_channel``
-     - 34,779 and 29 macros
-     - 205
-     - 24,456.0 µm²
-     - 47.0%
-     - +217.1 / 0
-     - +54.1 / 0
-     - +607.8 / 0
-     - +25.7 / 0
+     - 35,052 and 29 macros
+     - 300
+     - 24,565.8 µm²
+     - 46.9%
+     - +375.3 / 0
+     - +59.2 / 0
+     - +640.7 / 0
+     - +18.3 / 0
      - 0
      - yes
-     - 186 s
+     - 148 s
 
-Run times were taken with ``NUM_CORES=8`` on a shared machine under load, in a clean run of ``make pnr`` that took 614 s with its proofs and gate-level run. Every unit passes.
+The figures come from a clean run of ``make pnr`` on this tree with ``NUM_CORES=8``, which passed in 1,645 s with its proofs (45 s) and gate-level run (113 s). The test suite ran on the same machine meanwhile, and the reset synchronizer's run time is mostly a wait for memory. An earlier clean run of the same flow on an idle machine took 614 s. Every unit passes.
 
 Every RAM of the channel is tiled from ``fakeregfile_64x64``, the read buffer (``u_datapath.u_read_return.u_buffer_ram``) as two rows of eight. The platform abstract of ``fakeregfile_128x64`` draws its M4 supply rails to 0.048 µm from the pin edge, and 52 of its signal pins lie on the tracks of those rails and end 0.024 µm short of them, so the router cannot reach these pins without a spacing, end-of-line or short violation. A channel whose read buffer was built of eight of these macros had 1,523 router violations after layout, 1,519 of them at their pin edges. The ``fakeregfile_64x64`` abstract leaves 0.072 µm at the same place and routes clean.
 
-The channel enters layout with 29,632 cells and 29 macros and a worst setup slack of -2.3 ps (``make synth TOP=lbn_channel KEEP_UNITS=1``), against 29,634 cells and +11.3 ps for the flat channel (``make synth TOP=lbn_channel``). The worst path of both runs inside the transaction queues, from an entry's fields to ``grant_bank_onehot_q``, and crosses no kept border. Synthesis times the channel with an ideal clock and wires estimated from fan-out, and after layout the channel meets the clock at WC with 217.1 ps to spare. Its cell count after layout is 5,147 cells above the synthesized count, in port, clock-tree, repair and hold buffers.
+Before the synthesis aim and the queue, lookup and refresh changes of Synthesis timing, the channel entered layout with 29,632 cells and a worst setup slack of -2.3 ps with kept units (``make synth TOP=lbn_channel KEEP_UNITS=1``), against 29,634 cells and +11.3 ps flat. The worst path of both ran inside the transaction queues and crossed no kept border. Synthesis times the channel with an ideal clock and wires estimated from fan-out. The table below compares layouts of that earlier RTL.
 
 The kept borders cost little area but lengthen the clock tree. The table compares three layouts of the channel by ``make pnr-layout/lbn_channel``: flat with the single port latency of 230 ps, the channel with kept units and the same port timing, and the channel as laid out now. The middle one was run with the router flattening the netlist, and gave the same cells and slack when the router kept the modules.
 
