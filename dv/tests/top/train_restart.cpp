@@ -321,8 +321,10 @@ class TrainRestart {
     env_.bring_up();
     h_.cfg().rd_timeout = static_cast<int>(h_.options().get("rd_timeout", 64));
     if (longest > h_.cfg().rd_timeout) fail("every PHY latency must be within rd_timeout");
-    h_.cfg().dfi_t_rdlat_max = std::min(31, std::max(h_.cfg().dfi_t_rdlat_max, 16 + longest));
     env_.write_ctrl();
+    Timing timing = h_.timing();
+    timing.dfi_t_rdlat_max = std::min(31, std::max(timing.dfi_t_rdlat_max, 16 + longest));
+    if (timing.dfi_t_rdlat_max != h_.timing().dfi_t_rdlat_max) env_.apply_timing(timing);
     for (int ch : channels_) {
       if (!watch_.lines[ch].empty()) fail("read lines went out before the PHY latency was set");
       h_.phy(ch).set_extra_read_latency(start);
