@@ -133,5 +133,6 @@ void DutIo::set_pwr_req(PwrState state) { top_->pwr_req = state; }
 PwrState DutIo::pwr_req() const { return static_cast<PwrState>(top_->pwr_req); }
 PwrState DutIo::pwr_state() const { return static_cast<PwrState>(top_->pwr_state); }
 bool DutIo::pwr_ack() const { return top_->pwr_ack; }
+bool DutIo::tset_load() const { return top_->tb_tset_load; }
 
 }  // namespace lbn

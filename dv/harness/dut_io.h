@@ -73,6 +73,9 @@ class DutIo {
   PwrState pwr_state() const;
   bool pwr_ack() const;
 
+  // timing-set load pulse of the group
+  bool tset_load() const;
+
  private:
   Vlbn_tb_top* top_;
 };

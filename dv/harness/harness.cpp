@@ -213,7 +213,27 @@ void Harness::sample_core() {
     phy_[ch]->sample(cycle_);
     up_[ch]->sample(cycle_);
   }
+  if (io_->tset_load()) take_load();
   for (auto* o : observers_) o->on_cycle_end(cycle_);
+}
+
+// The models switch after the commands of the load cycle, which the old set
+// still governs. A load outside an apply of start_apply() is left to the test
+// that wrote TSET_CTRL itself.
+void Harness::take_load() {
+  if (!apply_running_) {
+    info("timing-set load in cycle " + std::to_string(cycle_) + " outside a harness apply");
+    return;
+  }
+  if (++apply_.loads > 1) {
+    error("second timing-set load of one apply in cycle " + std::to_string(cycle_));
+    return;
+  }
+  apply_.load_cycle = cycle_;
+  for (int ch = 0; ch < kChannels; ++ch) {
+    device_[ch]->load(cycle_);
+    phy_[ch]->set_timing(apply_.after);
+  }
 }
 
 void Harness::drive_core() {
@@ -360,10 +380,8 @@ void Harness::start_apply(const Timing& next) {
   apply_.after = next;
   write_timing_set(apply_.target, next);
 
-  load_ = TimingLoad{};
-  load_.apply_cycle = cycle_;
   apply_.apply_cycle = cycle_;
-  for (int ch = 0; ch < kChannels; ++ch) device_[ch]->begin_update(next, &load_);
+  for (int ch = 0; ch < kChannels; ++ch) device_[ch]->begin_update(next);
   apply_running_ = true;
   if (!apb_write(LBN_TSET_CTRL, (apply_.target << LBN_TSET_CTRL_SELECT_SHIFT) | LBN_TSET_CTRL_APPLY_MASK)) {
     error("timing-set apply refused");
@@ -384,6 +402,10 @@ ApplyRecord Harness::finish_apply(uint64_t limit) {
     }
   }
   apply_.end_cycle = cycle_;
+  if (apply_.loads == 0) {
+    error("no timing-set load between the APPLY write in cycle " + std::to_string(apply_.apply_cycle) +
+          " and BUSY seen low in cycle " + std::to_string(cycle_));
+  }
   for (int ch = 0; ch < kChannels; ++ch) apply_.channel[ch] = device_[ch]->end_update();
   apply_running_ = false;
   timing_ = apply_.after;

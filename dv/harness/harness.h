@@ -52,13 +52,15 @@ class TestFailure : public std::exception {
 };
 
 // One timing-set apply as the harness saw it. The apply cycle is taken before
-// the APPLY write and the end cycle after the TSET_STATUS read that showed
-// BUSY low.
+// the APPLY write, the load cycle from grp_chn_tset_load and the end cycle
+// after the TSET_STATUS read that showed BUSY low.
 struct ApplyRecord {
   unsigned target = 0;
   Timing before{};
   Timing after{};
   uint64_t apply_cycle = 0;
+  uint64_t load_cycle = 0;
+  int loads = 0;
   uint64_t end_cycle = 0;
   bool busy_seen = false;
   std::array<UpdateRecord, kChannels> channel;
@@ -117,8 +119,8 @@ class Harness : public Reporter {
   // writes one timing set; the test applies it and then updates timing()
   void write_timing_set(unsigned set, const Timing& timing);
 
-  // Applies a set through the inactive one. The device models keep the old
-  // set until the load and take the new one from there.
+  // Applies a set through the inactive one. The device models and the PHY
+  // models keep the old set until the load and take the new one from there.
   void start_apply(const Timing& next);
   ApplyRecord finish_apply(uint64_t limit = 60000);
   ApplyRecord apply_timing_set(const Timing& next, uint64_t limit = 60000);
@@ -149,6 +151,7 @@ class Harness : public Reporter {
   void shadow_bases();
   void fail_now();
   void check_assertions();
+  void take_load();
 
   Options options_;
   std::unique_ptr<VerilatedContext> context_;
@@ -179,7 +182,6 @@ class Harness : public Reporter {
   std::unique_ptr<ApbDriver> apb_;
   std::unique_ptr<EventLog> event_log_;
 
-  TimingLoad load_;
   bool apply_running_ = false;
   ApplyRecord apply_;
 

@@ -80,7 +80,10 @@ module lbn_tb_top
     output timing_t tb_timing_default,
     output ctrl_cfg_t tb_ctrl_default,
     output logic [3:0] tb_build,
-    output logic [4:0] tb_row_sig_w
+    output logic [4:0] tb_row_sig_w,
+
+    // timing-set load inside the group
+    output logic tb_tset_load
 );
 
   assign tb_timing_default = TIMING_DEFAULT;
@@ -93,6 +96,10 @@ module lbn_tb_top
 `else
   assign tb_row_sig_w = 5'd2;
 `endif
+
+  // The load pulse has no port of the group, so it is taken from the
+  // boundary between the group registers and the channels.
+  assign tb_tset_load = u_group.grp_chn_tset_load;
 
   lbn_group #(
       .ECC_EN(ECC_EN),

@@ -92,6 +92,8 @@ void DeviceModel::reset_device() {
   mode_.fill(-1);
   written_.fill(-1);
   switch_time_ = kNever;
+  hold_end_ = kNever;
+  update_ = Update::kIdle;
   ++epoch_;
 }
 
@@ -190,7 +192,8 @@ void DeviceModel::row_command(int slot, const RowCmd& cmd) {
   now_ = 2 * static_cast<Time>(cycle_) + slot;
   cmd_text_ = row_cmd_text(cmd);
   bool in_init = state_ == State::kReset || state_ == State::kPowerUp || state_ == State::kModeRegs;
-  note_update_command(cmd.op == RowOp::MRW && !in_init);
+  bool refresh = cmd.op == RowOp::REFPB || cmd.op == RowOp::REFAB || cmd.op == RowOp::RFMPB;
+  note_update_command(cmd.op == RowOp::MRW && !in_init, refresh);
   bool is_exit = cmd.op == RowOp::PDX || cmd.op == RowOp::SRX;
   if (!accepts_command(row_op_name(cmd.op), is_exit)) return;
   if (state_ == State::kModeRegs && cmd.op != RowOp::MRW) {
@@ -382,7 +385,7 @@ DfiColEvent DeviceModel::col_command(int slot, const ColCmd& cmd) {
     need(false, "encoding", format("unknown column opcode %lld", static_cast<int>(cmd.op)));
     return event;
   }
-  note_update_command(false);
+  note_update_command(false, false);
   if (!accepts_command(col_op_name(cmd.op), false)) {
     burst_.active = false;
     return event;
@@ -457,9 +460,11 @@ DfiColEvent DeviceModel::col_command(int slot, const ColCmd& cmd) {
 
 namespace {
 
-int longest_interval(const Timing& t) {
-  return std::max({t.t_rc, t.t_ras, t.t_rp, t.t_rrd, t.t_faw, t.t_ccd, t.t_rcd_rd, t.t_rcd_wr, t.t_wtr, t.t_rtp,
-                   t.t_rtrs, t.t_rrefd, t.t_mrd, t.t_xp, t.t_rfc_pb, t.t_rfc_ab, t.t_rfm_pb, t.t_xs});
+// the load hold in DRAM clocks
+int hold_length(const Timing& t) {
+  return (t.t_rc | t.t_ras | t.t_rp | t.t_rrd | t.t_faw | t.t_ccd | t.t_rcd_rd | t.t_rcd_wr | t.t_wtr | t.t_rtp |
+          t.t_rtrs | t.t_rrefd | t.t_mrd | t.t_xp | t.t_rfc_pb | t.t_rfc_ab | t.t_rfm_pb | t.t_xs) +
+         4;
 }
 
 int update_value(const Timing& t, unsigned addr) {
@@ -475,66 +480,50 @@ const unsigned kUpdateOrder[3] = {MR_RL, MR_WL, MR_WR};
 
 }  // namespace
 
-// Without a mode-register write nothing on the DFI shows the load, so from
-// the apply until BUSY falls every rule is held to the looser of the two sets.
-void DeviceModel::begin_update(const Timing& next, TimingLoad* load) {
+void DeviceModel::begin_update(const Timing& next) {
   next_ = next;
-  load_ = load;
   update_ = Update::kBefore;
   update_record_ = UpdateRecord{};
   expected_writes_.clear();
-  bool differs = false;
-  for (unsigned addr : kUpdateOrder) {
-    int held = init_done_ && written_[addr] >= 0 ? written_[addr] : update_value(timing_, addr);
-    differs |= held != update_value(next, addr);
-  }
-  looser_window_ = !differs;
-  if (looser_window_) timing_ = looser_timing(timing_, next);
+  hold_end_ = kNever;
 }
 
-void DeviceModel::note_update_command(bool update_write) {
-  if (update_ == Update::kBefore) {
-    if (load_->placed) {
-      place_load(load_->earliest, now_);
-    } else if (update_write) {
-      uint64_t earliest = load_->apply_cycle;
-      if (load_->any_before) earliest = std::max(earliest, load_->last_before + 1);
-      load_->placed = true;
-      load_->earliest = earliest;
-      update_record_.placed_by_write = true;
-      place_load(earliest, now_);
-    } else {
-      load_->last_before = std::max(load_->last_before, cycle_);
-      load_->any_before = true;
-      return;
-    }
-  }
-  if (update_ != Update::kLoaded) return;
-  if (hold_end_ != kNever && now_ < hold_end_) {
-    need(false, "tset_update",
-         format("command at DRAM clock %lld, inside the hold of the load (to DRAM clock %lld at the earliest)", now_,
-                hold_end_));
-  }
-  if (!update_write && update_writes_left() > 0) {
-    need(false, "tset_update", "command before the mode-register writes of the timing-set update ended");
-  }
-}
-
-void DeviceModel::place_load(uint64_t earliest, Time from) {
+void DeviceModel::load(uint64_t cycle) {
+  if (update_ != Update::kBefore) return;
   before_ = timing_;
   before_rl_ = read_latency();
   before_wl_ = write_latency();
   before_wr_ = write_recovery();
   timing_ = next_;
-  switch_time_ = from;
-  restart_ = 2 * (static_cast<Time>(earliest) + 2);
-  hold_end_ = looser_window_ ? kNever : restart_ + 2 + longest_interval(next_);
+  load_cycle_ = cycle;
+  switch_time_ = 2 * (static_cast<Time>(cycle) + 1);
+  restart_ = 2 * (static_cast<Time>(cycle) + 2);
+  hold_end_ = switch_time_ + hold_length(next_);
   for (unsigned addr : kUpdateOrder) {
     if (written_[addr] != update_value(next_, addr)) expected_writes_.push_back(addr);
   }
-  update_record_.load_earliest = earliest;
+  update_record_.load_seen = true;
+  update_record_.load_cycle = cycle;
   update_record_.expected = expected_writes_;
   update_ = Update::kLoaded;
+}
+
+// The hold outlives the apply, because BUSY can be seen low long before it
+// ends when nothing is written.
+void DeviceModel::note_update_command(bool update_write, bool refresh) {
+  if (hold_end_ == kNever) return;
+  if (now_ < restart_) {
+    need(refresh, "tset_update", "command other than a refresh decided in the cycle of the load");
+    return;
+  }
+  if (now_ < hold_end_) {
+    need(false, "tset_update",
+         format("command at DRAM clock %lld, inside the hold of the load in cycle %lld (to DRAM clock %lld)", now_,
+                load_cycle_, hold_end_));
+  }
+  if (update_ == Update::kLoaded && !update_write && update_writes_left() > 0) {
+    need(false, "tset_update", "command before the mode-register writes of the timing-set update ended");
+  }
 }
 
 void DeviceModel::update_write(unsigned addr, unsigned value) {
@@ -557,22 +546,22 @@ size_t DeviceModel::update_writes_left() const {
   return done < expected_writes_.size() ? expected_writes_.size() - done : 0;
 }
 
+// Without a load the new set is taken from the next cycle, with no hold, so
+// that the test goes on after the harness has reported the missing pulse.
 UpdateRecord DeviceModel::end_update() {
   if (update_ == Update::kBefore) {
-    uint64_t earliest = load_->apply_cycle;
-    if (load_->placed) {
-      earliest = load_->earliest;
-    } else if (!looser_window_ && load_->any_before) {
-      earliest = std::max(earliest, load_->last_before + 1);
-    }
-    place_load(earliest, 2 * static_cast<Time>(cycle_ + 1));
+    before_ = timing_;
+    before_rl_ = read_latency();
+    before_wl_ = write_latency();
+    before_wr_ = write_recovery();
+    timing_ = next_;
+    switch_time_ = 2 * (static_cast<Time>(cycle_) + 1);
+    restart_ = switch_time_;
   }
   for (size_t i = update_record_.writes.size(); i < expected_writes_.size(); ++i) {
     update_record_.missing.push_back(expected_writes_[i]);
   }
   update_ = Update::kIdle;
-  load_ = nullptr;
-  hold_end_ = kNever;
   return update_record_;
 }
 

@@ -34,18 +34,6 @@ struct DeviceStats {
   int max_rfm_count = 0;
 };
 
-// The load of a timing-set update, shared by the devices of a group. The load
-// pulse is internal to the group, so it is placed from the DFI: it follows
-// every command of the quiesce on every channel and comes before the first
-// mode-register write of the update on any channel.
-struct TimingLoad {
-  bool placed = false;
-  uint64_t apply_cycle = 0;
-  uint64_t last_before = 0;
-  bool any_before = false;
-  uint64_t earliest = 0;
-};
-
 struct ModeWrite {
   uint64_t cycle = 0;
   int slot = 0;
@@ -55,8 +43,8 @@ struct ModeWrite {
 
 // what one device saw of a timing-set update
 struct UpdateRecord {
-  bool placed_by_write = false;
-  uint64_t load_earliest = 0;
+  bool load_seen = false;
+  uint64_t load_cycle = 0;
   std::vector<unsigned> expected;
   std::vector<ModeWrite> writes;
   std::vector<unsigned> missing;
@@ -86,8 +74,10 @@ class DeviceModel {
 
   // Timing-set update: the old set holds until the load, then the new set
   // with the running intervals restarted, and the device latencies change
-  // at the update's own mode-register writes.
-  void begin_update(const Timing& next, TimingLoad* load);
+  // at the update's own mode-register writes. load() follows the commands
+  // of the load cycle.
+  void begin_update(const Timing& next);
+  void load(uint64_t cycle);
   UpdateRecord end_update();
   bool updating() const { return update_ != Update::kIdle; }
   bool update_loaded() const { return update_ == Update::kLoaded; }
@@ -175,8 +165,7 @@ class DeviceModel {
   void need(bool ok, const char* rule, const std::string& detail);
   void need_after(Time last, int interval, int interval_before, const char* rule, const char* what);
   void need_after(Time last, int Timing::*field, const char* rule, const char* what);
-  void note_update_command(bool update_write);
-  void place_load(uint64_t earliest, Time from);
+  void note_update_command(bool update_write, bool refresh);
   void update_write(unsigned addr, unsigned value);
   int before_read_latency() const { return switch_time_ == kNever ? read_latency() : before_rl_; }
   int before_write_latency() const { return switch_time_ == kNever ? write_latency() : before_wl_; }
@@ -220,8 +209,7 @@ class DeviceModel {
   Update update_ = Update::kIdle;
   Timing next_{};
   Timing before_{};
-  TimingLoad* load_ = nullptr;
-  bool looser_window_ = false;
+  uint64_t load_cycle_ = 0;
   Time switch_time_ = kNever;
   Time restart_ = kNever;
   Time hold_end_ = kNever;

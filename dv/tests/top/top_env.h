@@ -384,9 +384,9 @@ class TopEnv {
 
   void print_apply(const ApplyRecord& record) {
     const UpdateRecord& update = record.channel[0];
-    std::printf("apply to set %c: APPLY at %llu, load at %llu or later, %zu writes", record.target ? 'B' : 'A',
+    std::printf("apply to set %c: APPLY at %llu, load at %llu, %zu writes", record.target ? 'B' : 'A',
                 static_cast<unsigned long long>(record.apply_cycle),
-                static_cast<unsigned long long>(update.load_earliest), update.writes.size());
+                static_cast<unsigned long long>(record.load_cycle), update.writes.size());
     if (!update.writes.empty()) {
       std::printf(" from %llu.%d to %llu.%d", static_cast<unsigned long long>(update.writes.front().cycle),
                   update.writes.front().slot, static_cast<unsigned long long>(update.writes.back().cycle),

@@ -145,15 +145,13 @@ void check_alone(Harness& h, const ReadStarts& reads, int ch, uint64_t after, co
   }
 }
 
-// Only an update with writes shows where it ends, at its last write.
+// An update ends at its last write, or after the cycle that follows the load
+// when nothing is written.
 void check_first_line_alone(Harness& h, const ReadStarts& reads, const ApplyRecord& record) {
   for (int ch = 0; ch < kChannels; ++ch) {
     const UpdateRecord& update = record.channel[ch];
-    if (update.writes.empty()) {
-      std::printf("ch%d: no update write, the first line after the update is not checked\n", ch);
-      continue;
-    }
-    check_alone(h, reads, ch, update.writes.back().cycle, "update");
+    uint64_t end = update.writes.empty() ? record.load_cycle + 1 : update.writes.back().cycle;
+    check_alone(h, reads, ch, end, "update");
   }
 }
 

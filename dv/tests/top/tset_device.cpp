@@ -29,9 +29,10 @@ class Rules : public Reporter {
   std::string first;
 };
 
-int longest(const Timing& t) {
-  return std::max({t.t_rc, t.t_ras, t.t_rp, t.t_rrd, t.t_faw, t.t_ccd, t.t_rcd_rd, t.t_rcd_wr, t.t_wtr, t.t_rtp,
-                   t.t_rtrs, t.t_rrefd, t.t_mrd, t.t_xp, t.t_rfc_pb, t.t_rfc_ab, t.t_rfm_pb, t.t_xs});
+int hold_length(const Timing& t) {
+  return (t.t_rc | t.t_ras | t.t_rp | t.t_rrd | t.t_faw | t.t_ccd | t.t_rcd_rd | t.t_rcd_wr | t.t_wtr | t.t_rtp |
+          t.t_rtrs | t.t_rrefd | t.t_mrd | t.t_xp | t.t_rfc_pb | t.t_rfc_ab | t.t_rfm_pb | t.t_xs) +
+         4;
 }
 
 // Commands at DRAM-clock times around one update, replayed into a fresh
@@ -45,6 +46,7 @@ struct UpdateScript {
   std::multimap<int64_t, RowCmd> rows;
   std::map<int64_t, ColCmd> cols;
   uint64_t begin_cycle = 0;
+  uint64_t load_cycle = ~0ull;
   uint64_t end_cycle = 0;
   std::function<void(DeviceModel&, uint64_t)> each_cycle;
   UpdateRecord record;
@@ -58,19 +60,12 @@ struct UpdateScript {
     row(t, RowOp::MRW, 0, (addr << 8) | (static_cast<unsigned>(value) & 0xff));
   }
 
-  // the earliest load cycle that the commands before it allow, and the first
-  // DRAM clock after the hold it starts
-  uint64_t load_earliest(int64_t last_before) const {
-    return std::max<uint64_t>(begin_cycle, static_cast<uint64_t>(last_before / 2) + 1);
-  }
-  int64_t hold_end(int64_t last_before) const {
-    return 2 * (static_cast<int64_t>(load_earliest(last_before)) + 3) + longest(next);
-  }
+  // the first DRAM clock after the hold of the load
+  int64_t hold_end() const { return 2 * (static_cast<int64_t>(load_cycle) + 1) + hold_length(next); }
 
   Rules run(const Build& build) {
     Rules rules;
     DeviceModel device(0, rules, 3, build);
-    TimingLoad load;
     device.set_timing(timing);
     device.set_cfg(cfg);
     int64_t t0 = 2 * 1355;
@@ -83,10 +78,7 @@ struct UpdateScript {
     uint64_t end = std::max(static_cast<uint64_t>(last / 2), end_cycle) + 20;
     for (uint64_t c = 0; c <= end; ++c) {
       device.begin_cycle(c, c >= 455, c >= 5, TEMP_1X);
-      if (c == begin_cycle) {
-        load.apply_cycle = c;
-        device.begin_update(next, &load);
-      }
+      if (c == begin_cycle) device.begin_update(next);
       for (int slot = 0; slot < 2; ++slot) {
         int64_t t = 2 * static_cast<int64_t>(c) + slot;
         auto range = rows.equal_range(t);
@@ -95,6 +87,7 @@ struct UpdateScript {
         device.col_command(slot, col == cols.end() ? ColCmd{} : col->second);
       }
       device.end_cycle();
+      if (c == load_cycle) device.load(c);
       if (each_cycle) each_cycle(device, c);
       if (c == end_cycle && device.updating()) record = device.end_update();
     }
@@ -135,7 +128,8 @@ LBN_TEST(tset_device_selftest) {
     s.line(T + base.t_rcd_rd, ColOp::RD, 0);
     s.row(T + 40, RowOp::PRE, 0);
     s.begin_cycle = static_cast<uint64_t>(T + 60) / 2;
-    return s.hold_end(T + 40);
+    s.load_cycle = s.begin_cycle + 5;
+    return s.hold_end();
   };
 
   std::vector<Case> cases = {
@@ -150,7 +144,8 @@ LBN_TEST(tset_device_selftest) {
          s.end_cycle = static_cast<uint64_t>(act / 2) + 40;
        },
        [&](const UpdateScript& s) -> std::string {
-         if (s.record.writes.size() != 2 || !s.record.missing.empty() || !s.record.placed_by_write) {
+         if (s.record.writes.size() != 2 || !s.record.missing.empty() || !s.record.load_seen ||
+             s.record.load_cycle != s.load_cycle) {
            return "record shows " + std::to_string(s.record.writes.size()) + " writes";
          }
          return "";
@@ -171,7 +166,8 @@ LBN_TEST(tset_device_selftest) {
          s.begin_cycle = static_cast<uint64_t>(T / 2) - 10;
          s.row(T, RowOp::ACT, 0, 3);
          s.line(T + base.t_rcd_rd - 1, ColOp::RDA, 0);
-         int64_t hold = s.hold_end(T + base.t_rcd_rd + 3);
+         s.load_cycle = static_cast<uint64_t>(T + base.t_rcd_rd + 3) / 2 + 1;
+         int64_t hold = s.hold_end();
          s.mrw(hold + 40, MR_RL, s.next.t_rl);
          s.mrw(hold + 40 + s.next.t_mrd, MR_WL, s.next.t_wl);
          s.end_cycle = static_cast<uint64_t>(hold / 2) + 60;
@@ -181,7 +177,8 @@ LBN_TEST(tset_device_selftest) {
        [&](UpdateScript& s) {
          s.begin_cycle = static_cast<uint64_t>(T / 2) - 10;
          s.row(T, RowOp::REFAB);
-         int64_t hold = s.hold_end(T);
+         s.load_cycle = static_cast<uint64_t>(T / 2) + 1;
+         int64_t hold = s.hold_end();
          s.mrw(hold, MR_RL, s.next.t_rl);
          s.mrw(hold + s.next.t_mrd, MR_WL, s.next.t_wl);
          s.end_cycle = static_cast<uint64_t>(hold / 2) + 40;
@@ -191,7 +188,8 @@ LBN_TEST(tset_device_selftest) {
        [&](UpdateScript& s) {
          s.begin_cycle = static_cast<uint64_t>(T / 2) - 10;
          s.row(T, RowOp::REFAB);
-         int64_t first = std::max(s.hold_end(T), T + base.t_rfc_ab);
+         s.load_cycle = static_cast<uint64_t>(T / 2) + 1;
+         int64_t first = std::max(s.hold_end(), T + base.t_rfc_ab);
          s.mrw(first, MR_RL, s.next.t_rl);
          s.mrw(first + s.next.t_mrd, MR_WL, s.next.t_wl);
          s.end_cycle = static_cast<uint64_t>(first / 2) + 40;
@@ -202,7 +200,8 @@ LBN_TEST(tset_device_selftest) {
          s.next = longer;
          s.begin_cycle = static_cast<uint64_t>(T / 2) - 10;
          s.row(T, RowOp::REFAB);
-         int64_t restart = 2 * (static_cast<int64_t>(s.load_earliest(T)) + 2);
+         s.load_cycle = static_cast<uint64_t>(T / 2) + 1;
+         int64_t restart = 2 * (static_cast<int64_t>(s.load_cycle) + 2);
          s.mrw(restart + longer.t_rfc_ab - 1, MR_RL, s.next.t_rl);
          s.mrw(restart + longer.t_rfc_ab - 1 + s.next.t_mrd, MR_WL, s.next.t_wl);
          s.end_cycle = static_cast<uint64_t>(restart / 2) + longer.t_rfc_ab;
@@ -269,17 +268,67 @@ LBN_TEST(tset_device_selftest) {
          if (s.record.missing != std::vector<unsigned>{MR_RL, MR_WL}) return "MR_RL and MR_WL not reported missing";
          return "";
        }},
-      {"no write, looser set until BUSY falls", "",
+      {"no write, new set from the load", "",
+       [&](UpdateScript& s) {
+         s.next = intervals;
+         s.begin_cycle = static_cast<uint64_t>(T / 2) - 10;
+         s.load_cycle = static_cast<uint64_t>(T / 2) - 5;
+         int64_t act = s.hold_end();
+         s.row(act, RowOp::ACT, 0, 3);
+         s.line(act + intervals.t_rcd_rd, ColOp::RDA, 0);
+         s.end_cycle = static_cast<uint64_t>(act / 2) + 40;
+       },
+       [&](const UpdateScript& s) -> std::string {
+         if (!s.record.load_seen || !s.record.writes.empty() || !s.record.missing.empty()) return "record wrong";
+         return "";
+       }},
+      {"no write, old set until the load", "tRCD_RD",
        [&](UpdateScript& s) {
          s.next = intervals;
          s.begin_cycle = static_cast<uint64_t>(T / 2) - 10;
          s.row(T, RowOp::ACT, 0, 3);
          s.line(T + intervals.t_rcd_rd, ColOp::RDA, 0);
-         s.end_cycle = static_cast<uint64_t>(T / 2) + 200;
-         s.row(T + 500, RowOp::ACT, 1, 3);
-         s.line(T + 500 + intervals.t_rcd_rd, ColOp::RDA, 1);
+         s.load_cycle = static_cast<uint64_t>(T / 2) + 40;
+         s.end_cycle = s.load_cycle + 40;
        },
        nullptr},
+      {"no write, command inside the hold", "tset_update",
+       [&](UpdateScript& s) {
+         s.next = intervals;
+         s.begin_cycle = static_cast<uint64_t>(T / 2) - 10;
+         s.load_cycle = static_cast<uint64_t>(T / 2);
+         s.end_cycle = s.load_cycle + 3;
+         s.row(s.hold_end() - 1, RowOp::ACT, 0, 3);
+       },
+       nullptr},
+      {"refresh decided in the load cycle", "",
+       [&](UpdateScript& s) {
+         s.next = intervals;
+         s.begin_cycle = static_cast<uint64_t>(T / 2) - 10;
+         s.load_cycle = static_cast<uint64_t>(T / 2);
+         s.row(T + 2, RowOp::REFPB, 4);
+         s.end_cycle = s.load_cycle + 3;
+       },
+       nullptr},
+      {"ACT decided in the load cycle", "tset_update",
+       [&](UpdateScript& s) {
+         s.next = intervals;
+         s.begin_cycle = static_cast<uint64_t>(T / 2) - 10;
+         s.load_cycle = static_cast<uint64_t>(T / 2);
+         s.row(T + 3, RowOp::ACT, 4, 3);
+         s.end_cycle = s.load_cycle + 3;
+       },
+       nullptr},
+      {"no load before BUSY falls", "",
+       [&](UpdateScript& s) {
+         update(s);
+         s.load_cycle = ~0ull;
+         s.end_cycle = s.begin_cycle + 100;
+       },
+       [&](const UpdateScript& s) -> std::string {
+         if (s.record.load_seen) return "load reported without a pulse";
+         return "";
+       }},
   };
 
   // the device's read latency changes at the MR_RL write itself
