@@ -39,8 +39,8 @@ Weaknesses
 ----------
 
 - With the patrol scrubber at a short interval, ``rand_maint`` saw no self-refresh entry, because each scrub read ends the idle time that self-refresh waits for.
-- The load of a timing-set update is internal to the group, so the device models place it from the DFI (see the verification notes). An update that writes no mode register shows no load at the ports, and the device models hold every rule to the looser of the two sets from the ``APPLY`` write until ``BUSY`` is seen low. The hold after the load and the restart of running intervals are checked against the earliest possible load cycle, so a late violation of either can pass.
-- ``rand_maint`` applies its timing sets without the harness's apply and holds the device models to the looser of the two sets until ``BUSY`` falls, so its applies check neither the switch at the load nor the mode-register writes.
+- The harness takes the load of a timing-set update from ``grp_chn_tset_load`` inside the group, but ``chn_grp_tset_ack`` is not brought out. The fall of the acknowledge is therefore not checked, and the rule that no refresh is decided after the load until the acknowledge falls is checked through the load hold, the update writes and tMRD instead.
+- ``rand_maint`` applies its timing sets without the harness's apply, so the harness leaves its loads alone. It holds the device models to the looser of the two sets until ``BUSY`` falls, and its applies check neither the switch at the load nor the mode-register writes.
 - A PHY whose read latency changes at any time other than a training window or a timing-set update takes one read fault, and the reads outstanding at that moment return with the error flag.
 - The ``top_first_line_recovery_*`` tests take the first line after a recovery to be the first RD after 20 cycles without one, with ``T_RDLAT_MAX`` at 24. A gap of that length in a saturating stream for another reason would move the drop to a line that is not the first after a recovery.
 - A push refused for a false hit is not visible at the ports or in the registers. The narrow-signature tests compute the signature of every request and count the cases in which the specification predicts a refused push, but they cannot count the refusals themselves. ``top_queue_sig_collision_narrow_sig`` sees the refusal only through its effect, the order of the ACTs. ``top_sweep_rand_mixed_two_rows_narrow_sig`` uses rows 0 and 1, whose one-bit signatures differ, so it never takes a false hit, and ``top_queue_rand_mixed_four_rows_narrow_sig``, which does, checks data only.

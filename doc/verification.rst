@@ -142,20 +142,19 @@ Timing-set updates
 
 The harness applies a set with ``Harness::apply_timing_set``, which the tests reach through ``TopEnv::apply_timing``. It writes the inactive set and ``TSET_CTRL``, then reads ``TSET_STATUS`` until ``BUSY`` is low and ``ACTIVE`` names the new set. Each device model keeps the old set until the load and takes the new one from there. An interval that began before the load keeps its old end, and one still running at p0 of cycle L + 2 ends no earlier than its new length after that slot. RL, WL and tWR of the device change at the update's own writes to ``MR_RL``, ``MR_WL`` and ``MR_WR``, and the PHY model takes RL from the device when a read line starts.
 
-The load pulse (``grp_chn_tset_load``) is internal to the group, and the testbench top probes no internal signal, so the harness places the load from the DFI. A channel issues nothing between its acknowledge and the load, and nothing but the update writes between the load and its last write. Every command before the first update write on any channel therefore ran on the old set, and every command from that write on runs on the new set. A check that needs L takes its earliest cycle, which is the cycle after the last command before the load or the cycle of the ``APPLY`` write if that is later. Such a check can pass a late violation but never reports a false one.
+No port of the group shows the load pulse (``grp_chn_tset_load``), so the testbench top brings it out as ``tb_tset_load`` by a hierarchical reference into the group. The harness samples it together with the DFI commands of the same cycle. In the load cycle L the device models check the commands of cycle L on the old set, and then every device model and PHY model takes the new set, whether or not the update writes a mode register. A second load in one apply, or none between the ``APPLY`` write and ``BUSY`` seen low, is reported as an error. A load that comes outside an apply of the harness, as in ``rand_maint``, leaves the models alone.
 
-When no register differs, nothing at the ports shows the load. The device models then hold every rule to the looser of the two sets (the shorter interval and the longer refresh interval) from the ``APPLY`` write until ``BUSY`` is seen low, and to the new set after that.
+The device model reports these as rule ``tset_update``:
 
-While an update runs, the device model reports these as rule ``tset_update``:
-
+- a command other than REFpb, REFab or RFMpb in cycle L + 1, which was decided in the load cycle;
+- any command from cycle L + 2 before slot 2(L + 1) + H, where H is the OR of the new lengths plus 4, also after ``BUSY`` has been seen low, because an update without writes can end long before its hold does;
 - a write to a register whose value the new set does not change, a write out of the order ``MR_RL``, ``MR_WL``, ``MR_WR``, or a value other than the new set's;
-- a write or any other command before slot 2(L + 3) plus the longest new interval, which is no longer than the OR of the new lengths;
-- a command other than an update write between the load and the last write;
+- a command other than an update write between cycle L + 2 and the last write;
 - a mode-register write outside initialization and an update.
 
 tMRD after each write is checked like every other interval. The harness reports every register that was still unwritten when ``BUSY`` was seen low. ``TopEnv::check_apply`` also compares the writes with the registers that differ between the two sets, checks their tMRD spacing and the device latencies after the update, and requires ``BUSY`` to have been seen high when writes are due and ``IRQ_STATUS.TSET_DONE`` to be set. ``TopEnv::apply_timing`` alone does not require the writes, because the ``_rl16`` tests stand in for them. The ``+tim_<field>`` and ``+random_timing`` settings of the harness do require them.
 
-``tset_directed`` and ``tset_training`` also check that the first read line after an update with writes returns alone, taking the first RD after the last write. The next read line must not start before the third cycle after the first line's beat 1 is due, which is the earliest start two cycles after its settle cycle. An update without writes shows no end at the ports, so its first line is not checked. ``tset_training`` checks the first line after the training window in the same way, from the fall of ``dfi_phymstr_ack``.
+``tset_directed`` and ``tset_training`` also check that the first read line after an update returns alone, taking the first RD after the last write, or after cycle L + 1 when nothing is written. The next read line must not start before the third cycle after the first line's beat 1 is due, which is the earliest start two cycles after its settle cycle. ``tset_training`` checks the first line after the training window in the same way, from the fall of ``dfi_phymstr_ack``.
 
 .. list-table::
    :header-rows: 1
@@ -163,7 +162,7 @@ tMRD after each write is checked like every other interval. The harness reports 
    * - tests
      - stimulus
    * - ``top_tset_device_selftest``
-     - the device model alone against scripted commands around an update: the old tRCD before the load and the new one after it, a running tRFCab that keeps its old end or is restarted at a longer new length, writes out of order, with a wrong value, inside the hold, not needed or outside an update, a refresh between two writes, writes missing when ``BUSY`` falls, and RL switched at the ``MR_RL`` write
+     - the device model alone against scripted commands around an update: the old tRCD before the load and the new one after it, a running tRFCab that keeps its old end or is restarted at a longer new length, writes out of order, with a wrong value, inside the hold, not needed or outside an update, a refresh between two writes, writes missing when ``BUSY`` falls, RL switched at the ``MR_RL`` write, and for an update without writes the old set before the load, the new set after it, a command inside the hold, a refresh and an ACT decided in the load cycle, and no load before ``BUSY`` falls
    * - ``top_tset_directed``
      - saturating mixed traffic on every channel, a set with every interval shorter and RL 16, WL 10 applied after 3,000 cycles, and the reset set applied again 1,500 cycles later
    * - ``top_tset_random_*``
@@ -177,7 +176,7 @@ tMRD after each write is checked like every other interval. The harness reports 
    * - ``top_tset_no_change``
      - applies of the reset set and of a set that changes intervals only, which write no mode register
 
-Against the RTL of this tree ``top_tset_device_selftest``, ``top_tset_no_change``, ``top_tset_during_init_intervals`` and both ``top_tset_random_intervals_*`` pass. The other ``top_tset_*`` tests fail and are listed in ``dv/known_fail.list``, because the channel writes no mode register at an update and the first read line after a training window does not return alone. Until the channel writes the registers, only ``top_tset_device_selftest`` places a load at an update write, and the applies of the passing top-level tests are checked against the looser set.
+The tests that fail against the RTL of this tree are listed in ``dv/known_fail.list`` with their reasons.
 
 Restart after a training window
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
