@@ -30,7 +30,7 @@ Failing tests
 -------------
 
 - ``top_rl_set_after_init`` and the ``top_tset_*`` tests that change RL, WL or tWR (``top_tset_directed``, ``top_tset_random_1`` to ``_3``, ``top_tset_training_before``, ``_quiesce`` and ``_writes``, ``top_tset_during_init`` and ``top_tset_writes``) need the mode-register writes of a timing-set update. The channel writes none of ``MR_RL``, ``MR_WL`` and ``MR_WR`` when a set changes them, so the harness finds the registers unwritten when ``BUSY`` is seen low, and the device would keep its old latencies while the channel takes the new ones.
-- ``top_tset_training_quiesce_intervals`` needs the return offset measured again after a training window. The first read line after the window on channel 3 does not return alone, and the next line starts before its beat 1 is due.
+- ``top_tset_training_quiesce_intervals`` shows a channel that is not quiet at a timing-set load. Channel 3 takes a training request while the channels quiesce for the update, leaves the window in cycle 8958, then issues ACT to bank 1 in cycle 8960 and a write line in cycles 8963 and 8964, although the group pulses ``grp_chn_tset_load`` in cycle 8963. The specification keeps every bank closed and grants nothing until the load, so the second half of the line is a command other than a refresh decided in the load cycle. Before the harness took the load from the group, this update without writes was checked against the looser set only, and the test passed.
 
 - The ``top_train_restart_*`` tests and ``top_stress_training_latency`` fail because the read return treats only a core reset and a read fault recovery as restarts, while the specification also makes every PHY training window and timing-set update one. After a window the first read line is measured against the return offset from before it. A PHY latency that changed in the window therefore takes a read fault, and the lines in flight complete with the error flag (``top_train_restart_0_to_7``). Without a change the first line does not return alone (``top_train_restart_same``, where the next RD went 2 cycles after the first line's RD and 18 cycles is the earliest), and a lost or stray beat on the first line also flags the four lines issued behind it (``top_train_restart_fault_*``). The tests are listed in ``dv/known_fail.list`` until the read return takes the restart after a training window.
 - ``top_latency_change_outside_0_to_7`` shows a read fault taken a cycle later than specified. The PHY latency grows from 0 to 7 cycles outside a window, beat 0 of the first late line is due in cycle 7927 and is missing, and the line started in cycle 7929 also completes with the error flag. The specification lets no line start after cycle 7928, the first cycle of the block. No data is returned wrong. A shrinking latency (``top_latency_change_outside_7_to_0``) is found in the cycle of the early beat, as specified, and ``top_latency_change_outside_3_to_12`` passes because no line started two cycles after the due cycle.
