@@ -176,7 +176,7 @@ tMRD after each write is checked like every other interval. The harness reports 
    * - ``top_tset_no_change``
      - applies of the reset set and of a set that changes intervals only, which write no mode register
 
-With the load taken from the group, ``make test TESTS='top_tset_*,top_rl_*,top_first_line_*rl16*,top_corner_train*,top_sweep_*,top_smoke'`` was run on the default build. Every test of it passes except ``top_tset_directed``, ``top_tset_training_before`` and ``top_tset_training_quiesce_intervals``, which are listed in ``dv/known_fail.list``. The sweep tests of the builds without ECC, the guard or the counters and of ``narrow_sig`` pass as well. ``top_sweep_rand_errors_self_refresh_no_rfm`` was not run with this harness.
+With the load taken from the group, ``make test TESTS='top_tset_*,top_rl_*,top_first_line_*rl16*,top_corner_train*,top_sweep_*,top_smoke'`` was run on the default build. Every test of it passes except ``top_tset_directed``, ``top_tset_training_before`` and ``top_tset_training_quiesce_intervals``, which are listed in ``dv/known_fail.list``. The sweep tests of the builds without ECC, the guard, RFM or the counters and of ``narrow_sig`` pass as well.
 
 Restart after a training window
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
