@@ -1491,9 +1491,9 @@ A PHY training request (``dfi_phymstr_req``), a timing-set update (``grp_chn_tse
    * - 3
      - every positive debt is paid, by REFab while two or more banks owe, then by REFpb
    * - 4
-     - when ``bke_mnt_idle`` is high, ``dp_mnt_busy`` is low and no bank owes a refresh, the request is acknowledged in the next cycle
+     - when ``bke_mnt_idle`` is high, ``dp_mnt_busy`` is low and no bank owes a refresh, in the second cycle of the quiesce or later, a timing-set or self-refresh request is taken in the next cycle, and a training request is acknowledged three cycles later
 
-The reason is taken when the channel is quiet, in the order training, timing-set update, self-refresh. If the request has gone by then, the channel returns to normal operation without an acknowledge. Neither ``dfi_phymstr_ack`` nor ``chn_grp_tset_ack`` is raised before initialization has ended, fill included, and at most one of them is high at a time. A training request that comes while ``chn_grp_tset_ack`` is high waits until that acknowledge has fallen and is then served by a new quiesce.
+The reason is taken when the channel is quiet, in the order training, timing-set update, self-refresh. The first cycle of the quiesce never counts as quiet, because a line granted in the cycle before it is pushed into its bank queue only then. For training, ``mnt_bke_hold`` rises in the cycle after the channel is quiet, and ``dfi_phymstr_ack`` two cycles later, because the bank engine takes the hold a cycle late and a refresh that it decides meanwhile must be on the bus before the acknowledge. If the request has gone by then, the channel returns to normal operation without an acknowledge. Neither ``dfi_phymstr_ack`` nor ``chn_grp_tset_ack`` is raised before initialization has ended, fill included, and at most one of them is high at a time. A training request that comes while ``chn_grp_tset_ack`` is high waits until that acknowledge has fallen and is then served by a new quiesce.
 
 Ticks keep falling while step 3 runs. Each REFab lowers every debt by one, while tRFCab / (8 x tREFIpb_eff) new ticks reach each bank, so with every bank at the postpone limit step 3 takes about ``ref_postpone_max`` / (1 - tRFCab / (8 x tREFIpb_eff)) REFab after the last line has finished. At the default timing set this is 9 REFab (about 1,370 cycles) at ``TEMP_RATE_1X`` and 13 REFab (about 2,050 cycles) at ``TEMP_RATE_4X``. The ``T_RFC_AB`` rule of Timing keeps the ratio below one, so step 3 always ends.
 

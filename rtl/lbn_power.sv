@@ -70,11 +70,22 @@ module lbn_power
   logic     traffic_idle;
   logic     idle_ok;
   logic     quiet;
+  logic     quiesce_seen_q;
   logic     low_power;
 
   assign traffic_idle = txq_mnt_empty && !ing_mnt_busy && !up_req_valid && !dp_mnt_busy;
   assign idle_ok = traffic_idle && bke_mnt_idle && !dp_mnt_scrub_valid;
-  assign quiet = bke_mnt_idle && !dp_mnt_busy && !ref_pwr_owed;
+  // A line granted in the last cycle before the quiesce is pushed in its first cycle, which
+  // therefore never counts as quiet.
+  assign quiet = quiesce_seen_q && bke_mnt_idle && !dp_mnt_busy && !ref_pwr_owed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quiesce_seen_q <= 1'b0;
+    end else begin
+      quiesce_seen_q <= state_q == PWR_QUIESCE;
+    end
+  end
   assign low_power = state_q == PWR_PD_ENTER || state_q == PWR_PD || state_q == PWR_PD_EXIT;
 
   // Idle time is counted through power-down as well, so that a long idle
@@ -269,7 +280,21 @@ module lbn_power
   // a channel that has not acknowledged ignores a load
   assign pwr_ini_tset_load = grp_chn_tset_load && state_q == PWR_TSET;
 
-  assign dfi_phymstr_ack = state_q == PWR_TRAIN;
+  // The bank engine takes the hold a cycle late, so a refresh it decides in the first training
+  // cycle is on the bus in the second. The acknowledge waits for the third.
+  logic [1:0] train_wait_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      train_wait_q <= '0;
+    end else if (state_q != PWR_TRAIN) begin
+      train_wait_q <= '0;
+    end else if (train_wait_q != 2'd2) begin
+      train_wait_q <= train_wait_q + 2'd1;
+    end
+  end
+
+  assign dfi_phymstr_ack = state_q == PWR_TRAIN && train_wait_q == 2'd2;
   assign chn_grp_tset_ack = state_q == PWR_TSET || state_q == PWR_TSET_MRW;
 
   always_comb begin

@@ -47,7 +47,7 @@ module lbn_power_chk
 
   // no acknowledge before the channel is idle and owes no refresh
   train_ack_after_quiet_a :
-  assert property ($rose(dfi_phymstr_ack) |-> $past(bke_mnt_idle && !dp_mnt_busy && !ref_pwr_owed));
+  assert property ($rose(dfi_phymstr_ack) |-> $past(bke_mnt_idle && !dp_mnt_busy && !ref_pwr_owed, 3));
 
   tset_ack_after_quiet_a :
   assert property ($rose(
