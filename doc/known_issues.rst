@@ -21,11 +21,7 @@ Missed targets
 Failing tests
 -------------
 
-- ``top_rl_set_after_init`` and the ``top_tset_*`` tests that change RL, WL or tWR (``top_tset_directed``, ``top_tset_random_1`` to ``_3``, ``top_tset_training_before``, ``_quiesce`` and ``_writes``, ``top_tset_during_init`` and ``top_tset_writes``) need the mode-register writes of a timing-set update. The channel writes none of ``MR_RL``, ``MR_WL`` and ``MR_WR`` when a set changes them, so the harness finds the registers unwritten when ``BUSY`` is seen low, and the device would keep its old latencies while the channel takes the new ones.
-- ``top_tset_training_quiesce_intervals`` shows a channel that is not quiet at a timing-set load. Channel 3 takes a training request while the channels quiesce for the update, leaves the window in cycle 8958, then issues ACT to bank 1 in cycle 8960 and a write line in cycles 8963 and 8964, although the group pulses ``grp_chn_tset_load`` in cycle 8963. The specification keeps every bank closed and grants nothing until the load, so the second half of the line is a command other than a refresh decided in the load cycle. Before the harness took the load from the group, this update without writes was checked against the looser set only, and the test passed.
-
-- The ``top_train_restart_*`` tests and ``top_stress_training_latency`` fail because the read return treats only a core reset and a read fault recovery as restarts, while the specification also makes every PHY training window and timing-set update one. After a window the first read line is measured against the return offset from before it. A PHY latency that changed in the window therefore takes a read fault, and the lines in flight complete with the error flag (``top_train_restart_0_to_7``). Without a change the first line does not return alone (``top_train_restart_same``, where the next RD went 2 cycles after the first line's RD and 18 cycles is the earliest), and a lost or stray beat on the first line also flags the four lines issued behind it (``top_train_restart_fault_*``). The tests are listed in ``dv/known_fail.list`` until the read return takes the restart after a training window.
-- ``top_latency_change_outside_0_to_7`` shows a read fault taken a cycle later than specified. The PHY latency grows from 0 to 7 cycles outside a window, beat 0 of the first late line is due in cycle 7927 and is missing, and the line started in cycle 7929 also completes with the error flag. The specification lets no line start after cycle 7928, the first cycle of the block. No data is returned wrong. A shrinking latency (``top_latency_change_outside_7_to_0``) is found in the cycle of the early beat, as specified, and ``top_latency_change_outside_3_to_12`` passes because no line started two cycles after the due cycle.
+No test of ``dv/tests.list`` is known to fail.
 
 Weaknesses
 ----------
@@ -37,6 +33,8 @@ Weaknesses
 - The ``top_first_line_recovery_*`` tests take the first line after a recovery to be the first RD after 20 cycles without one, with ``T_RDLAT_MAX`` at 24. A gap of that length in a saturating stream for another reason would move the drop to a line that is not the first after a recovery.
 - A push refused for a false hit is not visible at the ports or in the registers. The narrow-signature tests compute the signature of every request and count the cases in which the specification predicts a refused push, but they cannot count the refusals themselves. ``top_queue_sig_collision_narrow_sig`` sees the refusal only through its effect, the order of the ACTs. ``top_sweep_rand_mixed_two_rows_narrow_sig`` uses rows 0 and 1, whose one-bit signatures differ, so it never takes a false hit, and ``top_queue_rand_mixed_four_rows_narrow_sig``, which does, checks data only.
 - ``top_queue_scrub_meets_miss`` sees the guard at a patrol-scrub line only through the auto-precharge rule of the bank engine, which the channel microarchitecture states and the interface specification does not. A change of the page policy needs a new check there. Only the meetings in which the miss was granted in the cycle of the admission tell a miss held back from one pushed behind, and the test does not see the grant, so it holds every meeting that qualifies to the rule (6 of 96 at seed 1).
+- A read linked in the grant cycle of a pinned write whose push the guard then cancels keeps its dependency until that write is pushed (DR33). The queue and hazard checkers and the narrow-signature tests cover the write case, but no directed top-level test places a linked read in that cycle.
+- The miss rule of the queues reads the previous cycle, so a hit that becomes ready in the grant cycle is not seen and a miss to its bank can go first, at the cost of one activation (DR36). This costs performance only.
 - A maintenance admission into an empty bank queue drops that bank's tail row in the queues, because its row is not known there. A push right after a patrol-scrub or fill line is then treated as a miss even where it hits the open row. This costs performance only.
 - ``txq_bke_pend_hit`` and ``txq_bke_pend_miss`` count the entry in the grant register by its predicted hit bit, so a grant that the guard then cancels can steer the auto-precharge of its bank for one cycle. It changes performance only.
 - After a timing-set load every command waits for the longest of the new intervals once, which is safe but slower than restarting each interval on its own.

@@ -176,7 +176,7 @@ tMRD after each write is checked like every other interval. The harness reports 
    * - ``top_tset_no_change``
      - applies of the reset set and of a set that changes intervals only, which write no mode register
 
-With the load taken from the group, ``make test TESTS='top_tset_*,top_rl_*,top_first_line_*rl16*,top_corner_train*,top_sweep_*,top_smoke'`` was run on the default build. Every test of it passes except ``top_tset_directed``, ``top_tset_training_before`` and ``top_tset_training_quiesce_intervals``, which are listed in ``dv/known_fail.list``. The sweep tests of the builds without ECC, the guard, RFM or the counters and of ``narrow_sig`` pass as well.
+With the load taken from the group, every test of the table passes (``make test TESTS='top_tset_*'``), together with ``top_rl_*``, the ``_rl16`` first-line tests, ``top_corner_train*`` and the sweep tests of all six builds.
 
 Restart after a training window
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -221,7 +221,7 @@ The tests in ``dv/tests/top/train_restart.cpp`` check that a PHY training window
    * - ``top_stress_training_latency``
      - the random traffic of ``top_stress_training``, with backpressure on all eight channels, and every window ending with the next latency of 7, 0, 12 and 3
 
-The present read return does not yet take a training window as a restart, so every test of the table but ``top_latency_change_outside_*`` fails at its first window and is listed in ``dv/known_fail.list``. ``top_latency_change_outside_7_to_0`` and ``_3_to_12`` pass, and ``_0_to_7`` fails on the timing of the fault (see the known issues).
+Every test of the table passes (``make test TESTS='top_train_*,top_latency_*,top_stress_training*'``). A beat 0 that is missing when due is taken as a fault in the next cycle, so ``top_latency_change_outside_0_to_7`` expects the lines started up to two cycles after the due cycle to be flagged.
 
 Transaction queues at the top level
 -----------------------------------

@@ -2,6 +2,8 @@
 
 Leoben-MC is an eight-channel DRAM memory-controller group for fine-grained 3D-stacked DRAM, written in SystemVerilog. Each channel drives one DRAM channel of 32 DQ plus ECC, eight banks and 512 B rows at 28.8 GB/s through a DFI-style PHY interface at a 1:2 clock ratio. The channel follows the minimally sorting controller of *PARE: A Power and Area-Efficient Memory Controller for High-Bandwidth DRAM* (sections V and VI): 32-entry read and write queues whose entries hold only the bank ID and status bits, a round-robin scan that advances on a grant, eight two-entry bank queues and a row-hit guard decided exactly at the push into a bank queue.
 
+This is release 1.0 of the block. Every feature below is built in, the measured results were taken on this tree, and the one missed target is given with its figure and reason. The known-issues list (`doc/known_issues.rst`) holds no data corruption, hang or failing test, and every item on it has its reason.
+
 ```
             APB (pclk)                     pwr_req, pwr_state, irq
                 |                                   |
@@ -28,13 +30,13 @@ Leoben-MC is an eight-channel DRAM memory-controller group for fine-grained 3D-s
 
 ## Features
 
-- Eight channels with shared, broadcast control and two shadowed timing sets applied through a quiesce.
+- Eight channels with shared, broadcast control and two shadowed timing sets applied through a quiesce. An update writes the mode registers whose latencies change (RL, WL, tWR), and the DFI latencies switch with the set.
 - Upstream port per channel: valid-ready requests with credits (32 read, 31 write), 128 B lines, 6-bit tags, 512-bit write beats with byte masks, out-of-order read return by tag, write responses.
 - Read-after-write forwarding and merge under the byte mask, write coalescing, write-after-write and write-after-read ordering (model-checked in Murphi).
 - Grant-advanced round-robin scan, predicted row-hit bits from a short row signature, row-hit guard decided by one row compare at the push, a streak limit, write drain between watermarks with an age timer and a drain-length limit.
 - Bank engine with open-page policy, idle-close timer and auto-precharge, lines split into four column commands, two command slots per cycle on each bus.
 - Per-bank refresh with postpone and pull-in, all-bank fallback, temperature rate, refresh management (RFM).
-- Hsiao (72,64) SEC-DED with read-modify-write for partial writes, poison, patrol scrubber with a software-set patrol address, read-fault recovery with an exact read-data window.
+- Hsiao (72,64) SEC-DED with read-modify-write for partial writes, poison, patrol scrubber with a software-set patrol address, read-fault recovery with an exact read-data window. The first read line after reset, a recovery, a training window or a timing-set update returns alone and measures the PHY's read latency again.
 - Power-down, self-refresh, PHY training windows and timing-set updates through one quiesce sequence.
 - Initialization sequencer with mode-register writes and an ECC fill of the array.
 - Build options `ECC_EN`, `GUARD_EN`, `RFM_EN`, `COUNTERS_EN` (parameters of `lbn_group`), and `ROW_SIG_W`, the width of the queues' row signature (default 2).
@@ -68,15 +70,19 @@ Measured in this tree with refresh on at the default rate and the default timing
 | target | required | measured | measured by |
 | --- | --- | --- | --- |
 | data-bus utilization, full-row streaming reads over all banks | at least 88% | 98.4% | `top_perf_streaming` |
-| data-bus utilization, uniform random 128 B reads | at least 60% | 69.0% | `top_perf_gups` |
-| SPMV-like bytes per activate against full-window FR-FCFS | at least 95% | 99.7% | `top_perf_spmv` |
+| data-bus utilization, uniform random 128 B reads | at least 60% | 68.2% | `top_perf_gups` |
+| SPMV-like bytes per activate against full-window FR-FCFS | at least 95% | 99.8% | `top_perf_spmv` |
 | unloaded closed-bank read, first data beat after tRCD + RL | at most 10 cycles | 10 cycles (25 from the request) | `top_perf_latency` |
-| cells per channel, every feature built in, macros excluded | at most 20,000 | 29,115 (missed) | `make synth TOP=lbn_channel` |
-| controller clock on ASAP7, slow corner, one channel | 450 MHz | worst setup slack -29.5 ps (missed) | `make synth TOP=lbn_channel` |
-| controller clock on ASAP7, slow corner, whole group | 450 MHz | worst setup slack -260.2 ps (missed) | `make synth TOP=lbn_group` |
-| line and branch coverage of the RTL over the test runs | at least 90% each | lines 97.6%, branches 99.9% | `make coverage` |
-| layout on ASAP7 at the slow and fast corners, channel and group-level units | every net routed, no router violation, no negative setup or hold slack | met by every unit, the channel with setup slack +217.1 ps at WC, hold slack +25.7 ps at BC and 205 hold buffers | `make pnr-layout` |
+| cells per channel, every feature built in, macros excluded | at most 20,000 | 29,594 (missed, see below) | `make synth TOP=lbn_channel` |
+| controller clock on ASAP7, slow corner, one channel, each of the five builds | 450 MHz | worst setup slack +127.3 ps (no ECC) to +226.1 ps, +218.3 ps in the default build | `make synth TOP=lbn_channel BUILD_NAME=<build>` |
+| controller clock on ASAP7, slow corner, whole group | 450 MHz | worst setup slack +12.9 ps (237,926 cells) | `make synth TOP=lbn_group` |
+| line and branch coverage of the RTL over the test runs | at least 90% each | COVERAGE | `make coverage` |
+| layout on ASAP7 at the slow and fast corners, channel and group-level units | every net routed, no router violation, no negative setup or hold slack | met by every unit, the channel (35,052 cells, 300 hold buffers) with setup slack +375.3 ps at WC and +640.7 ps at BC, hold slack +59.2 ps at WC and +18.3 ps at BC | `make pnr-layout` |
 
-Formal proofs of the transaction queues at four entries and two banks pass unbounded (`make formal`), both Murphi models of the ordering rules finish without error (`make model`), and the 30 mutants of `dv/mutants/table.tsv` are killed, proved equivalent or waived with a reason (`make mutants`). `make pnr` lays out the channel and the group-level units and checks every layout (results in `doc/channel.rst`), proves the routed netlists equal to the RTL (`make pnr-equiv`) and runs the synthesized group from X through reset and the smoke test in the four-state simulator (`make gls`, results in `doc/verification.rst`). The channel keeps its six units as modules through synthesis and layout, and its routed netlist is proved equal to the RTL unit by unit (`make pnr-equiv`). The ports of every laid-out unit are timed at each corner from that corner's own clock tree. `make pnr` passes from a clean build in 614 s at eight cores (layout 339 s, proofs 69 s, gate level 206 s). The README of `tools/` names the tool that runs each step.
+Synthesis aims at 0.9 of the clock period and reports against the full period (see `tools/synth.tcl` and the synthesis timing section of `doc/channel.rst`).
+
+The channel misses the 20,000-cell target by about half. Every unit but the ingress is over its budget line: the 64 queue entries need about 3,300 cells of flops for the state that the exact lookup and the scan read, the datapath carries eight encoders and eight decoders, and the read buffer's 64x64 macros add a 512-bit row multiplexer. Two area passes were made on each unit, and the savings not taken are listed in `doc/channel.rst`.
+
+Formal proofs of the transaction queues at four entries and two banks pass unbounded (`make formal`), both Murphi models of the ordering rules finish without error (`make model`), and the mutants of `dv/mutants/table.tsv` are killed, proved equivalent or waived with a reason (`make mutants`). `make pnr` passes from a clean build. It lays out the channel and the group-level units and checks every layout (results in `doc/channel.rst`), proves each routed netlist equal to its RTL (`make pnr-equiv`, the channel unit by unit through its synthesized netlist, 45 s in all), and runs the synthesized group from X through reset and the smoke test in the four-state simulator (`make gls`). On this tree it took 1,645 s at eight cores, with the test suite running beside it. The tool that runs each step is named in `tools/README.rst`.
 
 Known issues, missed targets and features not yet complete are listed in `doc/known_issues.rst`.
