@@ -62,6 +62,8 @@ module lbn_channel
     input  logic              grp_chn_tset_req,
     output logic              chn_grp_tset_ack,
     input  logic              grp_chn_tset_load,
+    input  logic              grp_chn_tset_switch,
+    input  logic              grp_chn_clk_ready,
     input  pwr_state_e        grp_chn_pwr_req,
     output pwr_state_e        chn_grp_pwr_state,
 
@@ -412,6 +414,8 @@ module lbn_channel
       .grp_chn_fill_rows  (grp_chn_fill_rows),
       .grp_chn_tset_req   (grp_chn_tset_req),
       .grp_chn_tset_load  (grp_chn_tset_load),
+      .grp_chn_tset_switch(grp_chn_tset_switch),
+      .grp_chn_clk_ready  (grp_chn_clk_ready),
       .chn_grp_tset_ack   (chn_grp_tset_ack),
       .grp_chn_pwr_req    (grp_chn_pwr_req),
       .chn_grp_pwr_state  (chn_grp_pwr_state),

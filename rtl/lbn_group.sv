@@ -28,6 +28,12 @@ module lbn_group
     output pwr_state_e pwr_state,
     output logic       pwr_ack,
 
+    // clock source
+    output logic  clk_req,
+    output freq_t clk_req_freq,
+    input  logic  clk_ack,
+    input  freq_t clk_freq,
+
     // upstream request and write data
     input  logic      [NUM_CHANNELS-1:0] up_req_valid,
     output logic      [NUM_CHANNELS-1:0] up_req_ready,
@@ -68,6 +74,7 @@ module lbn_group
     // dfi control and status
     output logic       [NUM_CHANNELS-1:0] dfi_reset_n,
     output logic       [NUM_CHANNELS-1:0] dfi_init_start,
+    output freq_t      [NUM_CHANNELS-1:0] dfi_frequency,
     input  logic       [NUM_CHANNELS-1:0] dfi_init_complete,
     input  logic       [NUM_CHANNELS-1:0] dfi_phymstr_req,
     output logic       [NUM_CHANNELS-1:0] dfi_phymstr_ack,
@@ -172,6 +179,11 @@ module lbn_group
       .irq              (irq)
   );
 
+  // clock source and dfi frequency, held at the reset code
+  assign clk_req = 1'b0;
+  assign clk_req_freq = FREQ_DEFAULT;
+  assign dfi_frequency = '0;
+
   // channels
   for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : gen_channel
     lbn_channel #(
@@ -222,6 +234,8 @@ module lbn_group
         .grp_chn_tset_req (grp_chn_tset_req),
         .chn_grp_tset_ack (chn_grp_tset_ack[channel]),
         .grp_chn_tset_load(grp_chn_tset_load),
+        .grp_chn_tset_switch(1'b0),
+        .grp_chn_clk_ready(1'b1),
         .grp_chn_pwr_req  (grp_chn_pwr_req),
         .chn_grp_pwr_state(chn_grp_pwr_state[channel]),
         .grp_chn_reg_valid(grp_chn_reg_valid[channel]),

@@ -13,6 +13,8 @@ module lbn_maint
     input  logic       [16:0] grp_chn_fill_rows,
     input  logic              grp_chn_tset_req,
     input  logic              grp_chn_tset_load,
+    input  logic              grp_chn_tset_switch,
+    input  logic              grp_chn_clk_ready,
     output logic              chn_grp_tset_ack,
     input  pwr_state_e        grp_chn_pwr_req,
     output pwr_state_e        chn_grp_pwr_state,

@@ -144,6 +144,11 @@ package lbn_pkg;
     PWR_SELF_REF   = 2'd2
   } pwr_state_e;
 
+  // frequency code of a timing set, sent to the PHYs and the clock source
+  localparam int unsigned FREQ_W = 5;
+  typedef logic [FREQ_W-1:0] freq_t;
+  localparam freq_t FREQ_DEFAULT = '0;
+
   // device timing set, in DRAM clocks
   typedef struct packed {
     logic [7:0]  t_rc;

@@ -31,6 +31,12 @@ module lbn_tb_top
     output pwr_state_e pwr_state,
     output logic       pwr_ack,
 
+    // clock source
+    output logic  clk_req,
+    output freq_t clk_req_freq,
+    input  logic  clk_ack,
+    input  freq_t clk_freq,
+
     // upstream request and write data
     input  logic      [NUM_CHANNELS-1:0] up_req_valid,
     output logic      [NUM_CHANNELS-1:0] up_req_ready,
@@ -71,6 +77,7 @@ module lbn_tb_top
     // dfi control and status
     output logic       [NUM_CHANNELS-1:0] dfi_reset_n,
     output logic       [NUM_CHANNELS-1:0] dfi_init_start,
+    output freq_t      [NUM_CHANNELS-1:0] dfi_frequency,
     input  logic       [NUM_CHANNELS-1:0] dfi_init_complete,
     input  logic       [NUM_CHANNELS-1:0] dfi_phymstr_req,
     output logic       [NUM_CHANNELS-1:0] dfi_phymstr_ack,
@@ -127,6 +134,10 @@ module lbn_tb_top
       .pwr_req(pwr_req),
       .pwr_state(pwr_state),
       .pwr_ack(pwr_ack),
+      .clk_req(clk_req),
+      .clk_req_freq(clk_req_freq),
+      .clk_ack(clk_ack),
+      .clk_freq(clk_freq),
       .up_req_valid(up_req_valid),
       .up_req_ready(up_req_ready),
       .up_req(up_req),
@@ -156,6 +167,7 @@ module lbn_tb_top
       .dfi_rddata_ecc(dfi_rddata_ecc),
       .dfi_reset_n(dfi_reset_n),
       .dfi_init_start(dfi_init_start),
+      .dfi_frequency(dfi_frequency),
       .dfi_init_complete(dfi_init_complete),
       .dfi_phymstr_req(dfi_phymstr_req),
       .dfi_phymstr_ack(dfi_phymstr_ack),
