@@ -34,6 +34,42 @@ std::string format(const char* fmt, Args... args) {
   return text;
 }
 
+// refreshes due in real time run faster by this factor than at TEMP_RATE_HALF
+double rate_factor(TempRate rate) {
+  switch (rate) {
+    case TEMP_HALF: return 1.0;
+    case TEMP_1X: return 2.0;
+    case TEMP_2X: return 4.0;
+    case TEMP_4X: return 8.0;
+  }
+  return 2.0;
+}
+
+double ns(int64_t fs) { return static_cast<double>(fs) * 1e-6; }
+
+int64_t clocks_for(int64_t fs, int64_t tck_fs) { return (fs + tck_fs - 1) / tck_fs; }
+
+struct PartField {
+  int Timing::*set;
+  int64_t DevicePart::*part;
+  bool maximum;
+};
+
+const PartField kPartFields[] = {
+    {&Timing::t_rc, &DevicePart::t_rc, false},           {&Timing::t_ras, &DevicePart::t_ras, false},
+    {&Timing::t_rp, &DevicePart::t_rp, false},           {&Timing::t_rrd, &DevicePart::t_rrd, false},
+    {&Timing::t_faw, &DevicePart::t_faw, false},         {&Timing::t_ccd, &DevicePart::t_ccd, false},
+    {&Timing::t_rcd_rd, &DevicePart::t_rcd_rd, false},   {&Timing::t_rcd_wr, &DevicePart::t_rcd_wr, false},
+    {&Timing::t_rl, &DevicePart::t_rl, false},           {&Timing::t_wl, &DevicePart::t_wl, false},
+    {&Timing::t_wtr, &DevicePart::t_wtr, false},         {&Timing::t_rtp, &DevicePart::t_rtp, false},
+    {&Timing::t_wr, &DevicePart::t_wr, false},           {&Timing::t_rtrs, &DevicePart::t_rtrs, false},
+    {&Timing::t_rrefd, &DevicePart::t_rrefd, false},     {&Timing::t_mrd, &DevicePart::t_mrd, false},
+    {&Timing::t_xp, &DevicePart::t_xp, false},           {&Timing::t_rfc_pb, &DevicePart::t_rfc_pb, false},
+    {&Timing::t_rfc_ab, &DevicePart::t_rfc_ab, false},   {&Timing::t_rfm_pb, &DevicePart::t_rfm_pb, false},
+    {&Timing::t_xs, &DevicePart::t_xs, false},           {&Timing::t_refi_pb, &DevicePart::t_refi_pb, true},
+    {&Timing::t_refi, &DevicePart::t_refi, true},
+};
+
 int scaled_interval(int interval, TempRate rate) {
   switch (rate) {
     case TEMP_HALF: return 2 * interval;
@@ -46,41 +82,160 @@ int scaled_interval(int interval, TempRate rate) {
 
 }  // namespace
 
+DevicePart reference_part() {
+  constexpr int64_t kNs = 1000000;
+  DevicePart p{};
+  p.t_rc = 45 * kNs;
+  p.t_ras = 29 * kNs;
+  p.t_rp = 16 * kNs;
+  p.t_rrd = 2 * kNs;
+  p.t_faw = 16 * kNs;
+  p.t_ccd = 1110000;
+  p.t_rcd_rd = 16 * kNs;
+  p.t_rcd_wr = 6 * kNs;
+  p.t_rl = 16 * kNs;
+  p.t_wl = 10 * kNs;
+  p.t_wtr = 3 * kNs;
+  p.t_rtp = 3500000;
+  p.t_wr = 20 * kNs;
+  p.t_rtrs = 1 * kNs;
+  p.t_rrefd = 8 * kNs;
+  p.t_mrd = 10 * kNs;
+  p.t_xp = 7500000;
+  p.t_rfc_pb = 280 * kNs;
+  p.t_rfc_ab = 380 * kNs;
+  p.t_rfm_pb = 200 * kNs;
+  p.t_xs = 390 * kNs;
+  p.t_refi_pb = 487500000;
+  p.t_refi = 3900 * kNs;
+  return p;
+}
+
+DevicePart part_for(const Timing& set, int64_t tck_fs, const DevicePart& from) {
+  DevicePart p = from;
+  for (const PartField& f : kPartFields) {
+    int64_t given = static_cast<int64_t>(set.*f.set) * tck_fs;
+    p.*f.part = f.maximum ? std::max(p.*f.part, given) : std::min(p.*f.part, given);
+  }
+  return p;
+}
+
 DeviceModel::DeviceModel(int ch, Reporter& reporter, uint64_t seed, const Build& build)
     : ch_(ch), reporter_(reporter), seed_(seed), build_(build) {
   mode_.fill(-1);
   written_.fill(-1);
 }
 
-void DeviceModel::need(bool ok, const char* rule, const std::string& detail) {
+void DeviceModel::need(bool ok, const std::string& rule, const std::string& detail) {
   if (!ok) reporter_.violation(ch_, cycle_, slot_, cmd_text_, rule, detail);
 }
 
 // An interval that began before a timing-set load ran on the old length, and
 // one still running at p0 of cycle L + 2 ends no earlier than the new length
 // after that slot.
-void DeviceModel::need_after(Time last, int interval, int interval_before, const char* rule, const char* what) {
-  if (last == kNever) return;
-  Time end = last + interval;
-  if (switch_time_ != kNever && last < switch_time_) {
-    end = last + interval_before;
+void DeviceModel::need_after(const Stamp& last, int interval, int interval_before, const char* rule,
+                             const char* what) {
+  if (last.never()) return;
+  Time end = last.clk + interval;
+  if (switch_time_ != kNever && last.clk < switch_time_) {
+    end = last.clk + interval_before;
     if (end > restart_) end = std::max<Time>(end, restart_ + interval);
   }
   if (now_ < end) {
-    need(false, rule, format("%lld tCK after the last %s, %lld required", now_ - last, what, end - last));
+    need(false, rule, format("%lld tCK after the last %s, %lld required", now_ - last.clk, what, end - last.clk));
   }
 }
 
-void DeviceModel::need_after(Time last, int Timing::*field, const char* rule, const char* what) {
+// The part's own interval in real time, reported as the rule with _ns added.
+void DeviceModel::need_ns(const Stamp& last, int64_t since_fs, int64_t required_fs, const char* rule,
+                          const char* what) {
+  if (last.never() || now_fs_ - since_fs >= required_fs) return;
+  need(false, std::string(rule) + "_ns",
+       format("%.3f ns after the %s, %.3f ns required at tCK %.3f ns", ns(now_fs_ - since_fs), what, ns(required_fs),
+              ns(tck_fs_)));
+}
+
+void DeviceModel::need_after(const Stamp& last, int Timing::*field, int64_t DevicePart::*part, const char* rule,
+                             const char* what) {
   need_after(last, timing_.*field, before_.*field, rule, what);
+  need_ns(last, last.fs, part_.*part, rule, (std::string("last ") + what).c_str());
+}
+
+// The device runs on its mode registers, which must cover the part's
+// latencies at the clock in force.
+void DeviceModel::need_latencies(bool write) {
+  int64_t rl = clocks_for(part_.t_rl, tck_fs_);
+  int64_t wl = clocks_for(part_.t_wl, tck_fs_);
+  need(read_latency() >= rl, "read_latency",
+       format("%s with MR_RL %lld, below %lld for tCK %.3f ns", write ? "WR" : "RD", read_latency(), rl, ns(tck_fs_)));
+  need(write_latency() >= wl, "write_latency",
+       format("%s with MR_WL %lld, below %lld for tCK %.3f ns", write ? "WR" : "RD", write_latency(), wl,
+              ns(tck_fs_)));
+}
+
+void DeviceModel::need_write_recovery() {
+  int64_t wr = clocks_for(part_.t_wr, tck_fs_);
+  need(write_recovery() >= wr, "write_recovery",
+       format("write recovery with MR_WR %lld, below %lld for tCK %.3f ns", write_recovery(), wr, ns(tck_fs_)));
+}
+
+void DeviceModel::set_clock(uint64_t cycle_start_fs, uint64_t tck_fs) {
+  clock_given_ = true;
+  given_start_fs_ = static_cast<int64_t>(cycle_start_fs);
+  given_tck_fs_ = static_cast<int64_t>(tck_fs);
+}
+
+void DeviceModel::clock_stopped(uint64_t from_fs, uint64_t to_fs) {
+  slot_ = -1;
+  cmd_text_ = "clock";
+  need(clock_may_change(), "clock",
+       format("clock stopped outside self-refresh from %.3f ns to %.3f ns", ns(static_cast<int64_t>(from_fs)),
+              ns(static_cast<int64_t>(to_fs))));
+  stop_reported_ = true;
+}
+
+// The clock may stop or change its period only in reset or self-refresh,
+// where no interval of the part runs in DRAM clocks.
+void DeviceModel::time_cycle(uint64_t cycle) {
+  int64_t start = clock_timed_ ? cycle_start_fs_ + static_cast<int64_t>(cycle - cycle_timed_) * 2 * tck_fs_
+                               : static_cast<int64_t>(cycle) * 2 * tck_fs_;
+  int64_t tck = tck_fs_;
+  if (clock_given_) {
+    start = given_start_fs_;
+    tck = given_tck_fs_;
+  }
+  clock_given_ = false;
+  slot_ = -1;
+  cmd_text_ = "clock";
+  if (clock_timed_ && cycle == cycle_timed_ + 1) {
+    int64_t gap = start - (cycle_start_fs_ + 2 * tck_fs_);
+    need(gap >= 0, "clock", format("cycle starts %.3f ns before the previous one has ended", ns(-gap)));
+    if (gap > 0 && !stop_reported_) {
+      need(clock_may_change(), "clock", format("clock stopped outside self-refresh for %.3f ns", ns(gap)));
+    }
+    if (tck != tck_fs_) {
+      need(clock_may_change(), "clock",
+           format("clock changed outside self-refresh, tCK %.3f ns to %.3f ns", ns(tck_fs_), ns(tck)));
+    }
+    if (gap > 0 && counting_refresh() && cfg_.ref_en) {
+      double period = cfg_.ref_pb_en ? 8.0 * part_.t_refi_pb : static_cast<double>(part_.t_refi);
+      refresh_due_ns_ += static_cast<double>(gap) * rate_factor(rate_) / (2.0 * period);
+    }
+  }
+  stop_reported_ = false;
+  clock_timed_ = true;
+  cycle_timed_ = cycle;
+  cycle_start_fs_ = start;
+  tck_fs_ = tck;
+  now_fs_ = start;
 }
 
 void DeviceModel::reset_device() {
   state_ = State::kReset;
   for (auto& b : bank_) b = Bank{};
   act_window_.clear();
-  last_act_ = last_rd_ = last_wr_ = last_col_ = kNever;
-  last_ref_pb_ = last_ref_ab_ = last_mrw_ = last_pdx_ = last_srx_ = last_sre_ = kNever;
+  last_act_ = last_rd_ = last_wr_ = last_col_ = Stamp{};
+  last_ref_pb_ = last_ref_ab_ = last_mrw_ = last_pdx_ = last_srx_ = last_sre_ = Stamp{};
   last_ref_pb_bank_ = kBanks;
   burst_ = Burst{};
   refab_owed_ = false;
@@ -89,6 +244,7 @@ void DeviceModel::reset_device() {
   init_step_ = 0;
   init_done_ = false;
   refresh_due_ = 0.0;
+  refresh_due_ns_ = 0.0;
   mode_.fill(-1);
   written_.fill(-1);
   switch_time_ = kNever;
@@ -101,7 +257,6 @@ void DeviceModel::begin_cycle(uint64_t cycle, bool reset_n, bool init_complete, 
   cycle_ = cycle;
   slot_ = -1;
   now_ = 2 * static_cast<Time>(cycle);
-  rate_ = rate;
 
   if (init_complete && !last_complete_) {
     complete_rise_cycle_ = cycle;
@@ -112,10 +267,10 @@ void DeviceModel::begin_cycle(uint64_t cycle, bool reset_n, bool init_complete, 
   if (!reset_n) {
     if (state_ != State::kReset || !reset_seen_low_) reset_device();
     reset_seen_low_ = true;
-    return;
   }
-
-  if (state_ != State::kReset) return;
+  time_cycle(cycle);
+  rate_ = rate;
+  if (!reset_n || state_ != State::kReset) return;
   cmd_text_ = "dfi_reset_n release";
   if (!reset_seen_low_) {
     need(false, "init", "dfi_reset_n high before any device reset");
@@ -158,22 +313,24 @@ bool DeviceModel::accepts_command(const char* name, bool is_exit) {
     default:
       break;
   }
-  need_after(last_mrw_, &Timing::t_mrd, "tMRD", "MRW");
-  need_after(last_ref_ab_, &Timing::t_rfc_ab, "tRFCab", "REFab");
-  need_after(last_pdx_, &Timing::t_xp, "tXP", "PDX");
-  need_after(last_srx_, &Timing::t_xs, "tXS", "SRX");
+  need_after(last_mrw_, &Timing::t_mrd, &DevicePart::t_mrd, "tMRD", "MRW");
+  need_after(last_ref_ab_, &Timing::t_rfc_ab, &DevicePart::t_rfc_ab, "tRFCab", "REFab");
+  need_after(last_pdx_, &Timing::t_xp, &DevicePart::t_xp, "tXP", "PDX");
+  need_after(last_srx_, &Timing::t_xs, &DevicePart::t_xs, "tXS", "SRX");
   return true;
 }
 
 void DeviceModel::check_precharge(unsigned bank) {
   const Bank& k = bank_[bank];
-  need_after(k.act, &Timing::t_ras, "tRAS", "ACT");
-  need_after(k.rd, &Timing::t_rtp, "tRTP", "RD");
+  need_after(k.act, &Timing::t_ras, &DevicePart::t_ras, "tRAS", "ACT");
+  need_after(k.rd, &Timing::t_rtp, &DevicePart::t_rtp, "tRTP", "RD");
   need_after(k.wr, write_latency() + 1 + write_recovery(), before_write_latency() + 1 + before_write_recovery(), "tWR",
              "WR");
+  need_ns(k.wr, k.write_end_fs, part_.t_wr, "tWR", "end of write data");
+  if (!k.wr.never() && k.wr.clk > k.act.clk) need_write_recovery();
 }
 
-void DeviceModel::close_bank(unsigned bank, Time when) {
+void DeviceModel::close_bank(unsigned bank, const Stamp& when) {
   bank_[bank].open = false;
   bank_[bank].pre = when;
 }
@@ -184,12 +341,14 @@ void DeviceModel::refresh_bank(unsigned bank) {
   k.rfm_count = std::max(0, k.rfm_count - kRfmPerRefresh);
   k.controller_count = std::max(0, k.controller_count - cfg_.rfm_ref_decrement);
   k.deadline_reported = false;
+  k.deadline_ns_reported = false;
 }
 
 void DeviceModel::row_command(int slot, const RowCmd& cmd) {
   if (cmd.op == RowOp::NOP) return;
   slot_ = slot;
   now_ = 2 * static_cast<Time>(cycle_) + slot;
+  now_fs_ = cycle_start_fs_ + slot * tck_fs_;
   cmd_text_ = row_cmd_text(cmd);
   bool in_init = state_ == State::kReset || state_ == State::kPowerUp || state_ == State::kModeRegs;
   bool refresh = cmd.op == RowOp::REFPB || cmd.op == RowOp::REFAB || cmd.op == RowOp::RFMPB;
@@ -205,18 +364,22 @@ void DeviceModel::row_command(int slot, const RowCmd& cmd) {
     case RowOp::ACT: {
       need(!refab_owed_, "selfrefresh", "ACT after SRX before the REFab that follows self-refresh");
       need(!k.open, "bank_state", "ACT to an open bank");
-      need_after(k.pre, &Timing::t_rp, "tRP", "PRE");
-      need_after(k.act, &Timing::t_rc, "tRC", "ACT");
-      need_after(last_act_, &Timing::t_rrd, "tRRD", "ACT");
-      if (act_window_.size() >= 4) need_after(act_window_[act_window_.size() - 4], &Timing::t_faw, "tFAW", "ACT");
-      need_after(k.ref, &Timing::t_rfc_pb, "tRFCpb", "REFpb");
-      need_after(k.rfm, &Timing::t_rfm_pb, "tRFMpb", "RFMpb");
-      if (last_ref_pb_bank_ != cmd.bank) need_after(last_ref_pb_, &Timing::t_rrefd, "tRREFD", "REFpb");
+      need_after(k.pre, &Timing::t_rp, &DevicePart::t_rp, "tRP", "PRE");
+      need_after(k.act, &Timing::t_rc, &DevicePart::t_rc, "tRC", "ACT");
+      need_after(last_act_, &Timing::t_rrd, &DevicePart::t_rrd, "tRRD", "ACT");
+      if (act_window_.size() >= 4) {
+        need_after(act_window_[act_window_.size() - 4], &Timing::t_faw, &DevicePart::t_faw, "tFAW", "ACT");
+      }
+      need_after(k.ref, &Timing::t_rfc_pb, &DevicePart::t_rfc_pb, "tRFCpb", "REFpb");
+      need_after(k.rfm, &Timing::t_rfm_pb, &DevicePart::t_rfm_pb, "tRFMpb", "RFMpb");
+      if (last_ref_pb_bank_ != cmd.bank) {
+        need_after(last_ref_pb_, &Timing::t_rrefd, &DevicePart::t_rrefd, "tRREFD", "REFpb");
+      }
       k.open = true;
       k.row = cmd.row;
-      k.act = now_;
-      last_act_ = now_;
-      act_window_.push_back(now_);
+      k.act = stamp();
+      last_act_ = stamp();
+      act_window_.push_back(stamp());
       if (act_window_.size() > 4) act_window_.pop_front();
       ++k.rfm_count;
       stats_.max_rfm_count = std::max(stats_.max_rfm_count, k.rfm_count);
@@ -236,7 +399,7 @@ void DeviceModel::row_command(int slot, const RowCmd& cmd) {
     case RowOp::PRE:
       if (k.open) {
         check_precharge(cmd.bank);
-        close_bank(cmd.bank, now_);
+        close_bank(cmd.bank, stamp());
       }
       ++stats_.pre;
       break;
@@ -244,7 +407,7 @@ void DeviceModel::row_command(int slot, const RowCmd& cmd) {
       for (unsigned b = 0; b < kBanks; ++b) {
         if (!bank_[b].open) continue;
         check_precharge(b);
-        close_bank(b, now_);
+        close_bank(b, stamp());
       }
       ++stats_.prea;
       break;
@@ -253,20 +416,22 @@ void DeviceModel::row_command(int slot, const RowCmd& cmd) {
       bool is_ref = cmd.op == RowOp::REFPB;
       if (!is_ref) need(build_.rfm, "rfm_build", "RFMpb from a build without refresh management");
       need(!k.open, "bank_state", is_ref ? "REFpb to an open bank" : "RFMpb to an open bank");
-      need_after(k.pre, &Timing::t_rp, "tRP", "PRE");
-      need_after(k.ref, &Timing::t_rfc_pb, "tRFCpb", "REFpb");
-      need_after(k.rfm, &Timing::t_rfm_pb, "tRFMpb", "RFMpb");
-      if (is_ref && last_ref_pb_bank_ != cmd.bank) need_after(last_ref_pb_, &Timing::t_rrefd, "tRREFD", "REFpb");
+      need_after(k.pre, &Timing::t_rp, &DevicePart::t_rp, "tRP", "PRE");
+      need_after(k.ref, &Timing::t_rfc_pb, &DevicePart::t_rfc_pb, "tRFCpb", "REFpb");
+      need_after(k.rfm, &Timing::t_rfm_pb, &DevicePart::t_rfm_pb, "tRFMpb", "RFMpb");
+      if (is_ref && last_ref_pb_bank_ != cmd.bank) {
+        need_after(last_ref_pb_, &Timing::t_rrefd, &DevicePart::t_rrefd, "tRREFD", "REFpb");
+      }
       if (is_ref) {
         refresh_bank(cmd.bank);
-        k.ref = now_;
-        last_ref_pb_ = now_;
+        k.ref = stamp();
+        last_ref_pb_ = stamp();
         last_ref_pb_bank_ = cmd.bank;
         ++stats_.ref_pb;
       } else {
         k.rfm_count = std::max(0, k.rfm_count - kRfmPerRfm);
         k.controller_count = std::max(0, k.controller_count - cfg_.rfm_threshold);
-        k.rfm = now_;
+        k.rfm = stamp();
         ++stats_.rfm;
       }
       break;
@@ -275,12 +440,12 @@ void DeviceModel::row_command(int slot, const RowCmd& cmd) {
       for (unsigned b = 0; b < kBanks; ++b) {
         const Bank& other = bank_[b];
         need(!other.open, "bank_state", format("REFab with bank %lld open", b));
-        need_after(other.pre, &Timing::t_rp, "tRP", "PRE");
-        need_after(other.ref, &Timing::t_rfc_pb, "tRFCpb", "REFpb");
-        need_after(other.rfm, &Timing::t_rfm_pb, "tRFMpb", "RFMpb");
+        need_after(other.pre, &Timing::t_rp, &DevicePart::t_rp, "tRP", "PRE");
+        need_after(other.ref, &Timing::t_rfc_pb, &DevicePart::t_rfc_pb, "tRFCpb", "REFpb");
+        need_after(other.rfm, &Timing::t_rfm_pb, &DevicePart::t_rfm_pb, "tRFMpb", "RFMpb");
       }
       for (unsigned b = 0; b < kBanks; ++b) refresh_bank(b);
-      last_ref_ab_ = now_;
+      last_ref_ab_ = stamp();
       refab_owed_ = false;
       ++stats_.ref_ab;
       break;
@@ -310,9 +475,11 @@ void DeviceModel::row_command(int slot, const RowCmd& cmd) {
           last_init_mrw_cycle_ = cycle_;
           state_ = State::kReady;
           refresh_due_ = 0.0;
+          refresh_due_ns_ = 0.0;
           for (auto& b : bank_) {
             b.refreshes = 0;
             b.deadline_reported = false;
+            b.deadline_ns_reported = false;
           }
         }
       } else if (update_ == Update::kLoaded) {
@@ -322,15 +489,15 @@ void DeviceModel::row_command(int slot, const RowCmd& cmd) {
       }
       mode_[addr] = static_cast<int>(value);
       written_[addr] = static_cast<int>(value);
-      last_mrw_ = now_;
+      last_mrw_ = stamp();
       ++stats_.mrw;
       break;
     }
     case RowOp::PDE:
       for (unsigned b = 0; b < kBanks; ++b) {
         need(!bank_[b].open, "bank_state", format("PDE with bank %lld open", b));
-        need_after(bank_[b].rfm, &Timing::t_rfm_pb, "tRFMpb", "RFMpb");
-        need_after(bank_[b].ref, &Timing::t_rfc_pb, "tRFCpb", "REFpb");
+        need_after(bank_[b].rfm, &Timing::t_rfm_pb, &DevicePart::t_rfm_pb, "tRFMpb", "RFMpb");
+        need_after(bank_[b].ref, &Timing::t_rfc_pb, &DevicePart::t_rfc_pb, "tRFCpb", "REFpb");
       }
       need(!burst_.active, "powerdown", "PDE inside a line");
       state_ = State::kPowerDown;
@@ -340,23 +507,23 @@ void DeviceModel::row_command(int slot, const RowCmd& cmd) {
       need(state_ == State::kPowerDown, "powerdown", "PDX outside power-down");
       for (unsigned b = 0; b < kBanks; ++b) need(!bank_[b].open, "bank_state", format("PDX with bank %lld open", b));
       if (state_ == State::kPowerDown) state_ = State::kReady;
-      last_pdx_ = now_;
+      last_pdx_ = stamp();
       break;
     case RowOp::SRE:
       for (unsigned b = 0; b < kBanks; ++b) {
         need(!bank_[b].open, "bank_state", format("SRE with bank %lld open", b));
-        need_after(bank_[b].ref, &Timing::t_rfc_pb, "tRFCpb", "REFpb");
-        need_after(bank_[b].rfm, &Timing::t_rfm_pb, "tRFMpb", "RFMpb");
+        need_after(bank_[b].ref, &Timing::t_rfc_pb, &DevicePart::t_rfc_pb, "tRFCpb", "REFpb");
+        need_after(bank_[b].rfm, &Timing::t_rfm_pb, &DevicePart::t_rfm_pb, "tRFMpb", "RFMpb");
       }
       state_ = State::kSelfRefresh;
-      last_sre_ = now_;
+      last_sre_ = stamp();
       ++stats_.self_refresh;
       break;
     case RowOp::SRX:
       need(state_ == State::kSelfRefresh, "selfrefresh", "SRX outside self-refresh");
-      need_after(last_sre_, &Timing::t_xs, "tXS", "SRE");
+      need_after(last_sre_, &Timing::t_xs, &DevicePart::t_xs, "tXS", "SRE");
       if (state_ == State::kSelfRefresh) state_ = State::kReady;
-      last_srx_ = now_;
+      last_srx_ = stamp();
       refab_owed_ = true;
       break;
     default:
@@ -370,6 +537,7 @@ DfiColEvent DeviceModel::col_command(int slot, const ColCmd& cmd) {
   event.cmd = cmd;
   slot_ = slot;
   now_ = 2 * static_cast<Time>(cycle_) + slot;
+  now_fs_ = cycle_start_fs_ + slot * tck_fs_;
 
   if (cmd.op == ColOp::NOP) {
     if (burst_.active) {
@@ -421,14 +589,23 @@ DfiColEvent DeviceModel::col_command(int slot, const ColCmd& cmd) {
 
   // bank state and timing
   need(k.open, "bank_state", "column command to a closed bank");
-  need_after(last_col_, &Timing::t_ccd, "tCCD", "column command");
+  need_latencies(write);
+  need_after(last_col_, &Timing::t_ccd, &DevicePart::t_ccd, "tCCD", "column command");
+
+  // Data rules run from the end of a burst in real time: the data of an atom
+  // ends (latency + 1) tCK after its command at the clock it was issued at.
   if (write) {
-    need_after(k.act, &Timing::t_rcd_wr, "tRCD_WR", "ACT");
+    need_after(k.act, &Timing::t_rcd_wr, &DevicePart::t_rcd_wr, "tRCD_WR", "ACT");
     need_after(last_rd_, read_latency() + 1 + timing_.t_rtrs - write_latency(),
                before_read_latency() + 1 + before_.t_rtrs - before_write_latency(), "tRTRS", "RD");
+    int64_t turnaround = now_fs_ + write_latency() * tck_fs_ - read_end_fs_;
+    need(last_rd_.never() || turnaround >= part_.t_rtrs, "tRTRS_ns",
+         format("write data starts %.3f ns after the end of read data, %.3f ns required at tCK %.3f ns",
+                ns(turnaround), ns(part_.t_rtrs), ns(tck_fs_)));
   } else {
-    need_after(k.act, &Timing::t_rcd_rd, "tRCD_RD", "ACT");
+    need_after(k.act, &Timing::t_rcd_rd, &DevicePart::t_rcd_rd, "tRCD_RD", "ACT");
     need_after(last_wr_, write_latency() + 1 + timing_.t_wtr, before_write_latency() + 1 + before_.t_wtr, "tWTR", "WR");
+    need_ns(last_wr_, write_end_fs_, part_.t_wtr, "tWTR", "end of write data");
   }
 
   if (k.open) {
@@ -439,18 +616,31 @@ DfiColEvent DeviceModel::col_command(int slot, const ColCmd& cmd) {
   }
   if (atom == 0) ++(write ? stats_.write_lines : stats_.read_lines);
 
-  last_col_ = now_;
+  last_col_ = stamp();
   if (write) {
-    last_wr_ = now_;
-    k.wr = now_;
+    last_wr_ = stamp();
+    k.wr = stamp();
+    write_end_fs_ = now_fs_ + (write_latency() + 1) * tck_fs_;
+    k.write_end_fs = write_end_fs_;
   } else {
-    last_rd_ = now_;
-    k.rd = now_;
+    last_rd_ = stamp();
+    k.rd = stamp();
+    read_end_fs_ = now_fs_ + (read_latency() + 1) * tck_fs_;
   }
+
+  // The internal precharge of RDA waits for the part's tRTP and tRAS as well.
+  // That of WRA follows MR_WR, which must therefore cover the part's tWR.
   if (auto_pre && k.open) {
-    Time pre_at = write ? std::max<Time>(now_ + write_latency() + 1 + write_recovery(), k.act + timing_.t_ras)
-                        : std::max<Time>(now_ + timing_.t_rtp, k.act + timing_.t_ras);
-    close_bank(cmd.bank, pre_at);
+    Stamp pre;
+    if (write) {
+      need_write_recovery();
+      pre.clk = std::max<Time>(now_ + write_latency() + 1 + write_recovery(), k.act.clk + timing_.t_ras);
+      pre.fs = std::max(fs_at(pre.clk), k.act.fs + part_.t_ras);
+    } else {
+      pre.clk = std::max<Time>(now_ + timing_.t_rtp, k.act.clk + timing_.t_ras);
+      pre.fs = std::max({fs_at(pre.clk), now_fs_ + part_.t_rtp, k.act.fs + part_.t_ras});
+    }
+    close_bank(cmd.bank, pre);
   }
 
   ++burst_.next_atom;
@@ -570,24 +760,43 @@ double DeviceModel::refresh_period() const {
   return scaled_interval(timing_.t_refi, rate_);
 }
 
+bool DeviceModel::counting_refresh() const {
+  return init_done_ && cycle_ >= init_done_cycle_ && state_ != State::kReset && state_ != State::kSelfRefresh;
+}
+
+// The deadline is kept twice. In DRAM clocks of the programmed set it is the
+// rule of the specification. In real time at the part's tREFIpb or tREFI it
+// does not depend on the cycle count, so a set whose refresh interval is too
+// long for the clock in force is caught. Both counts stop from SRE to SRX,
+// because the device refreshes itself, and resume at SRX from where they
+// stood, with the part of an interval that had passed at SRE kept in real
+// time. The REFab owed after SRX is the rule "selfrefresh" at the next ACT.
 void DeviceModel::check_deadlines() {
-  if (!init_done_ || cycle_ < init_done_cycle_ || state_ == State::kReset || state_ == State::kSelfRefresh) return;
-  if (!refresh_check_ || !cfg_.ref_en) return;
+  if (!counting_refresh() || !refresh_check_ || !cfg_.ref_en) return;
   double period = refresh_period();
-  if (period <= 0) return;
+  double period_fs = cfg_.ref_pb_en ? 8.0 * part_.t_refi_pb : static_cast<double>(part_.t_refi);
+  if (period <= 0 || period_fs <= 0) return;
   refresh_due_ += 2.0 / period;
+  refresh_due_ns_ += static_cast<double>(2 * tck_fs_) * rate_factor(rate_) / (2.0 * period_fs);
   long long due = static_cast<long long>(std::floor(refresh_due_));
   long long required = due - cfg_.ref_postpone_max;
+  long long required_ns = static_cast<long long>(std::floor(refresh_due_ns_)) - cfg_.ref_postpone_max;
+  slot_ = -1;
+  cmd_text_ = "refresh";
   for (unsigned b = 0; b < kBanks; ++b) {
     Bank& k = bank_[b];
-    long long debt = due - static_cast<long long>(k.refreshes);
+    long long refreshes = static_cast<long long>(k.refreshes);
+    long long debt = due - refreshes;
     stats_.max_refresh_debt = std::max<int>(stats_.max_refresh_debt, static_cast<int>(debt));
-    if (static_cast<long long>(k.refreshes) < required && !k.deadline_reported) {
-      slot_ = -1;
-      cmd_text_ = "refresh";
-      need(false, "refresh_deadline",
-           format("bank %lld has %lld refreshes, %lld required", b, static_cast<long long>(k.refreshes), required));
+    if (refreshes < required && !k.deadline_reported) {
+      need(false, "refresh_deadline", format("bank %lld has %lld refreshes, %lld required", b, refreshes, required));
       k.deadline_reported = true;
+    }
+    if (refreshes < required_ns && !k.deadline_ns_reported) {
+      need(false, "refresh_deadline_ns",
+           format("bank %lld has %lld refreshes, %lld required by the part's %.3f ns refresh period", b, refreshes,
+                  required_ns, ns(static_cast<int64_t>(period_fs))));
+      k.deadline_ns_reported = true;
     }
   }
 }
@@ -597,10 +806,10 @@ void DeviceModel::end_cycle() { check_deadlines(); }
 uint64_t DeviceModel::bank_ready_cycle(unsigned bank) const {
   const Bank& k = bank_[bank];
   Time ready = 0;
-  if (k.pre != kNever) ready = std::max(ready, k.pre + timing_.t_rp);
-  if (k.ref != kNever) ready = std::max(ready, k.ref + timing_.t_rfc_pb);
-  if (k.rfm != kNever) ready = std::max(ready, k.rfm + timing_.t_rfm_pb);
-  if (last_ref_ab_ != kNever) ready = std::max(ready, last_ref_ab_ + timing_.t_rfc_ab);
+  if (!k.pre.never()) ready = std::max(ready, k.pre.clk + timing_.t_rp);
+  if (!k.ref.never()) ready = std::max(ready, k.ref.clk + timing_.t_rfc_pb);
+  if (!k.rfm.never()) ready = std::max(ready, k.rfm.clk + timing_.t_rfm_pb);
+  if (!last_ref_ab_.never()) ready = std::max(ready, last_ref_ab_.clk + timing_.t_rfc_ab);
   return static_cast<uint64_t>((ready + 1) / 2);
 }
 

@@ -34,6 +34,24 @@ struct DeviceStats {
   int max_rfm_count = 0;
 };
 
+// The physical part in femtoseconds: every minimum interval and latency of the
+// command rules, and the two refresh intervals, which are maxima.
+struct DevicePart {
+  int64_t t_rc, t_ras, t_rp, t_rrd, t_faw, t_ccd, t_rcd_rd, t_rcd_wr, t_rl, t_wl, t_wtr, t_rtp, t_wr, t_rtrs,
+      t_rrefd, t_mrd, t_xp, t_rfc_pb, t_rfc_ab, t_rfm_pb, t_xs, t_refi_pb, t_refi;
+};
+
+// DRAM clock of the reset frequency as the testbench generates it (900 MHz,
+// rounded up to an even number of fs per controller cycle)
+constexpr int64_t kDefaultTck = 1111112;
+
+// the reference table of the specification
+DevicePart reference_part();
+
+// A faster part that a set meets at a DRAM clock of tck_fs: each minimum of
+// from lowered and each refresh interval raised to what the set gives.
+DevicePart part_for(const Timing& set, int64_t tck_fs, const DevicePart& from = reference_part());
+
 struct ModeWrite {
   uint64_t cycle = 0;
   int slot = 0;
@@ -51,8 +69,9 @@ struct UpdateRecord {
 };
 
 // One DRAM channel as the controller sees it through the DFI: the array with
-// its check bytes, eight banks, mode registers, and every timing and state rule
-// at DRAM-clock (slot) resolution. Time t = 2 * cycle + slot.
+// its check bytes, eight banks, mode registers, and every timing and state rule.
+// Each interval is checked twice: in DRAM clocks (slots, t = 2 * cycle + slot)
+// against the programmed set, and in real time against the part.
 class DeviceModel {
  public:
   DeviceModel(int ch, Reporter& reporter, uint64_t seed, const Build& build);
@@ -65,6 +84,15 @@ class DeviceModel {
   void set_cfg(const CtrlCfg& cfg) { cfg_ = cfg; }
   const Timing& timing() const { return timing_; }
   const CtrlCfg& cfg() const { return cfg_; }
+  void set_part(const DevicePart& part) { part_ = part; }
+  const DevicePart& part() const { return part_; }
+
+  // Real time of the next cycle's p0 and the DRAM clock period in force (p1 is
+  // one period later), given before begin_cycle. Without it the cycle follows
+  // the last one at the same period, from kDefaultTck at time zero.
+  void set_clock(uint64_t cycle_start_fs, uint64_t tck_fs);
+  void clock_stopped(uint64_t from_fs, uint64_t to_fs);
+  int64_t tck_fs() const { return tck_fs_; }
 
   // per cycle: begin, row and column of slot 0, row and column of slot 1, end
   void begin_cycle(uint64_t cycle, bool reset_n, bool init_complete, TempRate rate);
@@ -129,22 +157,31 @@ class DeviceModel {
   using Time = int64_t;
   static constexpr Time kNever = INT64_MIN / 4;
 
+  // a command in DRAM clocks and in fs
+  struct Stamp {
+    Time clk = kNever;
+    int64_t fs = 0;
+    bool never() const { return clk == kNever; }
+  };
+
   enum class State { kReset, kPowerUp, kModeRegs, kReady, kPowerDown, kSelfRefresh };
   enum class Update { kIdle, kBefore, kLoaded };
 
   struct Bank {
     bool open = false;
     unsigned row = 0;
-    Time act = kNever;
-    Time pre = kNever;
-    Time rd = kNever;
-    Time wr = kNever;
-    Time ref = kNever;
-    Time rfm = kNever;
+    Stamp act;
+    Stamp pre;
+    Stamp rd;
+    Stamp wr;
+    Stamp ref;
+    Stamp rfm;
+    int64_t write_end_fs = 0;
     uint64_t refreshes = 0;
     int rfm_count = 0;
     int controller_count = 0;
     bool deadline_reported = false;
+    bool deadline_ns_reported = false;
   };
 
   struct Burst {
@@ -162,9 +199,18 @@ class DeviceModel {
     uint64_t epoch = 0;
   };
 
-  void need(bool ok, const char* rule, const std::string& detail);
-  void need_after(Time last, int interval, int interval_before, const char* rule, const char* what);
-  void need_after(Time last, int Timing::*field, const char* rule, const char* what);
+  void need(bool ok, const std::string& rule, const std::string& detail);
+  void need_after(const Stamp& last, int interval, int interval_before, const char* rule, const char* what);
+  void need_ns(const Stamp& last, int64_t since_fs, int64_t required_fs, const char* rule, const char* what);
+  void need_after(const Stamp& last, int Timing::*field, int64_t DevicePart::*part, const char* rule,
+                  const char* what);
+  void need_latencies(bool write);
+  void need_write_recovery();
+  Stamp stamp() const { return Stamp{now_, now_fs_}; }
+  int64_t fs_at(Time clk) const { return now_fs_ + (clk - now_) * tck_fs_; }
+  void time_cycle(uint64_t cycle);
+  bool clock_may_change() const { return state_ == State::kReset || state_ == State::kSelfRefresh; }
+  bool counting_refresh() const;
   void note_update_command(bool update_write, bool refresh);
   void update_write(unsigned addr, unsigned value);
   int before_read_latency() const { return switch_time_ == kNever ? read_latency() : before_rl_; }
@@ -172,7 +218,7 @@ class DeviceModel {
   int before_write_recovery() const { return switch_time_ == kNever ? write_recovery() : before_wr_; }
   bool accepts_command(const char* name, bool is_exit);
   void check_precharge(unsigned bank);
-  void close_bank(unsigned bank, Time when);
+  void close_bank(unsigned bank, const Stamp& when);
   void refresh_bank(unsigned bank);
   void reset_device();
   void check_deadlines();
@@ -185,11 +231,24 @@ class DeviceModel {
   Timing timing_{};
   CtrlCfg cfg_{};
 
+  DevicePart part_ = reference_part();
+
   State state_ = State::kReset;
   uint64_t cycle_ = 0;
   int slot_ = 0;
   Time now_ = 0;
+  int64_t now_fs_ = 0;
   std::string cmd_text_;
+
+  // clock
+  bool clock_given_ = false;
+  int64_t given_start_fs_ = 0;
+  int64_t given_tck_fs_ = kDefaultTck;
+  bool clock_timed_ = false;
+  uint64_t cycle_timed_ = 0;
+  int64_t cycle_start_fs_ = 0;
+  int64_t tck_fs_ = kDefaultTck;
+  bool stop_reported_ = false;
 
   // initialization
   bool reset_seen_low_ = false;
@@ -221,17 +280,19 @@ class DeviceModel {
 
   // timing state
   std::array<Bank, kBanks> bank_{};
-  std::deque<Time> act_window_;
-  Time last_act_ = kNever;
-  Time last_rd_ = kNever;
-  Time last_wr_ = kNever;
-  Time last_col_ = kNever;
-  Time last_ref_pb_ = kNever;
-  Time last_ref_ab_ = kNever;
-  Time last_mrw_ = kNever;
-  Time last_pdx_ = kNever;
-  Time last_srx_ = kNever;
-  Time last_sre_ = kNever;
+  std::deque<Stamp> act_window_;
+  Stamp last_act_;
+  Stamp last_rd_;
+  Stamp last_wr_;
+  Stamp last_col_;
+  Stamp last_ref_pb_;
+  Stamp last_ref_ab_;
+  Stamp last_mrw_;
+  Stamp last_pdx_;
+  Stamp last_srx_;
+  Stamp last_sre_;
+  int64_t read_end_fs_ = 0;
+  int64_t write_end_fs_ = 0;
   unsigned last_ref_pb_bank_ = kBanks;
   Burst burst_;
   bool refab_owed_ = false;
@@ -239,6 +300,7 @@ class DeviceModel {
   // refresh deadline
   TempRate rate_ = TEMP_1X;
   double refresh_due_ = 0.0;
+  double refresh_due_ns_ = 0.0;
   bool refresh_check_ = true;
   bool rfm_check_ = true;
   bool rfm_threshold_check_ = false;
