@@ -249,6 +249,7 @@ void DeviceModel::reset_device() {
   written_.fill(-1);
   switch_time_ = kNever;
   hold_end_ = kNever;
+  load_in_self_refresh_ = false;
   update_ = Update::kIdle;
   ++epoch_;
 }
@@ -352,7 +353,11 @@ void DeviceModel::row_command(int slot, const RowCmd& cmd) {
   cmd_text_ = row_cmd_text(cmd);
   bool in_init = state_ == State::kReset || state_ == State::kPowerUp || state_ == State::kModeRegs;
   bool refresh = cmd.op == RowOp::REFPB || cmd.op == RowOp::REFAB || cmd.op == RowOp::RFMPB;
-  note_update_command(cmd.op == RowOp::MRW && !in_init, refresh);
+  Kind kind = cmd.op == RowOp::MRW && !in_init ? Kind::kUpdateWrite
+              : refresh                        ? Kind::kRefresh
+              : cmd.op == RowOp::SRX           ? Kind::kSelfRefreshExit
+                                               : Kind::kOther;
+  note_update_command(kind);
   bool is_exit = cmd.op == RowOp::PDX || cmd.op == RowOp::SRX;
   if (!accepts_command(row_op_name(cmd.op), is_exit)) return;
   if (state_ == State::kModeRegs && cmd.op != RowOp::MRW) {
@@ -553,7 +558,7 @@ DfiColEvent DeviceModel::col_command(int slot, const ColCmd& cmd) {
     need(false, "encoding", format("unknown column opcode %lld", static_cast<int>(cmd.op)));
     return event;
   }
-  note_update_command(false, false);
+  note_update_command(Kind::kOther);
   if (!accepts_command(col_op_name(cmd.op), false)) {
     burst_.active = false;
     return event;
@@ -689,6 +694,12 @@ void DeviceModel::load(uint64_t cycle) {
   switch_time_ = 2 * (static_cast<Time>(cycle) + 1);
   restart_ = 2 * (static_cast<Time>(cycle) + 2);
   hold_end_ = switch_time_ + hold_length(next_);
+
+  // A load in self-refresh is a frequency switch. No interval but the
+  // residency runs, so there is no load hold, and SRX, the REFab after it and
+  // the refreshes owed come before the mode-register writes.
+  load_in_self_refresh_ = state_ == State::kSelfRefresh;
+  if (load_in_self_refresh_) hold_end_ = restart_;
   for (unsigned addr : kUpdateOrder) {
     if (written_[addr] != update_value(next_, addr)) expected_writes_.push_back(addr);
   }
@@ -700,10 +711,10 @@ void DeviceModel::load(uint64_t cycle) {
 
 // The hold outlives the apply, because BUSY can be seen low long before it
 // ends when nothing is written.
-void DeviceModel::note_update_command(bool update_write, bool refresh) {
+void DeviceModel::note_update_command(Kind kind) {
   if (hold_end_ == kNever) return;
   if (now_ < restart_) {
-    need(refresh, "tset_update", "command other than a refresh decided in the cycle of the load");
+    need(kind == Kind::kRefresh, "tset_update", "command other than a refresh decided in the cycle of the load");
     return;
   }
   if (now_ < hold_end_) {
@@ -711,7 +722,8 @@ void DeviceModel::note_update_command(bool update_write, bool refresh) {
          format("command at DRAM clock %lld, inside the hold of the load in cycle %lld (to DRAM clock %lld)", now_,
                 load_cycle_, hold_end_));
   }
-  if (update_ == Update::kLoaded && !update_write && update_writes_left() > 0) {
+  bool before_writes = kind == Kind::kOther || (!load_in_self_refresh_ && kind != Kind::kUpdateWrite);
+  if (update_ == Update::kLoaded && before_writes && update_writes_left() > 0) {
     need(false, "tset_update", "command before the mode-register writes of the timing-set update ended");
   }
 }

@@ -199,6 +199,8 @@ class DeviceModel {
     uint64_t epoch = 0;
   };
 
+  enum class Kind { kOther, kUpdateWrite, kRefresh, kSelfRefreshExit };
+
   void need(bool ok, const std::string& rule, const std::string& detail);
   void need_after(const Stamp& last, int interval, int interval_before, const char* rule, const char* what);
   void need_ns(const Stamp& last, int64_t since_fs, int64_t required_fs, const char* rule, const char* what);
@@ -211,7 +213,7 @@ class DeviceModel {
   void time_cycle(uint64_t cycle);
   bool clock_may_change() const { return state_ == State::kReset || state_ == State::kSelfRefresh; }
   bool counting_refresh() const;
-  void note_update_command(bool update_write, bool refresh);
+  void note_update_command(Kind kind);
   void update_write(unsigned addr, unsigned value);
   int before_read_latency() const { return switch_time_ == kNever ? read_latency() : before_rl_; }
   int before_write_latency() const { return switch_time_ == kNever ? write_latency() : before_wl_; }
@@ -269,6 +271,7 @@ class DeviceModel {
   Timing next_{};
   Timing before_{};
   uint64_t load_cycle_ = 0;
+  bool load_in_self_refresh_ = false;
   Time switch_time_ = kNever;
   Time restart_ = kNever;
   Time hold_end_ = kNever;
