@@ -39,6 +39,7 @@ struct Script {
   std::map<int64_t, ColCmd> cols;
   Timing timing{};
   CtrlCfg cfg{};
+  DevicePart part = reference_part();
   TempRate rate = TEMP_1X;
   uint64_t extra_cycles = 40;
   bool skip_init = false;
@@ -63,6 +64,7 @@ struct Script {
     DeviceModel device(0, recorder, 7, build);
     device.set_timing(timing);
     device.set_cfg(cfg);
+    device.set_part(part);
     if (!skip_init) {
       int64_t t = 2 * static_cast<int64_t>(first_mrw_cycle);
       unsigned data = build.ecc ? MR_DATA_ECC : MR_DATA_DM;
@@ -144,14 +146,18 @@ LBN_TEST(device_selftest) {
          s.row(T + d.t_ras + 10, RowOp::PRE, 2);
          s.row(T + d.t_ras + 10 + d.t_rp - 1, RowOp::ACT, 2, 3);
        }},
+      // tRP of one clock leaves tRC alone to space the ACTs, so the part is
+      // one that meets the set
       {"tRC ok", "", [&](Script& s) {
          s.timing.t_rp = 1;
+         s.part = part_for(s.timing, kDefaultTck);
          s.row(T, RowOp::ACT, 2, 1);
          s.row(T + d.t_ras, RowOp::PRE, 2);
          s.row(T + d.t_rc, RowOp::ACT, 2, 3);
        }},
       {"tRC", "tRC", [&](Script& s) {
          s.timing.t_rp = 1;
+         s.part = part_for(s.timing, kDefaultTck);
          s.row(T, RowOp::ACT, 2, 1);
          s.row(T + d.t_ras, RowOp::PRE, 2);
          s.row(T + d.t_rc - 1, RowOp::ACT, 2, 3);
@@ -422,7 +428,9 @@ LBN_TEST(device_selftest) {
     bool ok = c.expect.empty() ? result.rules.empty() : result.rules.count(c.expect) != 0;
     if (!c.expect.empty() && ok && result.rules.size() > 1 && c.expect != "init") {
       for (const auto& rule : result.rules) {
-        if (rule != c.expect && rule != "bank_state" && rule != "line_split" && rule.rfind("t", 0) != 0) ok = false;
+        bool related = rule.rfind(c.expect, 0) == 0 || rule == "bank_state" || rule == "line_split" ||
+                       rule.rfind("t", 0) == 0;
+        if (!related) ok = false;
       }
     }
     std::string seen;

@@ -1,6 +1,7 @@
 #include <algorithm>
 #include <cstdio>
 #include <memory>
+#include <string>
 #include <vector>
 
 #include "harness.h"
@@ -16,6 +17,23 @@ LBN_TEST(stress) {
   int backpressure = static_cast<int>(options.get("backpressure", 30));
   unsigned rows = static_cast<unsigned>(options.get("rows", h.build().ecc ? 16 : 64));
   int temp = static_cast<int>(options.get("temp", TEMP_1X));
+
+  // +tim_ can program intervals far below the reference part, so the devices
+  // model a part that the overridden set meets
+  Timing overridden = h.timing();
+  bool overrides = false;
+  for (const auto& f : timing_fields()) {
+    std::string name = std::string("tim_") + f.name;
+    if (!options.has(name)) continue;
+    overridden.*(f.timing) = static_cast<int>(options.get(name, 0));
+    overrides = true;
+  }
+  if (overrides) {
+    for (int ch = 0; ch < kChannels; ++ch) {
+      DeviceModel& device = h.device(ch);
+      device.set_part(part_for(overridden, device.tck_fs(), device.part()));
+    }
+  }
 
   h.bring_up();
   if (h.build().ecc && rows > h.fill_rows()) rows = h.fill_rows();

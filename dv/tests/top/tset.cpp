@@ -77,6 +77,16 @@ Timing random_set(std::mt19937_64& rng, const Timing& base, bool keep_latencies)
   return t;
 }
 
+// The sets applied here are shorter than the reference part, and a random set
+// may refresh less often, so every device models a faster part that each set
+// of the run meets. Called before the apply of each set.
+void fit_part(Harness& h, const Timing& set) {
+  for (int ch = 0; ch < kChannels; ++ch) {
+    DeviceModel& device = h.device(ch);
+    device.set_part(part_for(set, device.tck_fs(), device.part()));
+  }
+}
+
 // Mixed traffic on every channel that runs while the test steps.
 class Traffic {
  public:
@@ -176,6 +186,7 @@ LBN_TEST(tset_directed) {
   Traffic traffic(env, h.options().seed, ops, std::min(16u, env.data_rows()), 0);
 
   h.step(static_cast<uint64_t>(h.options().get("apply_at", 3000)));
+  fit_part(h, short_set(base));
   ApplyRecord record = env.apply_timing(short_set(base));
   env.print_apply(record);
   env.check_apply(record);
@@ -219,6 +230,7 @@ LBN_TEST(tset_random) {
     Timing next = random_set(rng, base, keep_latencies);
     if (rng() % 4 == 0) next = base;
     std::printf("%llu: apply %d: %s\n", static_cast<unsigned long long>(h.cycle()), k, timing_text(next).c_str());
+    fit_part(h, next);
     ApplyRecord record = env.apply_timing(next);
     env.print_apply(record);
     env.check_apply(record);
@@ -249,6 +261,7 @@ LBN_TEST(tset_training) {
     next.t_wl = h.timing().t_wl;
     next.t_wr = h.timing().t_wr;
   }
+  fit_part(h, next);
   Traffic traffic(env, options.seed, ops, std::min(32u, env.data_rows()), 1);
   h.step(2000);
 
@@ -317,6 +330,7 @@ LBN_TEST(tset_during_init) {
     next.t_wl = h.timing().t_wl;
     next.t_wr = h.timing().t_wr;
   }
+  fit_part(h, next);
   h.start_init();
   h.step(static_cast<uint64_t>(h.options().get("apply_at", 200)));
   bool busy = true;
@@ -375,6 +389,7 @@ LBN_TEST(tset_no_change) {
   intervals.t_rl = base.t_rl;
   intervals.t_wl = base.t_wl;
   intervals.t_wr = base.t_wr;
+  fit_part(h, intervals);
   uint64_t seed = h.options().seed;
   for (const Timing& next : {base, intervals, intervals, base}) {
     ApplyRecord record = env.apply_timing(next);

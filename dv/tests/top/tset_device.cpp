@@ -68,6 +68,9 @@ struct UpdateScript {
     DeviceModel device(0, rules, 3, build);
     device.set_timing(timing);
     device.set_cfg(cfg);
+    // the new sets are shorter than the reference part, so the device is a
+    // faster part that both sets meet
+    device.set_part(part_for(next, kDefaultTck, part_for(timing, kDefaultTck)));
     int64_t t0 = 2 * 1355;
     mrw(t0, MR_RL, timing.t_rl);
     mrw(t0 + 10, MR_WL, timing.t_wl);
