@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cstdio>
 #include <functional>
 #include <map>
@@ -30,8 +31,18 @@ class Recorder : public Reporter {
   std::string first;
 };
 
+// a timing-set update as the harness drives it, at controller cycles
+struct UpdateStep {
+  Timing next{};
+  uint64_t begin = 0;
+  uint64_t load = 0;
+  uint64_t end = 0;
+};
+
 // Commands at DRAM-clock times, replayed into a fresh device model after a
-// legal initialization that ends before kStart.
+// legal initialization that ends before kStart. The clock runs at the default
+// period unless the script changes it from a cycle on or stops it before a
+// cycle.
 struct Script {
   static constexpr int64_t kStart = 2 * 1400;
 
@@ -41,6 +52,9 @@ struct Script {
   CtrlCfg cfg{};
   DevicePart part = reference_part();
   TempRate rate = TEMP_1X;
+  std::map<uint64_t, int64_t> period_from;
+  std::map<uint64_t, int64_t> stop_before;
+  std::vector<UpdateStep> updates;
   uint64_t extra_cycles = 40;
   bool skip_init = false;
   uint64_t complete_cycle = 5;
@@ -78,10 +92,26 @@ struct Script {
     if (!rows.empty()) last = std::max(last, rows.rbegin()->first);
     if (!cols.empty()) last = std::max(last, cols.rbegin()->first);
     uint64_t end = static_cast<uint64_t>(last / 2) + extra_cycles;
+    for (const UpdateStep& u : updates) end = std::max(end, u.end);
+    bool timed = !period_from.empty() || !stop_before.empty();
+    int64_t period = 2 * kDefaultTck;
+    int64_t start = 0;
     for (uint64_t c = 0; c <= end; ++c) {
       bool reset_n = c >= release_cycle;
       bool complete = c >= complete_cycle;
+      auto stop = stop_before.find(c);
+      if (stop != stop_before.end()) {
+        device.clock_stopped(static_cast<uint64_t>(start), static_cast<uint64_t>(start + stop->second));
+        start += stop->second;
+      }
+      auto change = period_from.find(c);
+      if (change != period_from.end()) period = change->second;
+      if (timed) device.set_clock(static_cast<uint64_t>(start), static_cast<uint64_t>(period / 2));
+      start += period;
       device.begin_cycle(c, reset_n, complete, rate);
+      for (const UpdateStep& u : updates) {
+        if (c == u.begin) device.begin_update(u.next);
+      }
       for (int slot = 0; slot < 2; ++slot) {
         int64_t t = 2 * static_cast<int64_t>(c) + slot;
         auto range = rows.equal_range(t);
@@ -90,16 +120,24 @@ struct Script {
         device.col_command(slot, col == cols.end() ? ColCmd{} : col->second);
       }
       device.end_cycle();
+      for (const UpdateStep& u : updates) {
+        if (c == u.load) device.load(c);
+      }
       if (each_cycle) each_cycle(device, c);
+      for (const UpdateStep& u : updates) {
+        if (c == u.end && device.updating()) device.end_update();
+      }
     }
     return recorder;
   }
 };
 
+// An exact case fails on any rule but the expected one.
 struct Case {
   std::string name;
   std::string expect;
   std::function<void(Script&)> build;
+  bool exact = false;
 };
 
 }  // namespace
@@ -418,6 +456,156 @@ LBN_TEST(device_selftest) {
                      }
                    }});
 
+  // Frequency switches through self-refresh. Set A runs at the reset clock
+  // and set B at half of it. The testbench clock source rounds each period up
+  // to an even number of fs, so both sets meet the reference part there.
+  const int64_t period_a = 2 * kDefaultTck;
+  const int64_t period_b = 4444446;
+  const int64_t stop = 1000000000;
+  Timing set_b = base;
+  set_b.t_rc = 21;
+  set_b.t_ras = 14;
+  set_b.t_rp = 8;
+  set_b.t_rrd = 1;
+  set_b.t_faw = 8;
+  set_b.t_ccd = 1;
+  set_b.t_rcd_rd = 8;
+  set_b.t_rcd_wr = 3;
+  set_b.t_rl = 9;
+  set_b.t_wl = 7;
+  set_b.t_wtr = 2;
+  set_b.t_rtp = 2;
+  set_b.t_wr = 9;
+  set_b.t_rtrs = 1;
+  set_b.t_rrefd = 4;
+  set_b.t_mrd = 5;
+  set_b.t_xp = 4;
+  set_b.t_rfc_pb = 126;
+  set_b.t_rfc_ab = 171;
+  set_b.t_rfm_pb = 90;
+  set_b.t_xs = 176;
+  set_b.t_refi_pb = 219;
+  set_b.t_refi = 1755;
+
+  // Two rows with a read, a write and a read on the counts of set t from time
+  // at, each as early as the set allows, and both banks closed again. Returns
+  // the first time every bank may activate.
+  auto traffic = [](Script& s, const Timing& t, int64_t at) {
+    int64_t act_read = at;
+    int64_t act_write = at + t.t_rrd;
+    int64_t read = act_read + t.t_rcd_rd;
+    int64_t write = std::max(act_write + t.t_rcd_wr, read + 3 + t.t_rl + 1 + t.t_rtrs - t.t_wl);
+    int64_t read_again = write + 3 + t.t_wl + 1 + t.t_wtr;
+    int64_t pre_write = std::max(act_write + t.t_ras, write + 3 + t.t_wl + 1 + t.t_wr);
+    int64_t pre_read = std::max({act_read + t.t_ras, read_again + 3 + t.t_rtp, pre_write + 1});
+    s.row(act_read, RowOp::ACT, 1, 5);
+    s.row(act_write, RowOp::ACT, 2, 6);
+    s.line(read, ColOp::RD, 1);
+    s.line(write, ColOp::WR, 2);
+    s.line(read_again, ColOp::RD, 1, 1);
+    s.row(pre_write, RowOp::PRE, 2);
+    s.row(pre_read, RowOp::PRE, 1);
+    return pre_read + t.t_rp;
+  };
+
+  // A switch from set now to set next whose SRE is at time sre: the clock
+  // stops and takes its new period ten cycles after SRE, the set loads five
+  // cycles later, and SRX, tXS, the REFab, tRFCab and the mode-register writes
+  // that differ follow at the earliest. Returns the time after the writes.
+  auto switch_at = [](Script& s, const Timing& now, const Timing& next, int64_t sre, int64_t period, int64_t stop_fs) {
+    UpdateStep update;
+    update.next = next;
+    update.begin = static_cast<uint64_t>(sre / 2) - 4;
+    uint64_t change = static_cast<uint64_t>(sre / 2) + 10;
+    update.load = change + 5;
+    s.stop_before[change] = stop_fs;
+    s.period_from[change] = period;
+    int64_t srx = std::max(sre + now.t_xs, 2 * static_cast<int64_t>(update.load + 2) + next.t_xs);
+    int64_t t = srx + next.t_xs + next.t_rfc_ab;
+    s.row(sre, RowOp::SRE);
+    s.row(srx, RowOp::SRX);
+    s.row(srx + next.t_xs, RowOp::REFAB);
+    const std::pair<unsigned, int Timing::*> registers[] = {
+        {MR_RL, &Timing::t_rl}, {MR_WL, &Timing::t_wl}, {MR_WR, &Timing::t_wr}};
+    for (const auto& [addr, field] : registers) {
+      if (now.*field == next.*field) continue;
+      s.mrw(t, addr, static_cast<unsigned>(next.*field));
+      t += next.t_mrd;
+    }
+    update.end = static_cast<uint64_t>(t / 2) + 1;
+    s.updates.push_back(update);
+    return t;
+  };
+
+  // down to set B and its clock, traffic, up to set up and the reset clock,
+  // traffic again
+  auto down_and_up = [&](Script& s, const Timing& up, int64_t stop_fs) {
+    int64_t t = traffic(s, base, T);
+    t = switch_at(s, base, set_b, t + 8, period_b, stop_fs);
+    t = traffic(s, set_b, t);
+    t = switch_at(s, set_b, up, t + 8, period_a, stop_fs);
+    traffic(s, up, t);
+  };
+
+  // down to set next at B's clock, then per-bank refresh rounds on the counts
+  // of next
+  auto refresh_after_down = [&](Script& s, const Timing& next) {
+    int64_t t = traffic(s, base, T);
+    t = switch_at(s, base, next, t + 8, period_b, stop);
+    int64_t round = 8 * static_cast<int64_t>(next.t_refi_pb);
+    for (int64_t k = 0; k < 14; ++k) {
+      for (unsigned b = 0; b < kBanks; ++b) s.row(t + k * round + b * 16, RowOp::REFPB, b);
+    }
+  };
+
+  std::vector<Case> switches = {
+      {"switch down and up", "", [&](Script& s) { down_and_up(s, base, stop); }, true},
+      {"switch without a stop", "", [&](Script& s) { down_and_up(s, base, 0); }, true},
+      {"refresh kept after a switch down", "", [&](Script& s) { refresh_after_down(s, set_b); }, true},
+      {"clock change in reset", "", [&](Script& s) {
+         s.timing = set_b;
+         s.stop_before[100] = stop;
+         s.period_from[100] = period_b;
+         traffic(s, set_b, T);
+       }, true},
+      {"set B's tRCD after a switch up", "tRCD_RD_ns", [&](Script& s) {
+         Timing up = base;
+         up.t_rcd_rd = set_b.t_rcd_rd;
+         down_and_up(s, up, stop);
+       }, true},
+      {"set A's refresh interval after a switch down", "refresh_deadline_ns",
+       [&](Script& s) { refresh_after_down(s, base); }, true},
+      {"set B's RL after a switch up", "read_latency", [&](Script& s) {
+         Timing up = base;
+         up.t_rl = set_b.t_rl;
+         down_and_up(s, up, stop);
+       }, true},
+      {"set B's WL after a switch up", "write_latency", [&](Script& s) {
+         Timing up = base;
+         up.t_wl = set_b.t_wl;
+         down_and_up(s, up, stop);
+       }},
+      {"set B's tWR after a switch up", "write_recovery", [&](Script& s) {
+         Timing up = base;
+         up.t_wr = set_b.t_wr;
+         down_and_up(s, up, stop);
+       }},
+      {"clock change while active", "clock", [&](Script& s) {
+         down_and_up(s, base, stop);
+         uint64_t first = s.period_from.begin()->first;
+         s.stop_before.erase(first);
+         s.period_from.erase(first);
+         s.period_from[static_cast<uint64_t>(T / 2) + 5] = period_b;
+       }, true},
+      {"clock stop in power-down", "clock", [&](Script& s) {
+         s.row(T, RowOp::PDE);
+         s.stop_before[static_cast<uint64_t>(T / 2) + 5] = stop;
+         s.row(T + 20, RowOp::PDX);
+         s.row(T + 20 + d.t_xp, RowOp::ACT, 0, 1);
+       }, true},
+  };
+  cases.insert(cases.end(), switches.begin(), switches.end());
+
   int failures = 0;
   for (const Case& c : cases) {
     Script script;
@@ -426,6 +614,7 @@ LBN_TEST(device_selftest) {
     c.build(script);
     Recorder result = script.run(h.build());
     bool ok = c.expect.empty() ? result.rules.empty() : result.rules.count(c.expect) != 0;
+    if (c.exact && !c.expect.empty()) ok &= result.rules.size() == 1;
     if (!c.expect.empty() && ok && result.rules.size() > 1 && c.expect != "init") {
       for (const auto& rule : result.rules) {
         bool related = rule.rfind(c.expect, 0) == 0 || rule == "bank_state" || rule == "line_split" ||
