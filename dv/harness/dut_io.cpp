@@ -112,7 +112,9 @@ void DutIo::set_rddata(int ch, bool valid, const Beat& data, uint64_t check) {
 
 bool DutIo::reset_n(int ch) const { return bit(top_->dfi_reset_n, ch); }
 bool DutIo::init_start(int ch) const { return bit(top_->dfi_init_start, ch); }
+unsigned DutIo::dfi_frequency(int ch) const { return get_bits(top_->dfi_frequency, ch * kFreqBits, kFreqBits); }
 void DutIo::set_init_complete(int ch, bool level) { set_bit(top_->dfi_init_complete, ch, level); }
+bool DutIo::init_complete(int ch) const { return bit(top_->dfi_init_complete, ch); }
 void DutIo::set_phymstr_req(int ch, bool level) { set_bit(top_->dfi_phymstr_req, ch, level); }
 bool DutIo::phymstr_ack(int ch) const { return bit(top_->dfi_phymstr_ack, ch); }
 void DutIo::set_temp_rate(int ch, TempRate rate) { set_bits(top_->dfi_temp_rate, 2 * ch, 2, rate); }
@@ -133,6 +135,15 @@ void DutIo::set_pwr_req(PwrState state) { top_->pwr_req = state; }
 PwrState DutIo::pwr_req() const { return static_cast<PwrState>(top_->pwr_req); }
 PwrState DutIo::pwr_state() const { return static_cast<PwrState>(top_->pwr_state); }
 bool DutIo::pwr_ack() const { return top_->pwr_ack; }
+bool DutIo::clk_req() const { return top_->clk_req; }
+unsigned DutIo::clk_req_freq() const { return top_->clk_req_freq; }
+void DutIo::set_clk_ack(bool level) { top_->clk_ack = level; }
+bool DutIo::clk_ack() const { return top_->clk_ack; }
+void DutIo::set_clk_freq(unsigned code) { top_->clk_freq = code & ((1u << kFreqBits) - 1); }
+unsigned DutIo::clk_freq() const { return top_->clk_freq; }
+
 bool DutIo::tset_load() const { return top_->tb_tset_load; }
+bool DutIo::tset_req() const { return top_->tb_tset_req; }
+unsigned DutIo::tset_ack() const { return top_->tb_tset_ack; }
 
 }  // namespace lbn

@@ -57,7 +57,9 @@ class DutIo {
   // dfi control and status
   bool reset_n(int ch) const;
   bool init_start(int ch) const;
+  unsigned dfi_frequency(int ch) const;
   void set_init_complete(int ch, bool level);
+  bool init_complete(int ch) const;
   void set_phymstr_req(int ch, bool level);
   bool phymstr_ack(int ch) const;
   void set_temp_rate(int ch, TempRate rate);
@@ -73,8 +75,18 @@ class DutIo {
   PwrState pwr_state() const;
   bool pwr_ack() const;
 
-  // timing-set load pulse of the group
+  // clock source
+  bool clk_req() const;
+  unsigned clk_req_freq() const;
+  void set_clk_ack(bool level);
+  bool clk_ack() const;
+  void set_clk_freq(unsigned code);
+  unsigned clk_freq() const;
+
+  // timing-set handshake between the group and the channels
   bool tset_load() const;
+  bool tset_req() const;
+  unsigned tset_ack() const;
 
  private:
   Vlbn_tb_top* top_;

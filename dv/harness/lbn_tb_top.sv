@@ -89,8 +89,10 @@ module lbn_tb_top
     output logic [3:0] tb_build,
     output logic [4:0] tb_row_sig_w,
 
-    // timing-set load inside the group
-    output logic tb_tset_load
+    // timing-set handshake inside the group
+    output logic                    tb_tset_load,
+    output logic                    tb_tset_req,
+    output logic [NUM_CHANNELS-1:0] tb_tset_ack
 );
 
   assign tb_timing_default = TIMING_DEFAULT;
@@ -104,9 +106,11 @@ module lbn_tb_top
   assign tb_row_sig_w = 5'd2;
 `endif
 
-  // The load pulse has no port of the group, so it is taken from the
-  // boundary between the group registers and the channels.
+  // The timing-set handshake has no port of the group, so it is taken from
+  // the boundary between the group and the channels.
   assign tb_tset_load = u_group.grp_chn_tset_load;
+  assign tb_tset_req  = u_group.grp_chn_tset_req;
+  assign tb_tset_ack  = u_group.chn_grp_tset_ack;
 
   lbn_group #(
       .ECC_EN(ECC_EN),

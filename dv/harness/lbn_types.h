@@ -17,6 +17,7 @@ constexpr int kTagBits = 6;
 constexpr int kBeatWords = 8;
 constexpr int kLineWords = 16;
 constexpr int kLineBytes = 128;
+constexpr int kFreqBits = 5;
 
 // line address fields
 inline unsigned line_row(uint32_t line) { return (line >> 5) & 0xffff; }
