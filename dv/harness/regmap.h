@@ -7,6 +7,48 @@
 #include "lbn_regs.h"
 #include "lbn_types.h"
 
+// Frequency-switch registers. Each block stands aside once the register
+// header defines its first name.
+#ifndef LBN_FREQ_CTRL
+#define LBN_FREQ_CTRL                        0x0048u
+#define LBN_FREQ_CTRL_RESET                  0x10000100u
+#define LBN_FREQ_CTRL_ACCEPT_MAX_SHIFT       0
+#define LBN_FREQ_CTRL_ACCEPT_MAX_MASK        0x0000FFFFu
+#define LBN_FREQ_CTRL_LOCK_MAX_SHIFT         16
+#define LBN_FREQ_CTRL_LOCK_MAX_MASK          0xFFFF0000u
+#endif
+
+#ifndef LBN_TIM8
+#define LBN_TIM8                             0x20u
+#define LBN_TIM8_RESET                       0x00000000u
+#define LBN_TIM8_FREQ_SHIFT                  0
+#define LBN_TIM8_FREQ_MASK                   0x0000001Fu
+#endif
+
+#ifndef LBN_TSET_STATUS_SWITCH_MASK
+#define LBN_TSET_STATUS_SWITCH_SHIFT         9
+#define LBN_TSET_STATUS_SWITCH_MASK          0x00000200u
+#define LBN_TSET_STATUS_REFUSED_SHIFT        16
+#define LBN_TSET_STATUS_REFUSED_MASK         0x00010000u
+#define LBN_TSET_STATUS_LOCK_LATE_SHIFT      17
+#define LBN_TSET_STATUS_LOCK_LATE_MASK       0x00020000u
+#define LBN_TSET_STATUS_CLK_READY_SHIFT      20
+#define LBN_TSET_STATUS_CLK_READY_MASK       0x00100000u
+#define LBN_TSET_STATUS_CLK_FREQ_SHIFT       24
+#define LBN_TSET_STATUS_CLK_FREQ_MASK        0x1F000000u
+#define LBN_TSET_STATUS_CLK_REQ_SHIFT        29
+#define LBN_TSET_STATUS_CLK_REQ_MASK         0x20000000u
+#define LBN_TSET_STATUS_CLK_ACK_SHIFT        30
+#define LBN_TSET_STATUS_CLK_ACK_MASK         0x40000000u
+#endif
+
+#ifndef LBN_IRQ_TSET_REFUSED_MASK
+#define LBN_IRQ_TSET_REFUSED_SHIFT           2
+#define LBN_IRQ_TSET_REFUSED_MASK            0x00000004u
+#define LBN_IRQ_TSET_LOCK_LATE_SHIFT         3
+#define LBN_IRQ_TSET_LOCK_LATE_MASK          0x00000008u
+#endif
+
 namespace lbn::regmap {
 
 inline uint32_t field(uint32_t value, unsigned shift, uint32_t mask) { return (value << shift) & mask; }
@@ -55,6 +97,15 @@ inline std::vector<std::pair<uint32_t, uint32_t>> timing_writes(unsigned set, co
       {base + LBN_TIM6, LBN_FIELD(t.t_rfm_pb, LBN_TIM6_T_RFM_PB) | LBN_FIELD(t.t_xs, LBN_TIM6_T_XS)},
       {base + LBN_TIM7, LBN_FIELD(t.t_refi_pb, LBN_TIM7_T_REFI_PB) | LBN_FIELD(t.t_refi, LBN_TIM7_T_REFI)},
   };
+}
+
+// frequency code of one timing set
+inline std::pair<uint32_t, uint32_t> freq_write(unsigned set, unsigned code) {
+  return {LBN_TSET(set) + LBN_TIM8, LBN_FIELD(code, LBN_TIM8_FREQ)};
+}
+
+inline uint32_t freq_ctrl_value(unsigned accept_max, unsigned lock_max) {
+  return LBN_FIELD(accept_max, LBN_FREQ_CTRL_ACCEPT_MAX) | LBN_FIELD(lock_max, LBN_FREQ_CTRL_LOCK_MAX);
 }
 
 #undef LBN_FIELD
