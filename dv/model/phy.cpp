@@ -1,6 +1,8 @@
 #include "phy.h"
 
+#include <algorithm>
 #include <cstdio>
+#include <string>
 
 namespace lbn {
 
@@ -40,6 +42,136 @@ void PhyModel::request_training(int window_cycles) {
   train_count_ = 0;
   train_current_ = TrainingResult{};
   train_current_.window = window_cycles;
+}
+
+void PhyModel::init_handshake(uint64_t cycle, bool init_start, bool reset_n) {
+  bool rise = init_start && !last_init_start_;
+  bool fall = !init_start && last_init_start_;
+  bool reset_fall = !reset_n && last_reset_n_;
+  unsigned frequency = io_.dfi_frequency(ch_);
+  last_init_start_ = init_start;
+
+  // A core reset inside a frequency handshake leaves dfi_init_start high, so
+  // initialization starts over at the fall of dfi_reset_n.
+  if (freq_ != Freq::kIdle && (reset_fall || (rise && !reset_n))) {
+    end_freq(true);
+    rise = true;
+  } else if (rise && initialized_ && reset_n) {
+    if (freq_ == Freq::kRelock) {
+      violation(cycle, -1, "dfi_init_start", "frequency", "raised again before the PHY locked at the new clock");
+    }
+    FreqHandshake handshake;
+    handshake.code = frequency;
+    handshake.from = code_;
+    handshake.start_cycle = cycle;
+    freq_handshakes_.push_back(handshake);
+    freq_ = Freq::kRequest;
+    frequency_reported_ = false;
+    return;
+  }
+  if (rise) {
+    init_complete_ = false;
+    init_countdown_ = init_delay_;
+    init_start_cycle_ = cycle;
+    initialized_ = false;
+    return;
+  }
+
+  if (init_start && reset_n && (freq_ == Freq::kRequest || freq_ == Freq::kAccepted) &&
+      frequency != freq_handshakes_.back().code && !frequency_reported_) {
+    frequency_reported_ = true;
+    violation(cycle, -1, "dfi_frequency", "frequency",
+              "changed from " + std::to_string(freq_handshakes_.back().code) + " to " + std::to_string(frequency) +
+                  " while dfi_init_start is high");
+  }
+  if (!fall) return;
+  switch (freq_) {
+    case Freq::kRequest:
+      freq_handshakes_.back().end_cycle = cycle;
+      freq_ = Freq::kIdle;
+      break;
+    case Freq::kAccepted:
+      freq_handshakes_.back().end_cycle = cycle;
+      freq_ = Freq::kRelock;
+      relock_cycle_ = cycle + static_cast<uint64_t>(std::max(freq_knobs_.lock_time, 1));
+      break;
+    case Freq::kIdle:
+    case Freq::kRelock:
+      if (!init_complete_) {
+        violation(cycle, -1, "dfi_init_start", "init", "dfi_init_start dropped before dfi_init_complete");
+      } else {
+        initialized_ = true;
+      }
+      break;
+  }
+}
+
+void PhyModel::end_freq(bool abandoned) {
+  if (freq_ != Freq::kIdle && !freq_handshakes_.empty()) freq_handshakes_.back().abandoned = abandoned;
+  freq_ = Freq::kIdle;
+}
+
+// The first cycle with dfi_init_complete low is start_cycle + accept_delay,
+// start_cycle being the first with dfi_init_start high.
+void PhyModel::freq_drive(uint64_t cycle) {
+  if (freq_ == Freq::kRequest) {
+    FreqHandshake& handshake = freq_handshakes_.back();
+    int delay = -1;
+    if (freq_knobs_.answer == PhyFreqKnobs::Answer::kAccept) delay = freq_knobs_.accept_delay;
+    if (freq_knobs_.answer == PhyFreqKnobs::Answer::kTimeOut) delay = freq_knobs_.timeout_cycle;
+    if (delay >= 0 && cycle >= handshake.start_cycle + static_cast<uint64_t>(std::max(delay, 1))) {
+      init_complete_ = false;
+      handshake.accept_cycle = cycle;
+      freq_ = Freq::kAccepted;
+    }
+  } else if (freq_ == Freq::kRelock && cycle >= relock_cycle_) {
+    init_complete_ = true;
+    freq_handshakes_.back().lock_cycle = cycle;
+    freq_ = Freq::kIdle;
+  }
+}
+
+void PhyModel::set_clock(uint64_t cycle, uint64_t cycle_start_fs, uint64_t tck_fs, unsigned code) {
+  cycle_start_fs_ = cycle_start_fs;
+  tck_fs_ = tck_fs;
+  if (!clock_known_) {
+    clock_known_ = true;
+    code_ = code;
+    return;
+  }
+  if (code == code_) return;
+  std::string change = "from code " + std::to_string(code_) + " to code " + std::to_string(code);
+  code_ = code;
+  switch (freq_) {
+    case Freq::kAccepted:
+      freq_handshakes_.back().clock_cycle = cycle;
+      break;
+    case Freq::kRequest:
+      violation(cycle, -1, "clock", "frequency", "changed " + change + " before the PHY accepted the handshake");
+      break;
+    case Freq::kIdle:
+    case Freq::kRelock:
+      if (last_init_start_ && !initialized_) {
+        init_complete_ = false;
+        init_countdown_ = std::max(init_countdown_, std::max(freq_knobs_.lock_time, 1) + 1);
+      } else {
+        violation(cycle, -1, "clock", "frequency", "changed " + change + " while dfi_init_start is low");
+      }
+      break;
+  }
+}
+
+void PhyModel::check_command(uint64_t cycle, int slot, const std::string& what, bool init_start, bool reset_n) {
+  if (!driven_complete_) {
+    violation(cycle, slot, what, "frequency", "command while dfi_init_complete is low");
+  } else if (init_start && reset_n && initialized_) {
+    violation(cycle, slot, what, "frequency", "command while dfi_init_start is high after initialization");
+  }
+  unsigned frequency = io_.dfi_frequency(ch_);
+  if (frequency != code_) {
+    violation(cycle, slot, what, "frequency",
+              "command at clock code " + std::to_string(code_) + " with dfi_frequency " + std::to_string(frequency));
+  }
 }
 
 void PhyModel::put_read_beat(uint64_t cycle, const ReadBeat& beat) {
@@ -96,16 +228,7 @@ void PhyModel::sample(uint64_t cycle) {
   bool init_start = io_.init_start(ch_);
   bool ack = io_.phymstr_ack(ch_);
 
-  // init handshake
-  if (init_start && !last_init_start_) {
-    init_complete_ = false;
-    init_countdown_ = init_delay_;
-    init_start_cycle_ = cycle;
-  }
-  if (!init_start && last_init_start_ && !init_complete_) {
-    violation(cycle, -1, "dfi_init_start", "init", "dfi_init_start dropped before dfi_init_complete");
-  }
-  last_init_start_ = init_start;
+  init_handshake(cycle, init_start, reset_n);
 
   // a device reset ends every transfer in flight
   if (!reset_n && last_reset_n_) {
@@ -116,11 +239,13 @@ void PhyModel::sample(uint64_t cycle) {
   last_reset_n_ = reset_n;
 
   // commands
+  device_.set_clock(cycle_start_fs_, tck_fs_);
   device_.begin_cycle(cycle, reset_n, init_complete_, rate_);
   for (int slot = 0; slot < 2; ++slot) {
     RowCmd row = io_.row_cmd(ch_, slot);
     if (row.op != RowOp::NOP) {
       if (ack) violation(cycle, slot, row_cmd_text(row), "training", "command while dfi_phymstr_ack is high");
+      check_command(cycle, slot, row_cmd_text(row), init_start, reset_n);
       device_.row_command(slot, row);
       for (auto* o : observers_) o->on_dfi_row(ch_, cycle, slot, row);
     }
@@ -128,6 +253,7 @@ void PhyModel::sample(uint64_t cycle) {
     if (col.op != ColOp::NOP && ack) {
       violation(cycle, slot, col_cmd_text(col), "training", "command while dfi_phymstr_ack is high");
     }
+    if (col.op != ColOp::NOP) check_command(cycle, slot, col_cmd_text(col), init_start, reset_n);
     DfiColEvent event = device_.col_command(slot, col);
     if (col.op == ColOp::NOP) continue;
     for (auto* o : observers_) o->on_dfi_col(ch_, cycle, slot, event);
@@ -228,7 +354,9 @@ void PhyModel::drive(uint64_t cycle) {
     init_complete_cycle_ = cycle;
     init_countdown_ = -1;
   }
+  freq_drive(cycle);
   io_.set_init_complete(ch_, init_complete_);
+  driven_complete_ = init_complete_;
 
   // read data
   bool valid = false;

@@ -13,6 +13,31 @@
 
 namespace lbn {
 
+// One DFI frequency handshake: dfi_init_start raised after initialization.
+// Cycles are 0 where the step did not happen.
+struct FreqHandshake {
+  unsigned code = 0;
+  unsigned from = 0;
+  uint64_t start_cycle = 0;
+  uint64_t accept_cycle = 0;
+  uint64_t clock_cycle = 0;
+  uint64_t end_cycle = 0;
+  uint64_t lock_cycle = 0;
+  bool abandoned = false;
+};
+
+// How the PHY answers a frequency handshake. The delays count from the first
+// cycle with dfi_init_start high to the first with dfi_init_complete low, and
+// from the first cycle with dfi_init_start low to the first with
+// dfi_init_complete high again.
+struct PhyFreqKnobs {
+  enum class Answer { kAccept, kRefuse, kTimeOut };
+  Answer answer = Answer::kAccept;
+  int accept_delay = 4;
+  int timeout_cycle = 0;
+  int lock_time = 24;
+};
+
 struct TrainingResult {
   uint64_t request_cycle = 0;
   uint64_t ack_cycle = 0;
@@ -31,6 +56,29 @@ class PhyModel {
 
   void set_timing(const Timing& timing) { timing_ = timing; }
   void set_init_delay(int cycles) { init_delay_ = cycles; }
+
+  // The clock of the cycle that starts now, given before drive(). A new code
+  // is a clock change, which the PHY expects only inside a frequency
+  // handshake it accepted, or while dfi_init_start is high in initialization.
+  void set_clock(uint64_t cycle, uint64_t cycle_start_fs, uint64_t tck_fs, unsigned code);
+  void clock_stopped(uint64_t from_fs, uint64_t to_fs) { device_.clock_stopped(from_fs, to_fs); }
+  unsigned freq_in_force() const { return code_; }
+
+  // frequency handshake
+  PhyFreqKnobs& freq_knobs() { return freq_knobs_; }
+  void accept_switch(int cycles) {
+    freq_knobs_.answer = PhyFreqKnobs::Answer::kAccept;
+    freq_knobs_.accept_delay = cycles;
+  }
+  void refuse_switch() { freq_knobs_.answer = PhyFreqKnobs::Answer::kRefuse; }
+  void time_out_switch(int cycle) {
+    freq_knobs_.answer = PhyFreqKnobs::Answer::kTimeOut;
+    freq_knobs_.timeout_cycle = cycle;
+  }
+  void set_lock_time(int cycles) { freq_knobs_.lock_time = cycles; }
+  bool locked() const { return init_complete_ && freq_ == Freq::kIdle; }
+  bool freq_handshake_running() const { return freq_ != Freq::kIdle; }
+  const std::vector<FreqHandshake>& freq_handshakes() const { return freq_handshakes_; }
 
   // end of a cycle: sample every DFI output of the cycle
   void sample(uint64_t cycle);
@@ -90,6 +138,7 @@ class PhyModel {
 
  private:
   enum class Train { kIdle, kRequest, kWindow, kRelease };
+  enum class Freq { kIdle, kRequest, kAccepted, kRelock };
 
   struct ReadBeat {
     Beat data;
@@ -104,6 +153,10 @@ class PhyModel {
     unsigned beat = 0;
   };
 
+  void init_handshake(uint64_t cycle, bool init_start, bool reset_n);
+  void freq_drive(uint64_t cycle);
+  void check_command(uint64_t cycle, int slot, const std::string& what, bool init_start, bool reset_n);
+  void end_freq(bool abandoned);
   void schedule_read(uint64_t cycle, int slot, uint32_t line);
   void schedule_write(uint64_t cycle, uint32_t line);
   void put_read_beat(uint64_t cycle, const ReadBeat& beat);
@@ -126,6 +179,19 @@ class PhyModel {
   uint64_t init_start_cycle_ = 0;
   uint64_t init_complete_cycle_ = 0;
   bool last_reset_n_ = false;
+  bool initialized_ = false;
+  bool driven_complete_ = false;
+
+  // clock and frequency handshake
+  bool clock_known_ = false;
+  unsigned code_ = 0;
+  uint64_t cycle_start_fs_ = 0;
+  uint64_t tck_fs_ = 0;
+  PhyFreqKnobs freq_knobs_;
+  Freq freq_ = Freq::kIdle;
+  uint64_t relock_cycle_ = 0;
+  bool frequency_reported_ = false;
+  std::vector<FreqHandshake> freq_handshakes_;
 
   // data return and capture
   std::map<uint64_t, ReadBeat> read_beats_;
