@@ -71,6 +71,16 @@ Harness::Harness(const Options& options) : options_(options), rng_(options.seed)
   io_->set_presetn(true);
   io_->set_apb(false, false, false, 0, 0);
   io_->set_pwr_req(PWR_ACTIVE);
+  // +clk_code sets the code in force at time zero
+  clk_code_ = static_cast<unsigned>(options_.get("clk_code", 0));
+  clk_period_fs_ = clk_period_of(clk_code_);
+  if (!clk_period_fs_) {
+    error("+clk_code=" + std::to_string(clk_code_) + " has no clock");
+    clk_code_ = 0;
+    clk_period_fs_ = clk_period_of(0);
+  }
+  io_->set_clk_ack(false);
+  io_->set_clk_freq(clk_code_);
   top_->eval();
   io_->set_rst_n(false);
   io_->set_presetn(false);
@@ -87,6 +97,8 @@ Harness::Harness(const Options& options) : options_(options), rng_(options.seed)
     phy_[ch] = std::make_unique<PhyModel>(ch, *this, *device_[ch], *io_, observers_, options_.seed);
     up_[ch] = std::make_unique<Upstream>(ch, *this, *io_, observers_, options_.seed);
   }
+  clock_source_ = std::make_unique<ClockSource>(*this, *io_, *this);
+  set_model_knobs();
 
   // +train_read_latency=7,0,12 gives the extra read latency of the PHY after
   // each training window, in turn
@@ -114,8 +126,9 @@ Harness::Harness(const Options& options) : options_(options), rng_(options.seed)
   shadow_bases();
   attach_cover_points(*this);
 
-  next_clk_edge_ = options_.clk_ps / 2;
-  next_pclk_edge_ = options_.pclk_ps / 2 + 137;
+  next_clk_edge_fs_ = clk_period_fs_ / 2;
+  next_pclk_edge_fs_ = options_.pclk_ps * 1000 / 2 + 137000;
+  start_cycle_clock();
   drive_core();
   top_->eval();
 }
@@ -131,6 +144,34 @@ Harness::~Harness() {
 #if VM_COVERAGE
   context_->coveragep()->write(context_->coverageFilename());
 #endif
+}
+
+// Clock source: +clk_take_delay, +clk_ack_delay and +clk_release_delay in
+// cycles, +clk_stop_ns, +clk_phase_fs and +clk_check=0. PHY frequency
+// handshake: +phy_accept_delay, +phy_lock_time, +phy_refuse=<channel mask>
+// and +phy_timeout=<cycle> for the channels of +phy_timeout_mask.
+void Harness::set_model_knobs() {
+  ClockSourceKnobs& source = clock_source_->knobs();
+  source.take_delay = static_cast<uint64_t>(options_.get("clk_take_delay", static_cast<int64_t>(source.take_delay)));
+  source.ack_delay = static_cast<uint64_t>(options_.get("clk_ack_delay", static_cast<int64_t>(source.ack_delay)));
+  source.release_delay =
+      static_cast<uint64_t>(options_.get("clk_release_delay", static_cast<int64_t>(source.release_delay)));
+  source.stop_fs = static_cast<uint64_t>(options_.get("clk_stop_ns", static_cast<int64_t>(source.stop_fs / 1000000))) *
+                   1000000;
+  source.phase_fs = static_cast<uint64_t>(options_.get("clk_phase_fs", 0));
+  source.check = options_.get("clk_check", 1) != 0;
+
+  unsigned refuse = static_cast<unsigned>(options_.get("phy_refuse", 0));
+  unsigned timeout_mask = static_cast<unsigned>(options_.get("phy_timeout_mask", 0xff));
+  for (int ch = 0; ch < kChannels; ++ch) {
+    PhyFreqKnobs& knobs = phy_[ch]->freq_knobs();
+    knobs.accept_delay = static_cast<int>(options_.get("phy_accept_delay", knobs.accept_delay));
+    knobs.lock_time = static_cast<int>(options_.get("phy_lock_time", knobs.lock_time));
+    if (options_.has("phy_timeout") && ((timeout_mask >> ch) & 1)) {
+      phy_[ch]->time_out_switch(static_cast<int>(options_.get("phy_timeout", 0)));
+    }
+    if ((refuse >> ch) & 1) phy_[ch]->refuse_switch();
+  }
 }
 
 void Harness::apply_model_settings() {
@@ -213,6 +254,11 @@ void Harness::sample_core() {
     phy_[ch]->sample(cycle_);
     up_[ch]->sample(cycle_);
   }
+  if (forced_clk_req_) {
+    clock_source_->sample(cycle_, forced_req_, forced_code_);
+  } else {
+    clock_source_->sample(cycle_, io_->clk_req(), io_->clk_req_freq());
+  }
   if (io_->tset_load()) take_load();
   for (auto* o : observers_) o->on_cycle_end(cycle_);
 }
@@ -243,18 +289,35 @@ void Harness::drive_core() {
   }
 }
 
+// The clock source changes clk_ack and clk_freq between edges. An output
+// change due exactly at a clk edge is moved one femtosecond later.
 void Harness::advance_edge() {
-  uint64_t t = std::min(next_clk_edge_, next_pclk_edge_);
-  bool clk_edge = t == next_clk_edge_;
-  bool pclk_edge = t == next_pclk_edge_;
+  uint64_t source = clock_source_->next_event_fs();
+  if (source == next_clk_edge_fs_) {
+    clock_source_->postpone(1);
+    source += 1;
+  }
+  if (source < next_clk_edge_fs_ && source < next_pclk_edge_fs_) {
+    time_fs_ = std::max(time_fs_, source);
+    context_->time(time_fs_ / 1000);
+    clock_source_->fire();
+    top_->eval();
+    check_assertions();
+    dump_trace();
+    return;
+  }
+
+  uint64_t t = std::min(next_clk_edge_fs_, next_pclk_edge_fs_);
+  bool clk_edge = t == next_clk_edge_fs_;
+  bool pclk_edge = t == next_pclk_edge_fs_;
   bool clk_rise = clk_edge && !io_->clk();
   bool pclk_rise = pclk_edge && !io_->pclk();
+  time_fs_ = t;
 
   if (clk_rise) sample_core();
   if (pclk_rise && !apb_reset_) apb_->sample();
 
-  time_ps_ = t;
-  context_->time(t);
+  context_->time(t / 1000);
   if (clk_edge) io_->set_clk(!io_->clk());
   if (pclk_edge) io_->set_pclk(!io_->pclk());
   top_->eval();
@@ -262,6 +325,7 @@ void Harness::advance_edge() {
 
   if (clk_rise) {
     ++cycle_;
+    start_cycle_clock();
     drive_core();
   }
   if (pclk_rise) ++pclk_cycle_;
@@ -270,12 +334,72 @@ void Harness::advance_edge() {
     top_->eval();
     check_assertions();
   }
-#if VM_TRACE
-  if (vcd_) vcd_->dump(t);
-#endif
+  dump_trace();
 
-  if (clk_edge) next_clk_edge_ += options_.clk_ps / 2;
-  if (pclk_edge) next_pclk_edge_ += options_.pclk_ps / 2;
+  if (clk_rise) next_clk_edge_fs_ = t + clk_period_fs_ / 2;
+  if (clk_edge && !clk_rise) {
+    last_fall_fs_ = t;
+    next_clk_edge_fs_ = change_pending_ ? pending_rise_fs_ : t + clk_period_fs_ / 2;
+  }
+  if (pclk_edge) next_pclk_edge_fs_ += options_.pclk_ps * 1000 / 2;
+}
+
+// Trace time is kept in picoseconds, so a change within the picosecond of the
+// last dump shows at the next one.
+void Harness::dump_trace() {
+#if VM_TRACE
+  uint64_t ps = time_fs_ / 1000;
+  if (vcd_ && (!dumped_ || ps > last_dump_ps_)) {
+    vcd_->dump(ps);
+    last_dump_ps_ = ps;
+    dumped_ = true;
+  }
+#endif
+}
+
+// A rising edge that ends a clock change starts the first cycle at the new
+// period. The models see the stop between the last cycle of the old clock,
+// sampled at this edge, and the first of the new one.
+void Harness::start_cycle_clock() {
+  if (change_pending_ && time_fs_ == pending_rise_fs_) {
+    FreqChange change;
+    change.cycle = cycle_;
+    change.time_fs = time_fs_;
+    change.from = clk_code_;
+    change.to = pending_code_;
+    change.stopped_fs = pending_rise_fs_ - nominal_rise_fs_;
+    freq_log_.push_back(change);
+    std::printf("clock code %u -> %u in cycle %llu at %.3f ns, stopped %.3f ns\n", change.from, change.to,
+                static_cast<unsigned long long>(change.cycle), double(change.time_fs) / 1e6,
+                double(change.stopped_fs) / 1e6);
+    if (change.stopped_fs) {
+      for (int ch = 0; ch < kChannels; ++ch) phy_[ch]->clock_stopped(nominal_rise_fs_, pending_rise_fs_);
+    }
+    clk_code_ = pending_code_;
+    clk_period_fs_ = clk_period_of(clk_code_);
+    change_pending_ = false;
+  }
+  for (int ch = 0; ch < kChannels; ++ch) phy_[ch]->set_clock(cycle_, time_fs_, clk_period_fs_ / 2, clk_code_);
+}
+
+uint64_t Harness::change_clock(unsigned code, uint64_t stop_fs) {
+  uint64_t period = clk_period_of(code);
+  if (!period) {
+    error("clock change to code " + std::to_string(code) + ", which has no clock");
+    return next_clk_edge_fs_;
+  }
+  if (change_pending_) {
+    error("clock change to code " + std::to_string(code) + " while another is pending");
+    return pending_rise_fs_;
+  }
+  uint64_t half = clk_period_fs_ / 2;
+  uint64_t fall = io_->clk() ? next_clk_edge_fs_ : last_fall_fs_;
+  nominal_rise_fs_ = fall + half;
+  pending_rise_fs_ = fall + std::max(half, period / 2) + stop_fs;
+  pending_code_ = code;
+  change_pending_ = true;
+  if (!io_->clk()) next_clk_edge_fs_ = pending_rise_fs_;
+  return pending_rise_fs_;
 }
 
 void Harness::check_assertions() {
@@ -322,6 +446,7 @@ void Harness::set_core_reset(bool asserted) {
   core_reset_ = asserted;
   io_->set_rst_n(!asserted);
   top_->eval();
+  clock_source_->core_reset(asserted);
   for (auto* o : observers_) o->on_core_reset(cycle_, asserted);
 }
 

@@ -9,6 +9,7 @@
 #include <vector>
 
 #include "apb.h"
+#include "clock_source.h"
 #include "device.h"
 #include "dut_io.h"
 #include "lbn_types.h"
@@ -29,7 +30,6 @@ struct Options {
   std::string test;
   uint64_t seed = 1;
   uint64_t max_cycles = 2000000;
-  uint64_t clk_ps = 2222;
   uint64_t pclk_ps = 10000;
   bool verbose = false;
   std::string vcd;
@@ -66,7 +66,16 @@ struct ApplyRecord {
   std::array<UpdateRecord, kChannels> channel;
 };
 
-class Harness : public Reporter {
+// A change of the controller clock. A stop alone keeps the code.
+struct FreqChange {
+  uint64_t cycle = 0;
+  uint64_t time_fs = 0;
+  unsigned from = 0;
+  unsigned to = 0;
+  uint64_t stopped_fs = 0;
+};
+
+class Harness : public Reporter, public ClockControl {
  public:
   explicit Harness(const Options& options);
   ~Harness() override;
@@ -82,9 +91,25 @@ class Harness : public Reporter {
   uint64_t expected_error_count(const std::string& text) const;
   bool verbose() const override { return options_.verbose; }
 
-  // time
-  uint64_t cycle() const { return cycle_; }
-  uint64_t time_ps() const { return time_ps_; }
+  // time and the controller clock
+  uint64_t cycle() const override { return cycle_; }
+  uint64_t time_fs() const override { return time_fs_; }
+  uint64_t time_ps() const { return time_fs_ / 1000; }
+  uint64_t pclk_cycle() const { return pclk_cycle_; }
+  uint64_t clk_period_fs() const override { return clk_period_fs_; }
+  unsigned freq_in_force() const override { return clk_code_; }
+  uint64_t change_clock(unsigned code, uint64_t stop_fs) override;
+  uint64_t stop_clock(uint64_t stop_fs) { return change_clock(clk_code_, stop_fs); }
+  const std::vector<FreqChange>& freq_log() const { return freq_log_; }
+  ClockSource& clock_source() { return *clock_source_; }
+  // The clock source sees these values instead of the group's clk_req and
+  // clk_req_freq, for tests of the source itself.
+  void force_clk_req(bool req, unsigned code) {
+    forced_clk_req_ = true;
+    forced_req_ = req;
+    forced_code_ = code;
+  }
+  void release_clk_req() { forced_clk_req_ = false; }
   void step(uint64_t cycles = 1);
   void wait_until(const std::function<bool()>& done, uint64_t limit, const std::string& what);
   void wait_pclk(uint64_t cycles);
@@ -152,6 +177,9 @@ class Harness : public Reporter {
   void fail_now();
   void check_assertions();
   void take_load();
+  void set_model_knobs();
+  void start_cycle_clock();
+  void dump_trace();
 
   Options options_;
   std::unique_ptr<VerilatedContext> context_;
@@ -159,13 +187,30 @@ class Harness : public Reporter {
   std::unique_ptr<DutIo> io_;
   VerilatedVcdC* vcd_ = nullptr;
 
-  uint64_t time_ps_ = 0;
+  uint64_t time_fs_ = 0;
   uint64_t cycle_ = 0;
   uint64_t pclk_cycle_ = 0;
   uint64_t reset_grace_ = 1;
   int assertion_errors_ = 0;
-  uint64_t next_clk_edge_ = 0;
-  uint64_t next_pclk_edge_ = 0;
+  uint64_t next_clk_edge_fs_ = 0;
+  uint64_t next_pclk_edge_fs_ = 0;
+  uint64_t last_dump_ps_ = 0;
+  bool dumped_ = false;
+
+  // controller clock
+  unsigned clk_code_ = 0;
+  uint64_t clk_period_fs_ = 0;
+  uint64_t last_fall_fs_ = 0;
+  bool change_pending_ = false;
+  unsigned pending_code_ = 0;
+  uint64_t pending_rise_fs_ = 0;
+  uint64_t nominal_rise_fs_ = 0;
+  std::vector<FreqChange> freq_log_;
+  std::unique_ptr<ClockSource> clock_source_;
+  bool forced_clk_req_ = false;
+  bool forced_req_ = false;
+  unsigned forced_code_ = 0;
+
   bool core_reset_ = true;
   bool apb_reset_ = true;
 

@@ -38,7 +38,6 @@ int main(int argc, char** argv) {
   }
   options.seed = static_cast<uint64_t>(options.get("seed", 1));
   options.max_cycles = static_cast<uint64_t>(options.get("max_cycles", 2000000));
-  options.clk_ps = static_cast<uint64_t>(options.get("clk_ps", 2222));
   options.pclk_ps = static_cast<uint64_t>(options.get("pclk_ps", 10000));
   options.verbose = options.has("verbose");
   options.vcd = options.get_string("vcd", "");
