@@ -98,6 +98,8 @@ Harness::Harness(const Options& options) : options_(options), rng_(options.seed)
     up_[ch] = std::make_unique<Upstream>(ch, *this, *io_, observers_, options_.seed);
   }
   clock_source_ = std::make_unique<ClockSource>(*this, *io_, *this);
+  tracker_ = std::make_unique<SwitchTracker>(*io_);
+  observers_.push_back(tracker_.get());
   set_model_knobs();
 
   // +train_read_latency=7,0,12 gives the extra read latency of the PHY after
@@ -259,6 +261,7 @@ void Harness::sample_core() {
   } else {
     clock_source_->sample(cycle_, io_->clk_req(), io_->clk_req_freq());
   }
+  tracker_->sample(cycle_);
   if (io_->tset_load()) take_load();
   for (auto* o : observers_) o->on_cycle_end(cycle_);
 }
@@ -442,11 +445,20 @@ void Harness::wait_pclk(uint64_t cycles) {
   while (pclk_cycle_ < target) step();
 }
 
+// A core reset abandons the apply in progress, and the device models end
+// their update at the device reset that follows.
 void Harness::set_core_reset(bool asserted) {
   core_reset_ = asserted;
   io_->set_rst_n(!asserted);
   top_->eval();
   clock_source_->core_reset(asserted);
+  if (asserted && apply_running_) {
+    apply_.core_reset = true;
+    apply_.end_cycle = cycle_;
+    apply_.end_fs = time_fs_;
+    apply_.steps = tracker_->steps();
+    apply_running_ = false;
+  }
   for (auto* o : observers_) o->on_core_reset(cycle_, asserted);
 }
 
@@ -497,15 +509,31 @@ void Harness::write_timing_set(unsigned set, const Timing& timing) {
   }
 }
 
-void Harness::start_apply(const Timing& next) {
+void Harness::write_freq(unsigned set, unsigned code) {
+  auto [addr, value] = regmap::freq_write(set, code);
+  if (!apb_write(addr, value)) error("APB write to TIM8 of a timing set answered with PSLVERR");
+}
+
+void Harness::start_apply(const Timing& next) { begin_apply(next, tracker_->active_code()); }
+
+void Harness::start_switch(const Timing& next, unsigned code) { begin_apply(next, code); }
+
+// TIM8 is written only where it holds another code, so that an update runs
+// on a group without the register.
+void Harness::begin_apply(const Timing& next, unsigned code) {
   if (apply_running_) error("timing-set apply started while another runs");
   apply_ = ApplyRecord{};
   apply_.target = (apb_read(LBN_TSET_STATUS) & LBN_TSET_STATUS_ACTIVE_MASK) ? 0 : 1;
   apply_.before = timing_;
   apply_.after = next;
+  apply_.code_before = tracker_->active_code();
+  apply_.code_after = code;
+  apply_.switching = code != apply_.code_before;
   write_timing_set(apply_.target, next);
+  if (tracker_->set_code(apply_.target) != code) write_freq(apply_.target, code);
 
   apply_.apply_cycle = cycle_;
+  apply_.apply_fs = time_fs_;
   for (int ch = 0; ch < kChannels; ++ch) device_[ch]->begin_update(next);
   apply_running_ = true;
   if (!apb_write(LBN_TSET_CTRL, (apply_.target << LBN_TSET_CTRL_SELECT_SHIFT) | LBN_TSET_CTRL_APPLY_MASK)) {
@@ -514,32 +542,65 @@ void Harness::start_apply(const Timing& next) {
 }
 
 ApplyRecord Harness::finish_apply(uint64_t limit) {
+  if (!apply_running_) {
+    error("no timing-set apply to finish");
+    return apply_;
+  }
   uint64_t start = cycle_;
+  uint32_t status = 0;
   while (true) {
-    uint32_t status = apb_read(LBN_TSET_STATUS);
+    status = apb_read(LBN_TSET_STATUS);
     bool busy = (status & LBN_TSET_STATUS_BUSY_MASK) != 0;
     bool active = (status & LBN_TSET_STATUS_ACTIVE_MASK) != 0;
+    bool refused = (status & LBN_TSET_STATUS_REFUSED_MASK) != 0;
     apply_.busy_seen |= busy;
-    if (!busy && active == (apply_.target == 1)) break;
+    if (!busy && (active == (apply_.target == 1) || refused)) break;
     if (cycle_ - start >= limit) {
       error("time-out after " + std::to_string(limit) + " cycles waiting for the timing-set apply");
       fail_now();
     }
   }
   apply_.end_cycle = cycle_;
-  if (apply_.loads == 0) {
-    error("no timing-set load between the APPLY write in cycle " + std::to_string(apply_.apply_cycle) +
-          " and BUSY seen low in cycle " + std::to_string(cycle_));
+  apply_.end_fs = time_fs_;
+  apply_.apply_to_done_ns = double(apply_.end_fs - apply_.apply_fs) / 1e6;
+  apply_.refused = (status & LBN_TSET_STATUS_REFUSED_MASK) != 0;
+  apply_.lock_late = (status & LBN_TSET_STATUS_LOCK_LATE_MASK) != 0;
+  if (tracker_->steps().req_rise > apply_.apply_cycle) apply_.steps = tracker_->steps();
+  apply_.steps.busy_low = cycle_;
+
+  std::string span = "between the APPLY write in cycle " + std::to_string(apply_.apply_cycle) +
+                     " and BUSY seen low in cycle " + std::to_string(cycle_);
+  if (apply_.refused && !apply_.switching) error("timing-set update refused " + span);
+  if (apply_.refused && apply_.loads) error("timing-set load in a refused switch " + span);
+  if (!apply_.refused && apply_.loads == 0) error("no timing-set load " + span);
+  // A clock change of the post-reset handshake may come before the request.
+  uint64_t request = std::max(apply_.apply_cycle, apply_.steps.req_rise);
+  for (const auto& change : freq_log_) {
+    if (change.cycle <= request || change.from == change.to) continue;
+    if (!apply_.switching || apply_.refused) {
+      error("clock changed from code " + std::to_string(change.from) + " to " + std::to_string(change.to) +
+            " in cycle " + std::to_string(change.cycle) + " in a timing-set " +
+            (apply_.refused ? "switch that was refused" : "update"));
+    }
+  }
+  if (apply_.switching && !apply_.refused && clk_code_ != apply_.code_after) {
+    error("clock code " + std::to_string(clk_code_) + " in force after the switch to code " +
+          std::to_string(apply_.code_after) + " " + span);
   }
   for (int ch = 0; ch < kChannels; ++ch) apply_.channel[ch] = device_[ch]->end_update();
   apply_running_ = false;
-  timing_ = apply_.after;
+  if (!apply_.refused) timing_ = apply_.after;
   apply_model_settings();
   return apply_;
 }
 
 ApplyRecord Harness::apply_timing_set(const Timing& next, uint64_t limit) {
   start_apply(next);
+  return finish_apply(limit);
+}
+
+ApplyRecord Harness::switch_timing_set(const Timing& next, unsigned code, uint64_t limit) {
+  start_switch(next, code);
   return finish_apply(limit);
 }
 

@@ -16,6 +16,7 @@
 #include "observer.h"
 #include "phy.h"
 #include "report.h"
+#include "switch_tracker.h"
 #include "upstream.h"
 
 class Vlbn_tb_top;
@@ -51,18 +52,29 @@ class TestFailure : public std::exception {
   std::string reason_;
 };
 
-// One timing-set apply as the harness saw it. The apply cycle is taken before
-// the APPLY write, the load cycle from grp_chn_tset_load and the end cycle
-// after the TSET_STATUS read that showed BUSY low.
+// One timing-set apply as the harness saw it. The apply cycle and time are
+// taken before the APPLY write, the load cycle from grp_chn_tset_load and the
+// end cycle and time after the TSET_STATUS read that showed BUSY low. An apply
+// is a switch when the selected set's code differs from the active code.
 struct ApplyRecord {
   unsigned target = 0;
   Timing before{};
   Timing after{};
+  unsigned code_before = 0;
+  unsigned code_after = 0;
+  bool switching = false;
+  bool refused = false;
+  bool lock_late = false;
+  bool core_reset = false;
   uint64_t apply_cycle = 0;
+  uint64_t apply_fs = 0;
   uint64_t load_cycle = 0;
   int loads = 0;
   uint64_t end_cycle = 0;
+  uint64_t end_fs = 0;
+  double apply_to_done_ns = 0.0;
   bool busy_seen = false;
+  ApplySteps steps;
   std::array<UpdateRecord, kChannels> channel;
 };
 
@@ -102,6 +114,7 @@ class Harness : public Reporter, public ClockControl {
   uint64_t stop_clock(uint64_t stop_fs) { return change_clock(clk_code_, stop_fs); }
   const std::vector<FreqChange>& freq_log() const { return freq_log_; }
   ClockSource& clock_source() { return *clock_source_; }
+  const SwitchTracker& tracker() const { return *tracker_; }
   // The clock source sees these values instead of the group's clk_req and
   // clk_req_freq, for tests of the source itself.
   void force_clk_req(bool req, unsigned code) {
@@ -145,11 +158,19 @@ class Harness : public Reporter, public ClockControl {
   void write_timing_set(unsigned set, const Timing& timing);
 
   // Applies a set through the inactive one. The device models and the PHY
-  // models keep the old set until the load and take the new one from there.
+  // models keep the old set until the load and take the new one from there,
+  // and the clock changes when the clock source acts. start_apply keeps the
+  // active code and start_switch gives the set its own. A refused switch
+  // keeps the old set.
   void start_apply(const Timing& next);
+  void start_switch(const Timing& next, unsigned code);
   ApplyRecord finish_apply(uint64_t limit = 60000);
   ApplyRecord apply_timing_set(const Timing& next, uint64_t limit = 60000);
+  ApplyRecord switch_timing_set(const Timing& next, unsigned code, uint64_t limit = 60000);
   bool apply_running() const { return apply_running_; }
+  // the running apply, or the last one, which a core reset ends
+  const ApplyRecord& last_apply() const { return apply_; }
+  void write_freq(unsigned set, unsigned code);
   // the registers that the record shows unwritten, reported as errors
   void check_apply_writes(const ApplyRecord& record);
   unsigned fill_rows() const { return fill_rows_; }
@@ -178,6 +199,7 @@ class Harness : public Reporter, public ClockControl {
   void check_assertions();
   void take_load();
   void set_model_knobs();
+  void begin_apply(const Timing& next, unsigned code);
   void start_cycle_clock();
   void dump_trace();
 
@@ -210,6 +232,7 @@ class Harness : public Reporter, public ClockControl {
   bool forced_clk_req_ = false;
   bool forced_req_ = false;
   unsigned forced_code_ = 0;
+  std::unique_ptr<SwitchTracker> tracker_;
 
   bool core_reset_ = true;
   bool apb_reset_ = true;
