@@ -9,6 +9,8 @@
 #include <unordered_map>
 
 #include "harness.h"
+#include "regmap.h"
+#include "switch_tracker.h"
 #include "txn_model.h"
 
 namespace lbn {
@@ -51,6 +53,22 @@ const std::array<const char*, kPointCount> kPointNames = {
     "core_reset_alone",
     "apb_reset_alone",
     "both_resets",
+};
+
+// events met in each step of a frequency switch, counted as
+// switch_<step>_<event>
+enum SwitchEvent {
+  kEventCoreReset,
+  kEventApbReset,
+  kEventTraining,
+  kEventPowerRequest,
+  kEventApplyInInit,
+  kEventSecondApply,
+  kEventCount,
+};
+
+const std::array<const char*, kEventCount> kEventNames = {
+    "core_reset", "apb_reset", "training", "power_request", "apply_in_init", "second_apply",
 };
 
 struct WriteRecord {
@@ -109,6 +127,12 @@ class PortCover : public Observer {
     for (int point = 0; point < kPointCount; ++point) {
       std::fprintf(file, "%s %llu\n", kPointNames[point], static_cast<unsigned long long>(counts_[point]));
     }
+    for (int step = 1; step <= kSwitchSteps; ++step) {
+      for (int event = 0; event < kEventCount; ++event) {
+        std::fprintf(file, "switch_%s_%s %llu\n", switch_step_name(static_cast<SwitchStep>(step)), kEventNames[event],
+                     static_cast<unsigned long long>(switch_counts_[step - 1][event]));
+      }
+    }
     std::fclose(file);
   }
 
@@ -116,6 +140,8 @@ class PortCover : public Observer {
   void on_core_reset(uint64_t cycle, bool asserted) override {
     (void)cycle;
     if (asserted) {
+      switch_event(kEventCoreReset);
+      step_ = SwitchStep::kNone;
       core_ = true;
       core_alone_ = !apb_;
       if (apb_) {
@@ -134,6 +160,7 @@ class PortCover : public Observer {
   void on_apb_reset(uint64_t cycle, bool asserted) override {
     (void)cycle;
     if (asserted) {
+      switch_event(kEventApbReset);
       apb_ = true;
       apb_alone_ = !core_;
       if (core_) {
@@ -243,15 +270,38 @@ class PortCover : public Observer {
   void on_phymstr(int ch, uint64_t cycle, bool req, bool ack) override {
     (void)ch;
     (void)cycle;
+    if (req && !ack) switch_event(kEventTraining);
     if (!req || !ack) return;
     ++counts_[kTrainingWindow];
     if (state_ != PWR_ACTIVE) ++counts_[kTrainingWindowLowPower];
+  }
+
+  // A second APPLY is refused with PSLVERR while an apply runs, which tells
+  // it from the write that started the switch.
+  void on_apb(uint64_t pclk_cycle, bool write, uint32_t addr, uint32_t data, bool slverr) override {
+    (void)pclk_cycle;
+    if (!write) return;
+    if (addr == LBN_PSTATE_REQ) switch_event(kEventPowerRequest);
+    if (addr == LBN_TSET_CTRL && (data & LBN_TSET_CTRL_APPLY_MASK) && slverr) switch_event(kEventSecondApply);
   }
 
   // Once every write credit of a channel is home, each accepted write has
   // reached the device or been merged, so the line counts are final.
   void on_cycle_end(uint64_t cycle) override {
     (void)cycle;
+    SwitchStep step = h_.tracker().step();
+    if (step != step_) init_counted_ = false;
+    step_ = step;
+    PwrState request = h_.io().pwr_req();
+    if (request != pwr_req_) switch_event(kEventPowerRequest);
+    pwr_req_ = request;
+    bool initializing = false;
+    for (int ch = 0; ch < kChannels; ++ch) initializing |= h_.up(ch).init_busy();
+    if (initializing && !init_counted_ && step_ != SwitchStep::kNone) {
+      switch_event(kEventApplyInInit);
+      init_counted_ = true;
+    }
+
     PwrState state = h_.io().pwr_state();
     if (state != state_) {
       if (state == PWR_POWER_DOWN) ++counts_[kPowerDownEntry];
@@ -282,9 +332,17 @@ class PortCover : public Observer {
   }
 
  private:
+  void switch_event(SwitchEvent event) {
+    if (step_ != SwitchStep::kNone) ++switch_counts_[static_cast<int>(step_) - 1][event];
+  }
+
   Harness& h_;
   std::string path_;
   std::array<uint64_t, kPointCount> counts_{};
+  std::array<std::array<uint64_t, kEventCount>, kSwitchSteps> switch_counts_{};
+  SwitchStep step_ = SwitchStep::kNone;
+  bool init_counted_ = false;
+  PwrState pwr_req_ = PWR_ACTIVE;
   std::array<ChannelState, kChannels> channels_;
   bool core_ = false;
   bool apb_ = false;
