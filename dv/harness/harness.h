@@ -9,12 +9,14 @@
 #include <vector>
 
 #include "apb.h"
+#include "clock_source.h"
 #include "device.h"
 #include "dut_io.h"
 #include "lbn_types.h"
 #include "observer.h"
 #include "phy.h"
 #include "report.h"
+#include "switch_tracker.h"
 #include "upstream.h"
 
 class Vlbn_tb_top;
@@ -29,7 +31,6 @@ struct Options {
   std::string test;
   uint64_t seed = 1;
   uint64_t max_cycles = 2000000;
-  uint64_t clk_ps = 2222;
   uint64_t pclk_ps = 10000;
   bool verbose = false;
   std::string vcd;
@@ -51,22 +52,42 @@ class TestFailure : public std::exception {
   std::string reason_;
 };
 
-// One timing-set apply as the harness saw it. The apply cycle is taken before
-// the APPLY write, the load cycle from grp_chn_tset_load and the end cycle
-// after the TSET_STATUS read that showed BUSY low.
+// One timing-set apply as the harness saw it. The apply cycle and time are
+// taken before the APPLY write, the load cycle from grp_chn_tset_load and the
+// end cycle and time after the TSET_STATUS read that showed BUSY low. An apply
+// is a switch when the selected set's code differs from the active code.
 struct ApplyRecord {
   unsigned target = 0;
   Timing before{};
   Timing after{};
+  unsigned code_before = 0;
+  unsigned code_after = 0;
+  bool switching = false;
+  bool refused = false;
+  bool lock_late = false;
+  bool core_reset = false;
   uint64_t apply_cycle = 0;
+  uint64_t apply_fs = 0;
   uint64_t load_cycle = 0;
   int loads = 0;
   uint64_t end_cycle = 0;
+  uint64_t end_fs = 0;
+  double apply_to_done_ns = 0.0;
   bool busy_seen = false;
+  ApplySteps steps;
   std::array<UpdateRecord, kChannels> channel;
 };
 
-class Harness : public Reporter {
+// A change of the controller clock. A stop alone keeps the code.
+struct FreqChange {
+  uint64_t cycle = 0;
+  uint64_t time_fs = 0;
+  unsigned from = 0;
+  unsigned to = 0;
+  uint64_t stopped_fs = 0;
+};
+
+class Harness : public Reporter, public ClockControl {
  public:
   explicit Harness(const Options& options);
   ~Harness() override;
@@ -82,9 +103,26 @@ class Harness : public Reporter {
   uint64_t expected_error_count(const std::string& text) const;
   bool verbose() const override { return options_.verbose; }
 
-  // time
-  uint64_t cycle() const { return cycle_; }
-  uint64_t time_ps() const { return time_ps_; }
+  // time and the controller clock
+  uint64_t cycle() const override { return cycle_; }
+  uint64_t time_fs() const override { return time_fs_; }
+  uint64_t time_ps() const { return time_fs_ / 1000; }
+  uint64_t pclk_cycle() const { return pclk_cycle_; }
+  uint64_t clk_period_fs() const override { return clk_period_fs_; }
+  unsigned freq_in_force() const override { return clk_code_; }
+  uint64_t change_clock(unsigned code, uint64_t stop_fs) override;
+  uint64_t stop_clock(uint64_t stop_fs) { return change_clock(clk_code_, stop_fs); }
+  const std::vector<FreqChange>& freq_log() const { return freq_log_; }
+  ClockSource& clock_source() { return *clock_source_; }
+  const SwitchTracker& tracker() const { return *tracker_; }
+  // The clock source sees these values instead of the group's clk_req and
+  // clk_req_freq, for tests of the source itself.
+  void force_clk_req(bool req, unsigned code) {
+    forced_clk_req_ = true;
+    forced_req_ = req;
+    forced_code_ = code;
+  }
+  void release_clk_req() { forced_clk_req_ = false; }
   void step(uint64_t cycles = 1);
   void wait_until(const std::function<bool()>& done, uint64_t limit, const std::string& what);
   void wait_pclk(uint64_t cycles);
@@ -120,11 +158,19 @@ class Harness : public Reporter {
   void write_timing_set(unsigned set, const Timing& timing);
 
   // Applies a set through the inactive one. The device models and the PHY
-  // models keep the old set until the load and take the new one from there.
+  // models keep the old set until the load and take the new one from there,
+  // and the clock changes when the clock source acts. start_apply keeps the
+  // active code and start_switch gives the set its own. A refused switch
+  // keeps the old set.
   void start_apply(const Timing& next);
+  void start_switch(const Timing& next, unsigned code);
   ApplyRecord finish_apply(uint64_t limit = 60000);
   ApplyRecord apply_timing_set(const Timing& next, uint64_t limit = 60000);
+  ApplyRecord switch_timing_set(const Timing& next, unsigned code, uint64_t limit = 60000);
   bool apply_running() const { return apply_running_; }
+  // the running apply, or the last one, which a core reset ends
+  const ApplyRecord& last_apply() const { return apply_; }
+  void write_freq(unsigned set, unsigned code);
   // the registers that the record shows unwritten, reported as errors
   void check_apply_writes(const ApplyRecord& record);
   unsigned fill_rows() const { return fill_rows_; }
@@ -152,6 +198,10 @@ class Harness : public Reporter {
   void fail_now();
   void check_assertions();
   void take_load();
+  void set_model_knobs();
+  void begin_apply(const Timing& next, unsigned code);
+  void start_cycle_clock();
+  void dump_trace();
 
   Options options_;
   std::unique_ptr<VerilatedContext> context_;
@@ -159,13 +209,31 @@ class Harness : public Reporter {
   std::unique_ptr<DutIo> io_;
   VerilatedVcdC* vcd_ = nullptr;
 
-  uint64_t time_ps_ = 0;
+  uint64_t time_fs_ = 0;
   uint64_t cycle_ = 0;
   uint64_t pclk_cycle_ = 0;
   uint64_t reset_grace_ = 1;
   int assertion_errors_ = 0;
-  uint64_t next_clk_edge_ = 0;
-  uint64_t next_pclk_edge_ = 0;
+  uint64_t next_clk_edge_fs_ = 0;
+  uint64_t next_pclk_edge_fs_ = 0;
+  uint64_t last_dump_ps_ = 0;
+  bool dumped_ = false;
+
+  // controller clock
+  unsigned clk_code_ = 0;
+  uint64_t clk_period_fs_ = 0;
+  uint64_t last_fall_fs_ = 0;
+  bool change_pending_ = false;
+  unsigned pending_code_ = 0;
+  uint64_t pending_rise_fs_ = 0;
+  uint64_t nominal_rise_fs_ = 0;
+  std::vector<FreqChange> freq_log_;
+  std::unique_ptr<ClockSource> clock_source_;
+  bool forced_clk_req_ = false;
+  bool forced_req_ = false;
+  unsigned forced_code_ = 0;
+  std::unique_ptr<SwitchTracker> tracker_;
+
   bool core_reset_ = true;
   bool apb_reset_ = true;
 
