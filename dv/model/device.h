@@ -94,17 +94,6 @@ class DeviceModel {
   void clock_stopped(uint64_t from_fs, uint64_t to_fs);
   int64_t tck_fs() const { return tck_fs_; }
 
-  // Real time of the cycle that begins and the DRAM clock period in force,
-  // and a stop of the clock. Both are ignored by this model.
-  void set_clock(uint64_t cycle_start_fs, uint64_t tck_fs) {
-    (void)cycle_start_fs;
-    (void)tck_fs;
-  }
-  void clock_stopped(uint64_t from_fs, uint64_t to_fs) {
-    (void)from_fs;
-    (void)to_fs;
-  }
-
   // per cycle: begin, row and column of slot 0, row and column of slot 1, end
   void begin_cycle(uint64_t cycle, bool reset_n, bool init_complete, TempRate rate);
   void row_command(int slot, const RowCmd& cmd);
