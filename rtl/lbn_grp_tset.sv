@@ -1,0 +1,303 @@
+module lbn_grp_tset
+  import lbn_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // apply from the group registers
+    input  logic           grg_gts_apply,
+    input  logic           grg_gts_apply_set,
+    input  timing_t [ 1:0] grg_gts_set_timing,
+    input  freq_t   [ 1:0] grg_gts_set_freq,
+    input  logic    [15:0] grg_gts_accept_max,
+    input  logic    [15:0] grg_gts_lock_max,
+    output logic           gts_grg_busy,
+    output logic           gts_grg_active,
+    output logic           gts_grg_switch,
+    output logic           gts_grg_done,
+    output logic           gts_grg_refused,
+    output logic           gts_grg_lock_late,
+    output logic           gts_grg_clk_ack,
+    output freq_t          gts_grg_clk_freq,
+
+    // channels
+    output timing_t                    grp_chn_timing,
+    output logic                       grp_chn_tset_req,
+    output logic                       grp_chn_tset_switch,
+    output logic                       grp_chn_tset_load,
+    output logic                       grp_chn_clk_ready,
+    input  logic    [NUM_CHANNELS-1:0] chn_grp_tset_ack,
+
+    // dfi frequency handshake
+    output logic                     gts_dfi_init_start,
+    output freq_t                    gts_dfi_frequency,
+    input  logic  [NUM_CHANNELS-1:0] dfi_init_complete,
+
+    // clock source
+    output logic  gts_clk_req,
+    output freq_t gts_clk_req_freq,
+    input  logic  clk_ack,
+    input  freq_t clk_freq
+);
+
+  typedef enum logic [3:0] {
+    TSET_IDLE    = 4'd0,
+    TSET_HOLD    = 4'd1,
+    TSET_WAIT    = 4'd2,
+    TSET_ACCEPT  = 4'd3,
+    TSET_COPY    = 4'd4,
+    TSET_LOAD    = 4'd5,
+    TSET_CLOCK   = 4'd6,
+    TSET_LOCK    = 4'd7,
+    TSET_RELEASE = 4'd8
+  } tset_state_e;
+
+  typedef enum logic [1:0] {
+    CLOCK_IDLE = 2'd0,
+    CLOCK_LOW  = 2'd1,
+    CLOCK_REQ  = 2'd2,
+    CLOCK_DONE = 2'd3
+  } clock_state_e;
+
+  tset_state_e  state_q;
+  tset_state_e  state_d;
+  clock_state_e clock_q;
+  clock_state_e clock_d;
+
+  // The synchronizer leaves reset high, so that an acknowledge left high by a change
+  // started before the reset is never taken for a low one.
+  logic         ack_sync;
+
+  lbn_sync #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b1)
+  ) u_ack_sync (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .async_data(clk_ack),
+      .sync_data (ack_sync)
+  );
+
+  // Registered agreement of the eight channels and PHYs. The acknowledges count only while the
+  // request is up and the PHY answers only while dfi_init_start is in the state asked for, so
+  // that a level left from before never moves the sequence on.
+  logic all_ack_q;
+  logic no_ack_q;
+  logic accepted_q;
+  logic locked_q;
+  logic req_q;
+  logic init_start_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      all_ack_q  <= 1'b0;
+      no_ack_q   <= 1'b1;
+      accepted_q <= 1'b0;
+      locked_q   <= 1'b0;
+    end else begin
+      all_ack_q  <= req_q && &chn_grp_tset_ack;
+      no_ack_q   <= ~|chn_grp_tset_ack;
+      accepted_q <= init_start_q && ~|dfi_init_complete;
+      locked_q   <= !init_start_q && &dfi_init_complete;
+    end
+  end
+
+  // apply kind and target, taken at the apply
+  logic  target_q;
+  logic  switch_q;
+  logic  refused_q;
+  logic  active_q;
+  freq_t active_freq_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      target_q <= 1'b0;
+      switch_q <= 1'b0;
+    end else if (grg_gts_apply) begin
+      target_q <= grg_gts_apply_set;
+      switch_q <= grg_gts_set_freq[grg_gts_apply_set] != active_freq_q;
+    end
+  end
+
+  // phase timer, shared by the accept and lock waits
+  logic [15:0] timer_q;
+  logic [15:0] timer_limit;
+  logic        timer_counting;
+  logic        timer_end;
+  logic        refuse;
+  logic        late_q;
+  logic        lock_late;
+
+  assign timer_counting = state_q == TSET_ACCEPT || state_q == TSET_LOCK;
+  assign timer_limit = (state_q == TSET_ACCEPT) ? grg_gts_accept_max : grg_gts_lock_max;
+  assign timer_end = timer_q == timer_limit;
+  assign refuse = state_q == TSET_ACCEPT && !accepted_q && timer_end;
+  assign lock_late = state_q == TSET_LOCK && !locked_q && timer_end && !late_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      timer_q <= '0;
+    end else if (!timer_counting || refuse) begin
+      timer_q <= '0;
+    end else if (!timer_end) begin
+      timer_q <= timer_q + 16'd1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      late_q <= 1'b0;
+    end else begin
+      late_q <= state_q == TSET_LOCK && (late_q || lock_late);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refused_q <= 1'b0;
+    end else if (grg_gts_apply || refuse) begin
+      refused_q <= refuse;
+    end
+  end
+
+  // clock handshake, run once after reset for the reset code and at each switch
+  logic  clk_req_q;
+  logic  clk_ready_q;
+  logic  clock_match;
+  freq_t clk_freq_q;
+
+  assign clock_match = clock_q == CLOCK_REQ && ack_sync && clk_freq == active_freq_q;
+
+  always_comb begin
+    clock_d = clock_q;
+    case (clock_q)
+      CLOCK_IDLE: begin
+        if (state_q == TSET_LOAD && switch_q) clock_d = ack_sync ? CLOCK_LOW : CLOCK_REQ;
+      end
+      CLOCK_LOW: if (!ack_sync) clock_d = CLOCK_REQ;
+      CLOCK_REQ: begin
+        if (ack_sync) clock_d = clock_match ? CLOCK_DONE : CLOCK_LOW;
+      end
+      CLOCK_DONE: if (!ack_sync) clock_d = CLOCK_IDLE;
+      default: clock_d = CLOCK_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clock_q     <= CLOCK_LOW;
+      clk_req_q   <= 1'b0;
+      clk_ready_q <= 1'b0;
+    end else begin
+      clock_q     <= clock_d;
+      clk_req_q   <= clock_d == CLOCK_REQ;
+      clk_ready_q <= clk_ready_q || (clock_q == CLOCK_DONE && !ack_sync);
+    end
+  end
+
+  // the code is stable while the acknowledge is high, so it is sampled then
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clk_freq_q <= FREQ_DEFAULT;
+    end else if (clock_q == CLOCK_REQ && ack_sync) begin
+      clk_freq_q <= clk_freq;
+    end
+  end
+
+  // apply sequence
+  logic release_end;
+
+  assign release_end = state_q == TSET_RELEASE && no_ack_q && !ack_sync;
+
+  always_comb begin
+    state_d = state_q;
+    case (state_q)
+      TSET_IDLE: begin
+        if (grg_gts_apply) state_d = clk_ready_q ? TSET_WAIT : TSET_HOLD;
+      end
+      TSET_HOLD: if (clk_ready_q) state_d = TSET_WAIT;
+      TSET_WAIT: begin
+        if (all_ack_q) state_d = switch_q ? TSET_ACCEPT : TSET_COPY;
+      end
+      TSET_ACCEPT: begin
+        if (accepted_q) state_d = TSET_COPY;
+        else if (refuse) state_d = TSET_LOCK;
+      end
+      TSET_COPY: state_d = TSET_LOAD;
+      TSET_LOAD: state_d = switch_q ? TSET_CLOCK : TSET_RELEASE;
+      TSET_CLOCK: if (clock_match) state_d = TSET_LOCK;
+      TSET_LOCK: if (locked_q) state_d = TSET_RELEASE;
+      TSET_RELEASE: if (release_end) state_d = TSET_IDLE;
+      default: state_d = TSET_IDLE;
+    endcase
+  end
+
+  logic load_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q      <= TSET_IDLE;
+      req_q        <= 1'b0;
+      load_q       <= 1'b0;
+      init_start_q <= 1'b0;
+    end else begin
+      state_q <= state_d;
+      req_q <= state_d == TSET_WAIT || state_d == TSET_ACCEPT || state_d == TSET_COPY
+          || state_d == TSET_LOAD || state_d == TSET_CLOCK || state_d == TSET_LOCK;
+      load_q <= state_d == TSET_LOAD;
+      init_start_q <= switch_q && (state_d == TSET_ACCEPT || state_d == TSET_COPY
+          || state_d == TSET_LOAD || state_d == TSET_CLOCK);
+    end
+  end
+
+  // Outside a switch the PHYs see the active code. The new code goes out with the rise of
+  // dfi_init_start, and a refused switch takes it back once dfi_init_start is low.
+  freq_t dfi_freq_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dfi_freq_q <= FREQ_DEFAULT;
+    end else if (state_q == TSET_WAIT && state_d == TSET_ACCEPT) begin
+      dfi_freq_q <= grg_gts_set_freq[target_q];
+    end else if (state_q == TSET_LOCK) begin
+      dfi_freq_q <= active_freq_q;
+    end
+  end
+
+  // active set and its broadcast copy, changed only while every channel is quiesced
+  timing_t timing_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q      <= 1'b0;
+      active_freq_q <= FREQ_DEFAULT;
+      timing_q      <= TIMING_DEFAULT;
+    end else if (state_q == TSET_COPY) begin
+      active_q      <= target_q;
+      active_freq_q <= grg_gts_set_freq[target_q];
+      timing_q      <= grg_gts_set_timing[target_q];
+    end
+  end
+
+  assign gts_grg_busy = state_q != TSET_IDLE;
+  assign gts_grg_active = active_q;
+  assign gts_grg_switch = switch_q;
+  assign gts_grg_done = release_end && !refused_q;
+  assign gts_grg_refused = release_end && refused_q;
+  assign gts_grg_lock_late = lock_late;
+  assign gts_grg_clk_ack = ack_sync;
+  assign gts_grg_clk_freq = clk_freq_q;
+
+  assign grp_chn_timing = timing_q;
+  assign grp_chn_tset_req = req_q;
+  assign grp_chn_tset_switch = switch_q;
+  assign grp_chn_tset_load = load_q;
+  assign grp_chn_clk_ready = clk_ready_q;
+
+  assign gts_dfi_init_start = init_start_q;
+  assign gts_dfi_frequency = dfi_freq_q;
+
+  assign gts_clk_req = clk_req_q;
+  assign gts_clk_req_freq = active_freq_q;
+
+endmodule
