@@ -707,7 +707,7 @@ Results
      - ``apb_fourstate``
      - killed
    * - m025
-     - ``lbn_grp_regs.sv:460``
+     - ``lbn_grp_regs.sv:521``
      - ``off_by_one``
      - data
      - ``apb_fourstate``

@@ -26,13 +26,27 @@ module lbn_grp_regs
     input  logic [NUM_CHANNELS-1:0][APB_DATA_W-1:0] chn_grp_reg_rdata,
     input  logic [NUM_CHANNELS-1:0]                 chn_grp_irq,
 
-    // shared settings and timing-set apply
-    output timing_t                      grp_chn_timing,
-    output ctrl_cfg_t                    grp_chn_cfg,
-    output logic      [            16:0] grp_chn_fill_rows,
-    output logic                         grp_chn_tset_req,
-    input  logic      [NUM_CHANNELS-1:0] chn_grp_tset_ack,
-    output logic                         grp_chn_tset_load,
+    // shared settings
+    output ctrl_cfg_t        grp_chn_cfg,
+    output logic      [16:0] grp_chn_fill_rows,
+
+    // timing-set apply and frequency switch
+    output logic           grg_gts_apply,
+    output logic           grg_gts_apply_set,
+    output timing_t [ 1:0] grg_gts_set_timing,
+    output freq_t   [ 1:0] grg_gts_set_freq,
+    output logic    [15:0] grg_gts_accept_max,
+    output logic    [15:0] grg_gts_lock_max,
+    input  logic           gts_grg_busy,
+    input  logic           gts_grg_active,
+    input  logic           gts_grg_switch,
+    input  logic           gts_grg_done,
+    input  logic           gts_grg_refused,
+    input  logic           gts_grg_lock_late,
+    input  logic           gts_grg_clk_ack,
+    input  freq_t          gts_grg_clk_freq,
+    input  logic           gts_clk_req,
+    input  logic           grp_chn_clk_ready,
 
     // power state
     input  pwr_state_e                    pwr_req,
@@ -45,7 +59,7 @@ module lbn_grp_regs
 );
 
   localparam int unsigned WordW = 10;
-  localparam int unsigned TsetIdxW = 3;
+  localparam int unsigned TsetIdxW = 4;
   localparam int unsigned ChanIdxW = 3;
   localparam int unsigned FillRowsW = 17;
   localparam logic [15:0] Version = 16'h0001;
@@ -63,6 +77,7 @@ module lbn_grp_regs
   localparam logic [WordW-1:0] FillRowsWord = 10'h00c;
   localparam logic [WordW-1:0] TsetCtrlWord = 10'h010;
   localparam logic [WordW-1:0] TsetStatusWord = 10'h011;
+  localparam logic [WordW-1:0] FreqCtrlWord = 10'h012;
   localparam logic [WordW-1:0] PstateReqWord = 10'h014;
   localparam logic [WordW-1:0] PstateStatusWord = 10'h015;
   localparam logic [WordW-1:0] IrqStatusWord = 10'h018;
@@ -79,20 +94,28 @@ module lbn_grp_regs
   // field positions
   localparam int unsigned TsetApplyBit = 8;
   localparam int unsigned TsetBusyBit = 8;
+  localparam int unsigned TsetSwitchBit = 9;
+  localparam int unsigned TsetRefusedBit = 16;
+  localparam int unsigned TsetLockLateBit = 17;
+  localparam int unsigned TsetClkReadyBit = 20;
+  localparam int unsigned TsetClkFreqLsb = 24;
+  localparam int unsigned TsetClkReqBit = 29;
+  localparam int unsigned TsetClkAckBit = 30;
+  localparam logic [TsetIdxW-1:0] TsetFreqIndex = 4'd8;
   localparam int unsigned PstateAckBit = 8;
   localparam int unsigned PstateTargetLsb = 16;
   localparam int unsigned IrqTsetDone = 0;
   localparam int unsigned IrqPstateDone = 1;
+  localparam int unsigned IrqTsetRefused = 2;
+  localparam int unsigned IrqTsetLockLate = 3;
+  localparam int unsigned IrqGroupW = 4;
   localparam int unsigned IrqChanLsb = 8;
-  localparam logic [APB_DATA_W-1:0] IrqWritable = 32'h0000_ff03;
+  localparam logic [APB_DATA_W-1:0] IrqWritable = 32'h0000_ff0f;
+  localparam logic [APB_DATA_W-1:0] IrqEnableReset = 32'h0000_ff0c;
 
-  typedef enum logic [2:0] {
-    TSET_IDLE    = 3'd0,
-    TSET_WAIT    = 3'd1,
-    TSET_SWITCH  = 3'd2,
-    TSET_LOAD    = 3'd3,
-    TSET_RELEASE = 3'd4
-  } tset_state_e;
+  // FREQ_CTRL
+  localparam logic [15:0] AcceptMaxReset = 16'd256;
+  localparam logic [15:0] LockMaxReset = 16'd4096;
 
   // address decode
   logic                 group_hit;
@@ -104,6 +127,7 @@ module lbn_grp_regs
   logic                 tset_hit;
   logic                 tset_sel;
   logic [ TsetIdxW-1:0] tset_idx;
+  logic                 tset_freq_hit;
 
   assign group_hit = brg_grg_addr[15:12] == 4'h0;
   assign chan_hit = brg_grg_addr[15:11] == 5'b00010;
@@ -111,21 +135,24 @@ module lbn_grp_regs
   assign chan_word = brg_grg_addr[7:2];
   assign word = brg_grg_addr[11:2];
   assign write_en = brg_grg_valid && brg_grg_write && group_hit;
-  assign tset_hit  = word[WordW-1:3] == TsetAWord[WordW-1:3] ||
-      word[WordW-1:3] == TsetBWord[WordW-1:3];
-  assign tset_sel = word[WordW-1:3] == TsetBWord[WordW-1:3];
   assign tset_idx = word[TsetIdxW-1:0];
+  assign tset_hit = word[WordW-1:5] == TsetAWord[WordW-1:5] && tset_idx <= TsetFreqIndex;
+  assign tset_sel = word[WordW-1:4] == TsetBWord[WordW-1:4];
+  assign tset_freq_hit = tset_idx == TsetFreqIndex;
 
   // settings
-  ctrl_cfg_t                    cfg_q;
-  timing_t     [           1:0] tset_q;
-  logic        [ FillRowsW-1:0] fill_rows_q;
-  logic                         tset_select_q;
-  logic                         tset_active_q;
-  tset_state_e                  tset_state_q;
-  logic        [           1:0] pstate_req_q;
-  logic        [APB_DATA_W-1:0] irq_enable_q;
-  logic        [           1:0] irq_group_q;
+  ctrl_cfg_t                  cfg_q;
+  timing_t   [           1:0] tset_q;
+  freq_t     [           1:0] freq_q;
+  logic      [ FillRowsW-1:0] fill_rows_q;
+  logic                       tset_select_q;
+  logic      [          15:0] accept_max_q;
+  logic      [          15:0] lock_max_q;
+  logic                       refused_q;
+  logic                       lock_late_q;
+  logic      [           1:0] pstate_req_q;
+  logic      [APB_DATA_W-1:0] irq_enable_q;
+  logic      [ IrqGroupW-1:0] irq_group_q;
 
   function automatic logic [APB_DATA_W-1:0] cfg_read(ctrl_cfg_t cfg, logic [WordW-1:0] index);
     logic [APB_DATA_W-1:0] value;
@@ -212,32 +239,34 @@ module lbn_grp_regs
     return next;
   endfunction
 
-  function automatic logic [APB_DATA_W-1:0] tset_read(timing_t t, logic [TsetIdxW-1:0] index);
+  function automatic logic [APB_DATA_W-1:0] tset_read(timing_t t, freq_t freq,
+                                                      logic [TsetIdxW-1:0] index);
     logic [APB_DATA_W-1:0] value;
     value = '0;
     case (index)
-      3'd0: value = {t.t_rrd, t.t_rp, t.t_ras, t.t_rc};
-      3'd1: value = {t.t_rcd_wr, t.t_rcd_rd, t.t_ccd, t.t_faw};
-      3'd2: value = {t.t_rtp, t.t_wtr, t.t_wl, t.t_rl};
-      3'd3: value = {t.t_mrd, t.t_rrefd, t.t_rtrs, t.t_wr};
-      3'd4: begin
+      4'd0: value = {t.t_rrd, t.t_rp, t.t_ras, t.t_rc};
+      4'd1: value = {t.t_rcd_wr, t.t_rcd_rd, t.t_ccd, t.t_faw};
+      4'd2: value = {t.t_rtp, t.t_wtr, t.t_wl, t.t_rl};
+      4'd3: value = {t.t_mrd, t.t_rrefd, t.t_rtrs, t.t_wr};
+      4'd4: begin
         value[7:0]   = t.t_xp;
         value[12:8]  = t.dfi_t_rddata_en;
         value[20:16] = t.dfi_t_wrdata;
         value[28:24] = t.dfi_t_rdlat_max;
       end
-      3'd5: begin
+      4'd5: begin
         value[9:0]   = t.t_rfc_pb;
         value[25:16] = t.t_rfc_ab;
       end
-      3'd6: begin
+      4'd6: begin
         value[9:0]   = t.t_rfm_pb;
         value[25:16] = t.t_xs;
       end
-      3'd7: begin
+      4'd7: begin
         value[11:0]  = t.t_refi_pb;
         value[27:16] = t.t_refi;
       end
+      4'd8: value[FREQ_W-1:0] = freq;
       default: value = '0;
     endcase
     return value;
@@ -248,25 +277,25 @@ module lbn_grp_regs
     timing_t next;
     next = t;
     case (index)
-      3'd0:    {next.t_rrd, next.t_rp, next.t_ras, next.t_rc} = value;
-      3'd1:    {next.t_rcd_wr, next.t_rcd_rd, next.t_ccd, next.t_faw} = value;
-      3'd2:    {next.t_rtp, next.t_wtr, next.t_wl, next.t_rl} = value;
-      3'd3:    {next.t_mrd, next.t_rrefd, next.t_rtrs, next.t_wr} = value;
-      3'd4: begin
+      4'd0:    {next.t_rrd, next.t_rp, next.t_ras, next.t_rc} = value;
+      4'd1:    {next.t_rcd_wr, next.t_rcd_rd, next.t_ccd, next.t_faw} = value;
+      4'd2:    {next.t_rtp, next.t_wtr, next.t_wl, next.t_rl} = value;
+      4'd3:    {next.t_mrd, next.t_rrefd, next.t_rtrs, next.t_wr} = value;
+      4'd4: begin
         next.t_xp            = value[7:0];
         next.dfi_t_rddata_en = value[12:8];
         next.dfi_t_wrdata    = value[20:16];
         next.dfi_t_rdlat_max = value[28:24];
       end
-      3'd5: begin
+      4'd5: begin
         next.t_rfc_pb = value[9:0];
         next.t_rfc_ab = value[25:16];
       end
-      3'd6: begin
+      4'd6: begin
         next.t_rfm_pb = value[9:0];
         next.t_xs     = value[25:16];
       end
-      3'd7: begin
+      4'd7: begin
         next.t_refi_pb = value[11:0];
         next.t_refi    = value[27:16];
       end
@@ -302,12 +331,13 @@ module lbn_grp_regs
         && tset_q[set].dfi_t_rddata_en != 5'd0;
   end
 
-  assign tset_busy = tset_state_q != TSET_IDLE;
-  assign tset_locked = tset_hit && (tset_busy || tset_sel == tset_active_q);
+  assign tset_busy = gts_grg_busy;
+  assign tset_locked = tset_hit && (tset_busy || tset_sel == gts_grg_active);
   assign tset_apply_bad = brg_grg_wdata[TsetApplyBit] && !tset_ok[brg_grg_wdata[0]];
   assign tset_apply = write_en && word == TsetCtrlWord && !tset_busy && brg_grg_wdata[TsetApplyBit]
       && !tset_apply_bad;
-  assign write_refused = tset_locked || (word == TsetCtrlWord && (tset_busy || tset_apply_bad));
+  assign write_refused = tset_locked || (word == TsetCtrlWord && (tset_busy || tset_apply_bad))
+      || (word == FreqCtrlWord && tset_busy);
 
   // shared control registers
   always_ff @(posedge clk or negedge rst_n) begin
@@ -326,71 +356,66 @@ module lbn_grp_regs
     end
   end
 
-  // timing sets
+  // timing sets and their frequency codes
   for (genvar set = 0; set < 2; set++) begin : gen_tset
+    logic set_write;
+
+    assign set_write = write_en && tset_hit && !tset_locked && tset_sel == 1'(set);
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         tset_q[set] <= TIMING_DEFAULT;
-      end else if (write_en && tset_hit && !tset_locked && tset_sel == 1'(set)) begin
+      end else if (set_write && !tset_freq_hit) begin
         tset_q[set] <= tset_write(tset_q[set], tset_idx, brg_grg_wdata);
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        freq_q[set] <= FREQ_DEFAULT;
+      end else if (set_write && tset_freq_hit) begin
+        freq_q[set] <= brg_grg_wdata[FREQ_W-1:0];
       end
     end
   end
 
-  // timing-set apply
-  logic all_ack_q;
-  logic no_ack_q;
-
+  // apply select and switch limits
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      all_ack_q <= 1'b0;
-      no_ack_q  <= 1'b1;
-    end else begin
-      all_ack_q <= &chn_grp_tset_ack;
-      no_ack_q  <= ~|chn_grp_tset_ack;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tset_state_q  <= TSET_IDLE;
       tset_select_q <= 1'b0;
-      tset_active_q <= 1'b0;
+      accept_max_q  <= AcceptMaxReset;
+      lock_max_q    <= LockMaxReset;
     end else begin
       if (write_en && word == TsetCtrlWord && !tset_busy && !tset_apply_bad) begin
         tset_select_q <= brg_grg_wdata[0];
       end
-
-      case (tset_state_q)
-        TSET_IDLE:    if (tset_apply) tset_state_q <= TSET_WAIT;
-        TSET_WAIT:    if (all_ack_q) tset_state_q <= TSET_SWITCH;
-        TSET_SWITCH:  tset_state_q <= TSET_LOAD;
-        TSET_LOAD:    tset_state_q <= TSET_RELEASE;
-        TSET_RELEASE: if (no_ack_q) tset_state_q <= TSET_IDLE;
-        default:      tset_state_q <= TSET_IDLE;
-      endcase
-
-      if (tset_state_q == TSET_SWITCH) tset_active_q <= tset_select_q;
+      if (write_en && word == FreqCtrlWord && !tset_busy) begin
+        accept_max_q <= brg_grg_wdata[15:0];
+        lock_max_q   <= brg_grg_wdata[31:16];
+      end
     end
   end
 
-  // broadcast copy of the active set, changed only while every channel is quiesced
-  timing_t timing_q;
-
+  // outcome of the last apply, cleared when the next one starts
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      timing_q <= TIMING_DEFAULT;
-    end else if (tset_state_q == TSET_SWITCH) begin
-      timing_q <= tset_q[tset_select_q];
+      refused_q   <= 1'b0;
+      lock_late_q <= 1'b0;
+    end else begin
+      if (tset_apply || gts_grg_refused) refused_q <= gts_grg_refused;
+      if (tset_apply || gts_grg_lock_late) lock_late_q <= gts_grg_lock_late;
     end
   end
 
-  assign grp_chn_timing = timing_q;
+  assign grg_gts_apply = tset_apply;
+  assign grg_gts_apply_set = brg_grg_wdata[0];
+  assign grg_gts_set_timing = tset_q;
+  assign grg_gts_set_freq = freq_q;
+  assign grg_gts_accept_max = accept_max_q;
+  assign grg_gts_lock_max = lock_max_q;
+
   assign grp_chn_cfg = cfg_q;
   assign grp_chn_fill_rows = fill_rows_q;
-  assign grp_chn_tset_req = tset_state_q == TSET_WAIT || tset_state_q == TSET_SWITCH ||
-      tset_state_q == TSET_LOAD;
-  assign grp_chn_tset_load = tset_state_q == TSET_LOAD;
 
   // power state
   pwr_state_e pwr_req_q;
@@ -401,6 +426,7 @@ module lbn_grp_regs
   pwr_state_e pwr_reg;
   logic       pwr_agree;
   logic       pwr_reached;
+  logic       pwr_hold;
 
   // the reserved encoding counts as self-refresh
   function automatic pwr_state_e pwr_clamp(logic [1:0] value);
@@ -423,6 +449,9 @@ module lbn_grp_regs
     end
   end
 
+  // The channels sit in self-refresh for a switch, which the reported state does not show.
+  assign pwr_hold = gts_grg_busy && gts_grg_switch;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pwr_req_q    <= PWR_ACTIVE;
@@ -433,8 +462,8 @@ module lbn_grp_regs
     end else begin
       pwr_req_q    <= pwr_req;
       pwr_target_q <= (pwr_reg > pwr_port) ? pwr_reg : pwr_port;
-      pwr_ack_q    <= pwr_reached;
-      if (pwr_agree) pwr_state_q <= chn_grp_pwr_state[0];
+      if (!pwr_hold) pwr_ack_q <= pwr_reached;
+      if (pwr_agree && !pwr_hold) pwr_state_q <= chn_grp_pwr_state[0];
       if (write_en && word == PstateReqWord) pstate_req_q <= brg_grg_wdata[1:0];
     end
   end
@@ -444,25 +473,27 @@ module lbn_grp_regs
   assign pwr_ack = pwr_ack_q;
 
   // interrupt
-  logic [           1:0] irq_group_set;
-  logic [           1:0] irq_group_clear;
+  logic [ IrqGroupW-1:0] irq_group_set;
+  logic [ IrqGroupW-1:0] irq_group_clear;
   logic [APB_DATA_W-1:0] irq_status;
   logic                  irq_q;
 
   always_comb begin
     irq_group_set = '0;
-    irq_group_set[IrqTsetDone] = tset_state_q == TSET_RELEASE && no_ack_q;
-    irq_group_set[IrqPstateDone] = pwr_reached && !pwr_ack_q;
-    irq_group_clear = (write_en && word == IrqStatusWord) ? brg_grg_wdata[1:0] : '0;
+    irq_group_set[IrqTsetDone] = gts_grg_done;
+    irq_group_set[IrqPstateDone] = pwr_reached && !pwr_ack_q && !pwr_hold;
+    irq_group_set[IrqTsetRefused] = gts_grg_refused;
+    irq_group_set[IrqTsetLockLate] = gts_grg_lock_late;
+    irq_group_clear = (write_en && word == IrqStatusWord) ? brg_grg_wdata[IrqGroupW-1:0] : '0;
     irq_status = '0;
-    irq_status[1:0] = irq_group_q;
+    irq_status[IrqGroupW-1:0] = irq_group_q;
     irq_status[IrqChanLsb+:NUM_CHANNELS] = chn_grp_irq;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       irq_group_q  <= '0;
-      irq_enable_q <= 32'h0000_ff00;
+      irq_enable_q <= IrqEnableReset;
       irq_q        <= 1'b0;
     end else begin
       if (|irq_group_set || |irq_group_clear) begin
@@ -483,7 +514,7 @@ module lbn_grp_regs
     group_rdata  = '0;
     group_mapped = 1'b1;
     if (tset_hit) begin
-      group_rdata = tset_read(tset_q[tset_sel], tset_idx);
+      group_rdata = tset_read(tset_q[tset_sel], freq_q[tset_sel], tset_idx);
     end else begin
       case (word)
         IdWord: begin
@@ -500,9 +531,17 @@ module lbn_grp_regs
         FillRowsWord: group_rdata[FillRowsW-1:0] = fill_rows_q;
         TsetCtrlWord: group_rdata[0] = tset_select_q;
         TsetStatusWord: begin
-          group_rdata[0]           = tset_active_q;
-          group_rdata[TsetBusyBit] = tset_busy;
+          group_rdata[0]                      = gts_grg_active;
+          group_rdata[TsetBusyBit]            = tset_busy;
+          group_rdata[TsetSwitchBit]          = gts_grg_switch;
+          group_rdata[TsetRefusedBit]         = refused_q;
+          group_rdata[TsetLockLateBit]        = lock_late_q;
+          group_rdata[TsetClkReadyBit]        = grp_chn_clk_ready;
+          group_rdata[TsetClkFreqLsb+:FREQ_W] = gts_grg_clk_freq;
+          group_rdata[TsetClkReqBit]          = gts_clk_req;
+          group_rdata[TsetClkAckBit]          = gts_grg_clk_ack;
         end
+        FreqCtrlWord: group_rdata = {lock_max_q, accept_max_q};
         PstateReqWord: group_rdata[1:0] = pstate_req_q;
         PstateStatusWord: begin
           group_rdata[1:0]                = pwr_state_q;
