@@ -33,4 +33,5 @@ lbn_chan_regs.sv
 lbn_channel.sv
 lbn_apb_bridge.sv
 lbn_grp_regs.sv
+lbn_grp_tset.sv
 lbn_group.sv
