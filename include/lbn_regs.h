@@ -18,6 +18,7 @@
 #define LBN_FILL_ROWS           0x0030u
 #define LBN_TSET_CTRL           0x0040u
 #define LBN_TSET_STATUS         0x0044u
+#define LBN_FREQ_CTRL           0x0048u
 #define LBN_PSTATE_REQ          0x0050u
 #define LBN_PSTATE_STATUS       0x0054u
 #define LBN_IRQ_STATUS          0x0060u
@@ -35,6 +36,7 @@
 #define LBN_TIM5                0x14u
 #define LBN_TIM6                0x18u
 #define LBN_TIM7                0x1Cu
+#define LBN_TIM8                0x20u
 
 /* channel register windows */
 #define LBN_CHN(n)              (0x1000u + (n) * 0x100u)
@@ -71,10 +73,11 @@
 #define LBN_FILL_ROWS_RESET     0x00010000u
 #define LBN_TSET_CTRL_RESET     0x00000000u
 #define LBN_TSET_STATUS_RESET   0x00000000u
+#define LBN_FREQ_CTRL_RESET     0x10000100u
 #define LBN_PSTATE_REQ_RESET    0x00000000u
 #define LBN_PSTATE_STATUS_RESET 0x00000100u
 #define LBN_IRQ_STATUS_RESET    0x00000000u
-#define LBN_IRQ_ENABLE_RESET    0x0000FF00u
+#define LBN_IRQ_ENABLE_RESET    0x0000FF0Cu
 #define LBN_TIM0_RESET          0x020F1B29u
 #define LBN_TIM1_RESET          0x060F010Fu
 #define LBN_TIM2_RESET          0x0403090Fu
@@ -83,6 +86,7 @@
 #define LBN_TIM5_RESET          0x015600FCu
 #define LBN_TIM6_RESET          0x015F00B4u
 #define LBN_TIM7_RESET          0x0DB601B6u
+#define LBN_TIM8_RESET          0x00000000u
 #define LBN_CHN_IRQ_STATUS_RESET    0x00000000u
 #define LBN_CHN_IRQ_ENABLE_RESET    0x00000000u
 #define LBN_CHN_ECC_FIRST_RESET     0x00000000u
@@ -169,7 +173,7 @@
 #define LBN_FILL_ROWS_ROWS_SHIFT             0
 #define LBN_FILL_ROWS_ROWS_MASK              0x0001FFFFu
 
-/* TSET_CTRL, TSET_STATUS */
+/* TSET_CTRL, TSET_STATUS, FREQ_CTRL */
 #define LBN_TSET_CTRL_SELECT_SHIFT           0
 #define LBN_TSET_CTRL_SELECT_MASK            0x00000001u
 #define LBN_TSET_CTRL_APPLY_SHIFT            8
@@ -178,8 +182,26 @@
 #define LBN_TSET_STATUS_ACTIVE_MASK          0x00000001u
 #define LBN_TSET_STATUS_BUSY_SHIFT           8
 #define LBN_TSET_STATUS_BUSY_MASK            0x00000100u
+#define LBN_TSET_STATUS_SWITCH_SHIFT         9
+#define LBN_TSET_STATUS_SWITCH_MASK          0x00000200u
+#define LBN_TSET_STATUS_REFUSED_SHIFT        16
+#define LBN_TSET_STATUS_REFUSED_MASK         0x00010000u
+#define LBN_TSET_STATUS_LOCK_LATE_SHIFT      17
+#define LBN_TSET_STATUS_LOCK_LATE_MASK       0x00020000u
+#define LBN_TSET_STATUS_CLK_READY_SHIFT      20
+#define LBN_TSET_STATUS_CLK_READY_MASK       0x00100000u
+#define LBN_TSET_STATUS_CLK_FREQ_SHIFT       24
+#define LBN_TSET_STATUS_CLK_FREQ_MASK        0x1F000000u
+#define LBN_TSET_STATUS_CLK_REQ_SHIFT        29
+#define LBN_TSET_STATUS_CLK_REQ_MASK         0x20000000u
+#define LBN_TSET_STATUS_CLK_ACK_SHIFT        30
+#define LBN_TSET_STATUS_CLK_ACK_MASK         0x40000000u
+#define LBN_FREQ_CTRL_ACCEPT_MAX_SHIFT       0
+#define LBN_FREQ_CTRL_ACCEPT_MAX_MASK        0x0000FFFFu
+#define LBN_FREQ_CTRL_LOCK_MAX_SHIFT         16
+#define LBN_FREQ_CTRL_LOCK_MAX_MASK          0xFFFF0000u
 
-/* TIM0 to TIM7 */
+/* TIM0 to TIM8 */
 #define LBN_TIM0_T_RC_SHIFT          0
 #define LBN_TIM0_T_RC_MASK           0x000000FFu
 #define LBN_TIM0_T_RAS_SHIFT         8
@@ -232,6 +254,8 @@
 #define LBN_TIM7_T_REFI_PB_MASK      0x00000FFFu
 #define LBN_TIM7_T_REFI_SHIFT        16
 #define LBN_TIM7_T_REFI_MASK         0x0FFF0000u
+#define LBN_TIM8_FREQ_SHIFT          0
+#define LBN_TIM8_FREQ_MASK           0x0000001Fu
 
 /* PSTATE_REQ, PSTATE_STATUS; states: 0 active, 1 power-down, 2 self-refresh */
 #define LBN_PSTATE_ACTIVE            0u
@@ -251,6 +275,10 @@
 #define LBN_IRQ_TSET_DONE_MASK       0x00000001u
 #define LBN_IRQ_PSTATE_DONE_SHIFT    1
 #define LBN_IRQ_PSTATE_DONE_MASK     0x00000002u
+#define LBN_IRQ_TSET_REFUSED_SHIFT   2
+#define LBN_IRQ_TSET_REFUSED_MASK    0x00000004u
+#define LBN_IRQ_TSET_LOCK_LATE_SHIFT 3
+#define LBN_IRQ_TSET_LOCK_LATE_MASK  0x00000008u
 #define LBN_IRQ_CHANNEL_SHIFT        8
 #define LBN_IRQ_CHANNEL_MASK         0x0000FF00u
 
