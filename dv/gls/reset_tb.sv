@@ -89,7 +89,28 @@ module tb;
   logic      [NUM_CHANNELS-1:0]      dfi_rddata_en;
   logic      [NUM_CHANNELS-1:0]      dfi_reset_n;
   logic      [NUM_CHANNELS-1:0]      dfi_init_start;
+  freq_t     [NUM_CHANNELS-1:0]      dfi_frequency;
   logic      [NUM_CHANNELS-1:0]      dfi_phymstr_ack;
+  logic                              clk_req;
+  freq_t                             clk_req_freq;
+
+  // Clock-source stand-in, known from time zero. It takes a request with its acknowledge low,
+  // answers two cycles later with the requested code and follows the request back down.
+  logic                              clk_ack;
+  freq_t                             clk_freq;
+  logic      [             1:0]      clk_ack_delay;
+
+  initial begin
+    clk_ack_delay = '0;
+    clk_freq = FREQ_DEFAULT;
+  end
+
+  always @(posedge clk) begin
+    if (clk_req === 1'b1 && !clk_ack) clk_freq <= clk_req_freq;
+    clk_ack_delay <= {clk_ack_delay[0], clk_req === 1'b1};
+  end
+
+  assign clk_ack = clk_ack_delay[1];
 
   // The netlist has no parameters, so the group is taken with the build it was synthesized from.
   lbn_group dut (
@@ -109,6 +130,10 @@ module tb;
       .pwr_req          (pwr_req),
       .pwr_state        (pwr_state),
       .pwr_ack          (pwr_ack),
+      .clk_req          (clk_req),
+      .clk_req_freq     (clk_req_freq),
+      .clk_ack          (clk_ack),
+      .clk_freq         (clk_freq),
       .up_req_valid     (up_req_valid),
       .up_req_ready     (up_req_ready),
       .up_req           (up_req),
@@ -138,6 +163,7 @@ module tb;
       .dfi_rddata_ecc   (dfi_rddata_ecc),
       .dfi_reset_n      (dfi_reset_n),
       .dfi_init_start   (dfi_init_start),
+      .dfi_frequency    (dfi_frequency),
       .dfi_init_complete(dfi_init_complete),
       .dfi_phymstr_req  (dfi_phymstr_req),
       .dfi_phymstr_ack  (dfi_phymstr_ack),
@@ -151,11 +177,13 @@ module tb;
   end
 
   // known outputs
-  int checks;
-  int errors;
-  int row_commands;
-  int column_commands;
-  int write_beats;
+  int   checks;
+  int   errors;
+  int   row_commands;
+  int   column_commands;
+  int   write_beats;
+  int   clock_requests;
+  logic clk_req_seen;
 
   function automatic void check_known(input string name, input bit known);
     checks++;
@@ -193,6 +221,11 @@ module tb;
       check_known("dfi_reset_n", !$isunknown(dfi_reset_n));
       check_known("dfi_init_start", !$isunknown(dfi_init_start));
       check_known("dfi_phymstr_ack", !$isunknown(dfi_phymstr_ack));
+      check_known("dfi_frequency", !$isunknown(dfi_frequency));
+      check_known("clk_req", !$isunknown(clk_req));
+      check_known("clk_req_freq", !$isunknown(clk_req_freq));
+      clock_requests += int'(clk_req === 1'b1 && clk_req_seen === 1'b0);
+      clk_req_seen = clk_req;
 
       for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
         check_known($sformatf("dfi_row_cmd_p0[%0d]", channel), row_known(dfi_row_cmd_p0[channel]));
@@ -225,6 +258,8 @@ module tb;
     presetn = 1'b0;
     checks = 0;
     errors = 0;
+    clock_requests = 0;
+    clk_req_seen = 1'b0;
 
     repeat (ResetCycles) @(posedge clk);
     @(negedge clk);
@@ -240,9 +275,14 @@ module tb;
     @(negedge clk);
     #1ps;
     $display(
-        "RESULT cycles %0d checks %0d unknown %0d row commands %0d column commands %0d write beats %0d",
-        core_cycle, checks, errors, row_commands, column_commands, write_beats);
+        "RESULT cycles %0d checks %0d unknown %0d row commands %0d column commands %0d write beats %0d clock requests %0d",
+        core_cycle, checks, errors, row_commands, column_commands, write_beats, clock_requests);
     if (errors != 0 || checks == 0) $fatal(1, "FAIL %0d unknown control outputs", errors);
+    // the post-reset clock handshake always runs once and ends with the request low
+    if (clock_requests != 1 || clk_req !== 1'b0) begin
+      $fatal(1, "FAIL %0d post-reset clock requests, request %b at the end", clock_requests,
+             clk_req);
+    end
     $display("PASS reset from X, every control output known");
     $finish;
   end

@@ -126,7 +126,16 @@ module tb;
   logic       [NUM_CHANNELS-1:0]      dfi_rddata_en;
   logic       [NUM_CHANNELS-1:0]      dfi_reset_n;
   logic       [NUM_CHANNELS-1:0]      dfi_init_start;
+  freq_t      [NUM_CHANNELS-1:0]      dfi_frequency;
   logic       [NUM_CHANNELS-1:0]      dfi_phymstr_ack;
+  logic                               clk_req;
+  freq_t                              clk_req_freq;
+  logic                               clk_ack;
+  freq_t                              clk_freq;
+
+  // The clock source acknowledges every request at once with the requested code.
+  assign clk_ack  = clk_req;
+  assign clk_freq = clk_req_freq;
 
   lbn_group #(
       .ECC_EN     (ECC_EN),
@@ -150,6 +159,10 @@ module tb;
       .pwr_req          (pwr_req),
       .pwr_state        (pwr_state),
       .pwr_ack          (pwr_ack),
+      .clk_req          (clk_req),
+      .clk_req_freq     (clk_req_freq),
+      .clk_ack          (clk_ack),
+      .clk_freq         (clk_freq),
       .up_req_valid     ('0),
       .up_req_ready     (up_req_ready),
       .up_req           ('0),
@@ -179,6 +192,7 @@ module tb;
       .dfi_rddata_ecc   ('0),
       .dfi_reset_n      (dfi_reset_n),
       .dfi_init_start   (dfi_init_start),
+      .dfi_frequency    (dfi_frequency),
       .dfi_init_complete('0),
       .dfi_phymstr_req  ('0),
       .dfi_phymstr_ack  (dfi_phymstr_ack),
@@ -682,6 +696,13 @@ module tb;
     repeat (cycles) @(negedge pclk);
   endtask
 
+  // The post-reset clock handshake has ended by the first access, so CLK_READY reads as set.
+  function automatic logic [31:0] live_reset(int addr, logic [31:0] reset);
+    if (addr == addr_of("LBN_TSET_STATUS"))
+      return reset | addr_of("LBN_TSET_STATUS_CLK_READY_MASK");
+    return reset;
+  endfunction
+
   task automatic test_reset_values(string what);
     foreach (regs[index]) begin
       bit error;
@@ -689,7 +710,7 @@ module tb;
       apb_read(regs[index].addr, rdata, error);
       check(!error, $sformatf("%s: read %h: unexpected PSLVERR", what, regs[index].addr));
       if ((regs[index].flags & FlagVolatile) == 0) begin
-        check(rdata == regs[index].reset, $sformatf(
+        check(rdata == live_reset(regs[index].addr, regs[index].reset), $sformatf(
               "%s: %h = %h, header reset value %h", what, regs[index].addr, rdata, regs[index].reset
               ));
       end
@@ -700,9 +721,12 @@ module tb;
     int addrs[] = '{
         'h0004,
         'h003c,
+        'h004c,
         'h0070,
-        'h00a0,
-        'h00e0,
+        'h00a4,
+        'h00bc,
+        'h00e4,
+        'h00fc,
         'h0ffc,
         'h10fc,
         'h1050,
@@ -828,6 +852,11 @@ module tb;
       ack_delay[channel] = $urandom_range(1, 40);
     write_ok(addr_of("LBN_IRQ_STATUS"), addr_of("LBN_IRQ_TSET_DONE_MASK"));
 
+    // Set B takes the code of set A, so that both applies are updates, because no PHY stand-in
+    // answers a frequency switch here.
+    write_ok(lbn_addr_tset(1, addr_of("LBN_TIM8")), 0);
+    written[lbn_addr_tset(1, addr_of("LBN_TIM8"))] = 0;
+
     // new values into the shadow set, then apply
     for (int reg_index = 0; reg_index < 8; reg_index++) begin
       int addr = lbn_addr_tset(1, reg_index * 4);
@@ -844,7 +873,8 @@ module tb;
     apb_write(addr_of("LBN_TSET_CTRL"), addr_of("LBN_TSET_CTRL_SELECT_MASK") | addr_of(
               "LBN_TSET_CTRL_APPLY_MASK"), error);
     check(error, "apply of a set with tRFCab above 8 tREFIpb at 4X not refused");
-    read_expect(addr_of("LBN_TSET_STATUS"), 0, '1, "nothing applied after a refused apply");
+    read_expect(addr_of("LBN_TSET_STATUS"), addr_of("LBN_TSET_STATUS_CLK_READY_MASK"), '1,
+                "nothing applied after a refused apply");
     read_expect(addr_of("LBN_TSET_CTRL"), select_before, '1,
                 "select unchanged after a refused apply");
     write_ok(lbn_addr_tset(1, 28), tim7);
@@ -866,7 +896,8 @@ module tb;
     ack_delay[3] = 200 + 80 * (pclk_half_ps / ClkHalfPs + 1);
     write_ok(addr_of("LBN_TSET_CTRL"), addr_of("LBN_TSET_CTRL_APPLY_MASK"));
     read_expect(addr_of("LBN_TSET_STATUS"), addr_of("LBN_TSET_STATUS_BUSY_MASK") | addr_of(
-                "LBN_TSET_STATUS_ACTIVE_MASK"), '1, "busy while waiting");
+                "LBN_TSET_STATUS_ACTIVE_MASK") | addr_of("LBN_TSET_STATUS_CLK_READY_MASK"), '1,
+                "busy while waiting");
     apb_write(lbn_addr_tset(0, 4), $urandom(), error);
     check(error, "write to set A during apply not refused");
     apb_write(lbn_addr_tset(1, 4), $urandom(), error);
@@ -1186,7 +1217,7 @@ module tb;
     write_ok(base + addr_of("LBN_CHN_IRQ_STATUS"), '1);
     read_expect(base + addr_of("LBN_CHN_IRQ_STATUS"), 0, '1, "all cleared");
     write_ok(base + addr_of("LBN_CHN_IRQ_ENABLE"), 0);
-    write_ok(addr_of("LBN_IRQ_ENABLE"), 32'h0000_ff00);
+    write_ok(addr_of("LBN_IRQ_ENABLE"), addr_of("LBN_IRQ_ENABLE_RESET"));
     set_forcing(channel, 1'b0);
   endtask
 
