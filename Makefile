@@ -114,9 +114,12 @@ sim-fourstate: sim-check
 	@echo "BUILD OK"
 	@$(call fourstate_run,$(OUT),$(TB_TOP),$(SIM_FILELISTS),$(DEFINES),$(SEED),$(PLUSARGS))
 
-# Murphi models, outside CI
+# Murphi models, outside CI. A model's .variants table lists its earlier
+# rules, and each must fail with the counterexample the table gives.
 MODELS := $(wildcard model/*.m)
+MODEL_VARIANTS := $(wildcard model/*.variants)
 MODEL_SECONDS ?= 300
+MODEL_JOBS ?= 2
 
 model:
 	@test -n "$(MODELS)" || { echo "model: no models in model/"; exit 1; }
@@ -130,6 +133,8 @@ model:
 		status=$$?; tail -n 12 $(BUILD)/model/$$name.log; \
 		test $$status -eq 0 || { echo "model $$name failed ($$status)"; exit 1; }; \
 	done
+	$(if $(MODEL_VARIANTS),@python3 scripts/model_variants --build $(BUILD)/model \
+		--seconds $(MODEL_SECONDS) --jobs $(MODEL_JOBS) $(MODEL_VARIANTS))
 
 # synthesis: make synth [TOP=lbn_fifo] [PARAMS="DEPTH=8 WIDTH=32"] [BUILD_NAME=no_ecc] [KEEP_UNITS=1]
 BUILD_NAME ?= default
