@@ -8,7 +8,9 @@ module lbn_init_seq
 
     input timing_t        grp_chn_timing,
     input logic    [16:0] grp_chn_fill_rows,
+    input logic           grp_chn_clk_ready,
     input logic           pwr_ini_tset_load,
+    input logic           pwr_ini_mrw_en,
 
     // phy and device reset
     output logic dfi_reset_n,
@@ -37,6 +39,7 @@ module lbn_init_seq
   localparam int unsigned ResetHighCycles = 900;
   localparam int unsigned WaitW = 10;
   localparam int unsigned NumMrw = 5;
+  localparam int unsigned LockBlindCycles = 2;
 
   typedef enum logic [2:0] {
     INIT_PHY   = 3'd0,
@@ -45,7 +48,8 @@ module lbn_init_seq
     INIT_MRW   = 3'd3,
     INIT_FILL  = 3'd4,
     INIT_DRAIN = 3'd5,
-    INIT_DONE  = 3'd6
+    INIT_DONE  = 3'd6,
+    INIT_LOCK  = 3'd7
   } init_state_e;
 
   init_state_e state_q;
@@ -80,8 +84,10 @@ module lbn_init_seq
   logic [2:0] update_idx;
   logic update_valid;
 
+  // A switch loads its set in self-refresh, so the writes wait for the
+  // power unit to open them after the exit.
   assign kept_new = {grp_chn_timing.t_wr, grp_chn_timing.t_wl, grp_chn_timing.t_rl};
-  assign update_valid = (state_q == INIT_DONE) && (update_mask_q != '0);
+  assign update_valid = (state_q == INIT_DONE) && (update_mask_q != '0) && pwr_ini_mrw_en;
 
   // lowest pending register first, which is the order MR_RL, MR_WL, MR_WR
   always_comb begin
@@ -184,8 +190,20 @@ module lbn_init_seq
     fill_load = 1'b0;
 
     case (state_q)
+      // The clock may still change until the group reports it ready. The PHY then sees
+      // dfi_init_start fall and locks, and a completion it gave before it saw the fall is
+      // not taken.
       INIT_PHY: begin
-        if (dfi_init_complete) begin
+        if (grp_chn_clk_ready) begin
+          state_d = INIT_LOCK;
+          wait_d  = WaitW'(LockBlindCycles);
+        end
+      end
+
+      INIT_LOCK: begin
+        if (wait_q != '0) begin
+          wait_d = wait_q - 1'b1;
+        end else if (dfi_init_complete) begin
           state_d = INIT_RESET;
           wait_d  = WaitW'(ResetLowCycles - 1);
         end

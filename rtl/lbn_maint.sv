@@ -86,9 +86,11 @@ module lbn_maint
   logic                      pwr_ref_pay;
   logic                      pwr_ref_freeze;
   logic                      pwr_ref_sr_exit;
+  logic                      pwr_ref_restart;
   logic                      pwr_ref_chan_idle;
   logic                      pwr_dp_scrub_hold;
   logic                      pwr_ini_tset_load;
+  logic                      pwr_ini_mrw_en;
 
   logic                      ref_pwr_owed;
   logic                      ref_pwr_need;
@@ -101,7 +103,9 @@ module lbn_maint
       .rst_n            (rst_n),
       .grp_chn_timing   (grp_chn_timing),
       .grp_chn_fill_rows(grp_chn_fill_rows),
+      .grp_chn_clk_ready(grp_chn_clk_ready),
       .pwr_ini_tset_load(pwr_ini_tset_load),
+      .pwr_ini_mrw_en   (pwr_ini_mrw_en),
       .dfi_reset_n      (dfi_reset_n),
       .dfi_init_start   (dfi_init_start),
       .dfi_init_complete(dfi_init_complete),
@@ -118,39 +122,42 @@ module lbn_maint
   );
 
   lbn_power u_power (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .grp_chn_timing    (grp_chn_timing),
-      .grp_chn_cfg       (grp_chn_cfg),
-      .grp_chn_pwr_req   (grp_chn_pwr_req),
-      .grp_chn_tset_req  (grp_chn_tset_req),
-      .grp_chn_tset_load (grp_chn_tset_load),
-      .dfi_phymstr_req   (dfi_phymstr_req),
-      .ini_pwr_done      (ini_mnt_done),
-      .ini_pwr_tset_busy (ini_pwr_tset_busy),
-      .up_req_valid      (up_req_valid),
-      .ing_mnt_busy      (ing_mnt_busy),
-      .txq_mnt_empty     (txq_mnt_empty),
-      .bke_mnt_idle      (bke_mnt_idle),
-      .dp_mnt_busy       (dp_mnt_busy),
-      .dp_mnt_scrub_valid(dp_mnt_scrub_valid),
-      .ref_pwr_owed      (ref_pwr_owed),
-      .ref_pwr_need      (ref_pwr_need),
-      .pwr_bke_cmd_valid (pwr_bke_cmd_valid),
-      .bke_pwr_cmd_ready (bke_mnt_cmd_ready),
-      .pwr_bke_cmd       (pwr_bke_cmd),
-      .pwr_txq_stop      (pwr_txq_stop),
-      .pwr_bke_close_all (pwr_bke_close_all),
-      .pwr_bke_hold      (pwr_bke_hold),
-      .pwr_ref_pay       (pwr_ref_pay),
-      .pwr_ref_freeze    (pwr_ref_freeze),
-      .pwr_ref_sr_exit   (pwr_ref_sr_exit),
-      .pwr_ref_chan_idle (pwr_ref_chan_idle),
-      .pwr_dp_scrub_hold (pwr_dp_scrub_hold),
-      .pwr_ini_tset_load (pwr_ini_tset_load),
-      .dfi_phymstr_ack   (dfi_phymstr_ack),
-      .chn_grp_tset_ack  (chn_grp_tset_ack),
-      .chn_grp_pwr_state (chn_grp_pwr_state)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .grp_chn_timing     (grp_chn_timing),
+      .grp_chn_cfg        (grp_chn_cfg),
+      .grp_chn_pwr_req    (grp_chn_pwr_req),
+      .grp_chn_tset_req   (grp_chn_tset_req),
+      .grp_chn_tset_load  (grp_chn_tset_load),
+      .grp_chn_tset_switch(grp_chn_tset_switch),
+      .dfi_phymstr_req    (dfi_phymstr_req),
+      .ini_pwr_done       (ini_mnt_done),
+      .ini_pwr_tset_busy  (ini_pwr_tset_busy),
+      .up_req_valid       (up_req_valid),
+      .ing_mnt_busy       (ing_mnt_busy),
+      .txq_mnt_empty      (txq_mnt_empty),
+      .bke_mnt_idle       (bke_mnt_idle),
+      .dp_mnt_busy        (dp_mnt_busy),
+      .dp_mnt_scrub_valid (dp_mnt_scrub_valid),
+      .ref_pwr_owed       (ref_pwr_owed),
+      .ref_pwr_need       (ref_pwr_need),
+      .pwr_bke_cmd_valid  (pwr_bke_cmd_valid),
+      .bke_pwr_cmd_ready  (bke_mnt_cmd_ready),
+      .pwr_bke_cmd        (pwr_bke_cmd),
+      .pwr_txq_stop       (pwr_txq_stop),
+      .pwr_bke_close_all  (pwr_bke_close_all),
+      .pwr_bke_hold       (pwr_bke_hold),
+      .pwr_ref_pay        (pwr_ref_pay),
+      .pwr_ref_freeze     (pwr_ref_freeze),
+      .pwr_ref_sr_exit    (pwr_ref_sr_exit),
+      .pwr_ref_restart    (pwr_ref_restart),
+      .pwr_ref_chan_idle  (pwr_ref_chan_idle),
+      .pwr_dp_scrub_hold  (pwr_dp_scrub_hold),
+      .pwr_ini_tset_load  (pwr_ini_tset_load),
+      .pwr_ini_mrw_en     (pwr_ini_mrw_en),
+      .dfi_phymstr_ack    (dfi_phymstr_ack),
+      .chn_grp_tset_ack   (chn_grp_tset_ack),
+      .chn_grp_pwr_state  (chn_grp_pwr_state)
   );
 
   // a bank is loaded while its bank queue or either transaction queue holds work for it
@@ -168,6 +175,7 @@ module lbn_maint
       .pwr_ref_pay       (pwr_ref_pay),
       .pwr_ref_freeze    (pwr_ref_freeze),
       .pwr_ref_sr_exit   (pwr_ref_sr_exit),
+      .pwr_ref_restart   (pwr_ref_restart),
       .pwr_ref_chan_idle (pwr_ref_chan_idle),
       .mnt_ref_bank_load (bank_load),
       .mnt_ref_bank_hit  (txq_bke_pend_hit),
@@ -187,8 +195,8 @@ module lbn_maint
       .bke_ref_act_bank  (bke_mnt_act_bank)
   );
 
-  // Command port. Power commands are presented only outside the timing-set
-  // acknowledge, so they never meet a mode-register write of an update.
+  // Command port. Mode-register writes of an update or a switch are presented
+  // only in a state without power commands, so the two never meet.
   assign mnt_bke_cmd_valid = ini_bke_cmd_valid || (ini_mnt_done && pwr_bke_cmd_valid);
   assign mnt_bke_cmd = ini_bke_cmd_valid ? ini_bke_cmd : pwr_bke_cmd;
 

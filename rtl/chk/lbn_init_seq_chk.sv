@@ -7,7 +7,9 @@ module lbn_init_seq_chk
     input logic rst_n,
 
     input timing_t grp_chn_timing,
+    input logic    grp_chn_clk_ready,
     input logic    pwr_ini_tset_load,
+    input logic    pwr_ini_mrw_en,
 
     input logic dfi_reset_n,
     input logic dfi_init_start,
@@ -73,6 +75,19 @@ module lbn_init_seq_chk
 
   reset_stays_released_a :
   assert property (dfi_reset_n |=> dfi_reset_n);
+
+  // dfi_init_start falls once the clock is ready, and only a later completion counts
+  init_start_held_for_clock_a :
+  assert property (dfi_init_start && !grp_chn_clk_ready |=> dfi_init_start);
+
+  init_start_falls_when_ready_a :
+  assert property (dfi_init_start && grp_chn_clk_ready |=> !dfi_init_start);
+
+  reset_held_through_lock_a :
+  assert property ($fell(dfi_init_start) |-> !dfi_reset_n [* 3]);
+
+  init_start_only_at_reset_a :
+  assert property (!dfi_init_start |=> !dfi_init_start);
 
   first_command_late_enough_a :
   assert property (ini_bke_cmd_valid |-> dfi_reset_n && since_release_q >= 899);
@@ -160,7 +175,10 @@ module lbn_init_seq_chk
       : owed_lowest == 2'd1 ? grp_chn_timing.t_wl : grp_chn_timing.t_wr));
 
   update_write_presented_a :
-  assert property (ini_mnt_done && owed_q != '0 |-> ini_bke_cmd_valid);
+  assert property (ini_mnt_done && owed_q != '0 && pwr_ini_mrw_en |-> ini_bke_cmd_valid);
+
+  update_write_opened_a :
+  assert property (ini_bke_cmd_valid && ini_mnt_done |-> pwr_ini_mrw_en);
 
   update_busy_a :
   assert property (ini_mnt_done && !pwr_ini_tset_load
@@ -177,6 +195,9 @@ module lbn_init_seq_chk
   cov_update_three :
   cover property (pwr_ini_tset_load && owed_at_load == '1);
 
+  cov_clock_late :
+  cover property (dfi_init_start && dfi_init_complete && !grp_chn_clk_ready);
+
 endmodule
 
 bind lbn_init_seq lbn_init_seq_chk #(
@@ -185,7 +206,9 @@ bind lbn_init_seq lbn_init_seq_chk #(
     .clk              (clk),
     .rst_n            (rst_n),
     .grp_chn_timing   (grp_chn_timing),
+    .grp_chn_clk_ready(grp_chn_clk_ready),
     .pwr_ini_tset_load(pwr_ini_tset_load),
+    .pwr_ini_mrw_en   (pwr_ini_mrw_en),
     .dfi_reset_n      (dfi_reset_n),
     .dfi_init_start   (dfi_init_start),
     .dfi_init_complete(dfi_init_complete),
