@@ -103,7 +103,8 @@ LBN_TEST(harness_clock_selftest) {
   uint64_t stop_cycle = request.take_fs + knobs.take_delay * periods[0];
   expect_equal(h, request.switch_fs, stop_cycle + periods[0] / 2 + longer_half + knobs.stop_fs, "restart time");
   expect_equal(h, request.switch_fs, change.time_fs, "restart time against the clock log");
-  expect_equal(h, request.freq_fs, request.switch_fs + periods[1] / 4, "clk_freq change time");
+  uint64_t phase = knobs.phase_fs % periods[1] ? knobs.phase_fs % periods[1] : periods[1] / 4;
+  expect_equal(h, request.freq_fs, request.switch_fs + phase, "clk_freq change time");
   expect_equal(h, request.ack_fs, request.freq_fs + knobs.ack_delay * periods[1], "clk_ack rise time");
   if ((request.ack_fs - request.switch_fs) % (periods[1] / 2) == 0) h.error("clk_ack rose at a clk edge");
   h.force_clk_req(false, 1);
