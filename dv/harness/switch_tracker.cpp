@@ -41,7 +41,7 @@ void SwitchTracker::sample(uint64_t cycle) {
   bool req = io_.tset_req();
   bool rise = req && !last_req_;
   last_req_ = req;
-  if (rise && !running_) {
+  if (rise && (!running_ || steps_.req_fall)) {
     running_ = true;
     switching_ = set_code_[select_] != active_code_;
     steps_ = ApplySteps{};
