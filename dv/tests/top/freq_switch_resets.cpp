@@ -76,7 +76,8 @@ class ApbResetAtApply : public Observer {
 
 // The first accesses after a core reset: a status read and the fill-row
 // write in the first cycle, the fill-row write again while the bridge
-// answers PSLVERR, then initialization to its end.
+// answers PSLVERR, then initialization to its end. The fill is not read
+// back, because the traffic writes over it from the first cycle.
 void recover(TopEnv& env, uint64_t limit) {
   Harness& h = env.h();
   auto status = h.apb().read(LBN_TSET_STATUS);
@@ -95,7 +96,9 @@ void recover(TopEnv& env, uint64_t limit) {
   if (status->done && !status->slverr && (status->rdata & LBN_TSET_STATUS_ACTIVE_MASK)) {
     h.error("TSET_STATUS read in the first cycle after the core reset shows set B active");
   }
-  h.finish_init(limit);
+  for (int ch = 0; ch < kChannels; ++ch) {
+    if (!h.device(ch).initialized()) h.error("ch" + std::to_string(ch) + ": upstream opened before device init ended");
+  }
   std::printf("initialization ended %llu cycles after the core reset\n",
               static_cast<unsigned long long>(h.cycle() - start));
 }
