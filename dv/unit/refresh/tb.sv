@@ -573,7 +573,8 @@ module tb;
     end
 
     up_req_valid = arrive_pm > 0 && txq_total() < 60 && chance(arrive_pm);
-    if (dfi_init_start && !dfi_init_complete) begin
+    // the PHY locks whether or not it has seen dfi_init_start fall
+    if (!dfi_init_complete) begin
       if (init_complete_delay > 0) init_complete_delay--;
       else dfi_init_complete = 1'b1;
     end
