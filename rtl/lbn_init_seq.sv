@@ -8,6 +8,7 @@ module lbn_init_seq
 
     input timing_t        grp_chn_timing,
     input logic    [16:0] grp_chn_fill_rows,
+    input logic           grp_chn_clk_ready,
     input logic           pwr_ini_tset_load,
 
     // phy and device reset
@@ -184,8 +185,9 @@ module lbn_init_seq
     fill_load = 1'b0;
 
     case (state_q)
+      // the clock may still change until the group reports it ready
       INIT_PHY: begin
-        if (dfi_init_complete) begin
+        if (dfi_init_complete && grp_chn_clk_ready) begin
           state_d = INIT_RESET;
           wait_d  = WaitW'(ResetLowCycles - 1);
         end

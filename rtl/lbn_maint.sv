@@ -101,6 +101,7 @@ module lbn_maint
       .rst_n            (rst_n),
       .grp_chn_timing   (grp_chn_timing),
       .grp_chn_fill_rows(grp_chn_fill_rows),
+      .grp_chn_clk_ready(grp_chn_clk_ready),
       .pwr_ini_tset_load(pwr_ini_tset_load),
       .dfi_reset_n      (dfi_reset_n),
       .dfi_init_start   (dfi_init_start),

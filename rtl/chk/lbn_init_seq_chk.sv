@@ -7,6 +7,7 @@ module lbn_init_seq_chk
     input logic rst_n,
 
     input timing_t grp_chn_timing,
+    input logic    grp_chn_clk_ready,
     input logic    pwr_ini_tset_load,
 
     input logic dfi_reset_n,
@@ -73,6 +74,16 @@ module lbn_init_seq_chk
 
   reset_stays_released_a :
   assert property (dfi_reset_n |=> dfi_reset_n);
+
+  // the PHY handshake ends only at dfi_init_complete with the clock ready
+  init_start_held_for_clock_a :
+  assert property (dfi_init_start && !(dfi_init_complete && grp_chn_clk_ready) |=> dfi_init_start);
+
+  init_start_falls_when_ready_a :
+  assert property (dfi_init_start && dfi_init_complete && grp_chn_clk_ready |=> !dfi_init_start);
+
+  init_start_only_at_reset_a :
+  assert property (!dfi_init_start |=> !dfi_init_start);
 
   first_command_late_enough_a :
   assert property (ini_bke_cmd_valid |-> dfi_reset_n && since_release_q >= 899);
@@ -177,6 +188,9 @@ module lbn_init_seq_chk
   cov_update_three :
   cover property (pwr_ini_tset_load && owed_at_load == '1);
 
+  cov_clock_late :
+  cover property (dfi_init_start && dfi_init_complete && !grp_chn_clk_ready);
+
 endmodule
 
 bind lbn_init_seq lbn_init_seq_chk #(
@@ -185,6 +199,7 @@ bind lbn_init_seq lbn_init_seq_chk #(
     .clk              (clk),
     .rst_n            (rst_n),
     .grp_chn_timing   (grp_chn_timing),
+    .grp_chn_clk_ready(grp_chn_clk_ready),
     .pwr_ini_tset_load(pwr_ini_tset_load),
     .dfi_reset_n      (dfi_reset_n),
     .dfi_init_start   (dfi_init_start),

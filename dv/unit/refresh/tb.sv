@@ -76,6 +76,8 @@ module tb;
       .grp_chn_fill_rows  (fill_rows),
       .grp_chn_tset_req   (tset_req),
       .grp_chn_tset_load  (tset_load),
+      .grp_chn_tset_switch(1'b0),
+      .grp_chn_clk_ready  (1'b1),
       .chn_grp_tset_ack   (tset_ack),
       .grp_chn_pwr_req    (pwr_req),
       .chn_grp_pwr_state  (pwr_state),
