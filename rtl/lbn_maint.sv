@@ -86,6 +86,7 @@ module lbn_maint
   logic                      pwr_ref_pay;
   logic                      pwr_ref_freeze;
   logic                      pwr_ref_sr_exit;
+  logic                      pwr_ref_restart;
   logic                      pwr_ref_chan_idle;
   logic                      pwr_dp_scrub_hold;
   logic                      pwr_ini_tset_load;
@@ -146,6 +147,7 @@ module lbn_maint
       .pwr_ref_pay       (pwr_ref_pay),
       .pwr_ref_freeze    (pwr_ref_freeze),
       .pwr_ref_sr_exit   (pwr_ref_sr_exit),
+      .pwr_ref_restart   (pwr_ref_restart),
       .pwr_ref_chan_idle (pwr_ref_chan_idle),
       .pwr_dp_scrub_hold (pwr_dp_scrub_hold),
       .pwr_ini_tset_load (pwr_ini_tset_load),
@@ -169,6 +171,7 @@ module lbn_maint
       .pwr_ref_pay       (pwr_ref_pay),
       .pwr_ref_freeze    (pwr_ref_freeze),
       .pwr_ref_sr_exit   (pwr_ref_sr_exit),
+      .pwr_ref_restart   (pwr_ref_restart),
       .pwr_ref_chan_idle (pwr_ref_chan_idle),
       .mnt_ref_bank_load (bank_load),
       .mnt_ref_bank_hit  (txq_bke_pend_hit),

@@ -35,6 +35,7 @@ module lbn_power
     output logic pwr_ref_pay,
     output logic pwr_ref_freeze,
     output logic pwr_ref_sr_exit,
+    output logic pwr_ref_restart,
     output logic pwr_ref_chan_idle,
     output logic pwr_dp_scrub_hold,
     output logic pwr_ini_tset_load,
@@ -274,6 +275,7 @@ module lbn_power
   assign pwr_ref_pay = state_q == PWR_QUIESCE || state_q == PWR_TSET || state_q == PWR_SR_PAY;
   assign pwr_ref_freeze = state_q == PWR_SR || state_q == PWR_SR_EXIT;
   assign pwr_ref_sr_exit = state_q == PWR_SR_EXIT && bke_pwr_cmd_ready;
+  assign pwr_ref_restart = pwr_ref_sr_exit && !for_sr_q;
   assign pwr_ref_chan_idle = state_q == PWR_RUN && traffic_idle;
   assign pwr_dp_scrub_hold = state_q != PWR_RUN;
 

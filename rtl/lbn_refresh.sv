@@ -15,6 +15,7 @@ module lbn_refresh
     input  logic                 pwr_ref_pay,
     input  logic                 pwr_ref_freeze,
     input  logic                 pwr_ref_sr_exit,
+    input  logic                 pwr_ref_restart,
     input  logic                 pwr_ref_chan_idle,
     input  logic [NUM_BANKS-1:0] mnt_ref_bank_load,
     input  logic [NUM_BANKS-1:0] mnt_ref_bank_hit,
@@ -48,12 +49,15 @@ module lbn_refresh
   // The rate and the base interval are registered at the input, so each cycle
   // counts at the rate shown in the cycle before. A rate change is kept as
   // one select for each step up or down. A new interval clears every select,
-  // which starts the count from 0 and so ticks at once.
+  // which starts the count from 0 and so ticks at once. The exit of a
+  // frequency switch does the same one cycle after SRX is on the DFI, and
+  // that cycle is not counted, so no time counted at the old clock is kept.
   localparam int unsigned MaxStep = 3;
 
   temp_rate_e rate_q;
   logic [11:0] base_interval;
   logic [11:0] base_q;
+  logic restart_q;
   logic base_new;
   logic faster;
   logic slower;
@@ -63,7 +67,7 @@ module lbn_refresh
   logic [MaxStep:1] slower_by_q;
 
   assign base_interval = grp_chn_cfg.ref_pb_en ? grp_chn_timing.t_refi_pb : grp_chn_timing.t_refi;
-  assign base_new = base_interval != base_q;
+  assign base_new = base_interval != base_q || restart_q;
   assign faster = dfi_temp_rate > rate_q;
   assign slower = dfi_temp_rate < rate_q;
   assign rate_step = faster ? 2'(dfi_temp_rate - rate_q) : 2'(rate_q - dfi_temp_rate);
@@ -72,13 +76,15 @@ module lbn_refresh
     if (!rst_n) begin
       rate_q      <= TEMP_RATE_1X;
       base_q      <= '0;
+      restart_q   <= 1'b0;
       steady_q    <= 1'b1;
       faster_by_q <= '0;
       slower_by_q <= '0;
     end else begin
-      rate_q   <= dfi_temp_rate;
-      base_q   <= base_interval;
-      steady_q <= !base_new && !faster && !slower;
+      rate_q    <= dfi_temp_rate;
+      base_q    <= base_interval;
+      restart_q <= pwr_ref_restart;
+      steady_q  <= !base_new && !faster && !slower;
       for (int step = 1; step <= MaxStep; step++) begin
         faster_by_q[step] <= !base_new && faster && rate_step == 2'(step);
         slower_by_q[step] <= !base_new && slower && rate_step == 2'(step);
@@ -117,7 +123,7 @@ module lbn_refresh
   logic tick;
   bank_t tick_bank_q;
 
-  assign running = ini_ref_run && grp_chn_cfg.ref_en && !pwr_ref_freeze;
+  assign running = ini_ref_run && grp_chn_cfg.ref_en && !pwr_ref_freeze && !restart_q;
 
   // On a rise the count starts at origin - 3, and the origin is held at 3 or
   // more, so that no subtract lies between the counter and the tick compare.

@@ -13,6 +13,9 @@ module lbn_refresh_chk
     input logic       [NUM_BANKS-1:0]                 due,
     input logic                                       sr_refab_q,
     input logic                                       pwr_ref_sr_exit,
+    input logic                                       pwr_ref_restart,
+    input logic                                       pwr_ref_freeze,
+    input logic                                       ini_ref_run,
     input logic                                       pwr_ref_chan_idle,
     input logic                                       pwr_ref_pay,
     input logic       [NUM_BANKS-1:0]                 mnt_ref_bank_load,
@@ -52,6 +55,20 @@ module lbn_refresh_chk
 
   tick_only_running_a :
   assert property (tick |-> running);
+
+  no_tick_in_self_refresh_a :
+  assert property (pwr_ref_freeze |-> !tick);
+
+  // At the exit of a frequency switch the cycle SRX is on the DFI is not
+  // counted, and the next cycle ticks and starts the interval again.
+  switch_restart_only_at_exit_a :
+  assert property (pwr_ref_restart |-> pwr_ref_sr_exit);
+
+  switch_exit_not_counted_a :
+  assert property (pwr_ref_restart |=> !running && !tick);
+
+  switch_exit_tick_a :
+  assert property (pwr_ref_restart ##2 (ini_ref_run && grp_chn_cfg.ref_en) |-> tick);
 
   // last cycle's state, kept here because the debt rule and the registered requests
   // compare two cycles
@@ -221,6 +238,9 @@ module lbn_refresh_chk
   cov_rate_4x :
   cover property (rate_q == TEMP_RATE_4X && tick);
 
+  cov_switch_restart :
+  cover property (pwr_ref_restart ##2 tick);
+
   // one REFab follows every self-refresh exit
   sr_exit_owes_refab_a :
   assert property (pwr_ref_sr_exit |=> sr_refab_q);
@@ -244,6 +264,9 @@ bind lbn_refresh lbn_refresh_chk u_refresh_chk (
     .due               (due),
     .sr_refab_q        (sr_refab_q),
     .pwr_ref_sr_exit   (pwr_ref_sr_exit),
+    .pwr_ref_restart   (pwr_ref_restart),
+    .pwr_ref_freeze    (pwr_ref_freeze),
+    .ini_ref_run       (ini_ref_run),
     .pwr_ref_chan_idle (pwr_ref_chan_idle),
     .pwr_ref_pay       (pwr_ref_pay),
     .mnt_ref_bank_load (mnt_ref_bank_load),
