@@ -10,6 +10,7 @@ module lbn_init_seq
     input logic    [16:0] grp_chn_fill_rows,
     input logic           grp_chn_clk_ready,
     input logic           pwr_ini_tset_load,
+    input logic           pwr_ini_mrw_en,
 
     // phy and device reset
     output logic dfi_reset_n,
@@ -81,8 +82,10 @@ module lbn_init_seq
   logic [2:0] update_idx;
   logic update_valid;
 
+  // A switch loads its set in self-refresh, so the writes wait for the
+  // power unit to open them after the exit.
   assign kept_new = {grp_chn_timing.t_wr, grp_chn_timing.t_wl, grp_chn_timing.t_rl};
-  assign update_valid = (state_q == INIT_DONE) && (update_mask_q != '0);
+  assign update_valid = (state_q == INIT_DONE) && (update_mask_q != '0) && pwr_ini_mrw_en;
 
   // lowest pending register first, which is the order MR_RL, MR_WL, MR_WR
   always_comb begin

@@ -90,6 +90,7 @@ module lbn_maint
   logic                      pwr_ref_chan_idle;
   logic                      pwr_dp_scrub_hold;
   logic                      pwr_ini_tset_load;
+  logic                      pwr_ini_mrw_en;
 
   logic                      ref_pwr_owed;
   logic                      ref_pwr_need;
@@ -104,6 +105,7 @@ module lbn_maint
       .grp_chn_fill_rows(grp_chn_fill_rows),
       .grp_chn_clk_ready(grp_chn_clk_ready),
       .pwr_ini_tset_load(pwr_ini_tset_load),
+      .pwr_ini_mrw_en   (pwr_ini_mrw_en),
       .dfi_reset_n      (dfi_reset_n),
       .dfi_init_start   (dfi_init_start),
       .dfi_init_complete(dfi_init_complete),
@@ -151,6 +153,7 @@ module lbn_maint
       .pwr_ref_chan_idle (pwr_ref_chan_idle),
       .pwr_dp_scrub_hold (pwr_dp_scrub_hold),
       .pwr_ini_tset_load (pwr_ini_tset_load),
+      .pwr_ini_mrw_en    (pwr_ini_mrw_en),
       .dfi_phymstr_ack   (dfi_phymstr_ack),
       .chn_grp_tset_ack  (chn_grp_tset_ack),
       .chn_grp_pwr_state (chn_grp_pwr_state)
@@ -191,8 +194,8 @@ module lbn_maint
       .bke_ref_act_bank  (bke_mnt_act_bank)
   );
 
-  // Command port. Power commands are presented only outside the timing-set
-  // acknowledge, so they never meet a mode-register write of an update.
+  // Command port. Mode-register writes of an update or a switch are presented
+  // only in a state without power commands, so the two never meet.
   assign mnt_bke_cmd_valid = ini_bke_cmd_valid || (ini_mnt_done && pwr_bke_cmd_valid);
   assign mnt_bke_cmd = ini_bke_cmd_valid ? ini_bke_cmd : pwr_bke_cmd;
 

@@ -39,6 +39,7 @@ module lbn_power
     output logic pwr_ref_chan_idle,
     output logic pwr_dp_scrub_hold,
     output logic pwr_ini_tset_load,
+    output logic pwr_ini_mrw_en,
 
     // handshakes
     output logic       dfi_phymstr_ack,
@@ -281,6 +282,7 @@ module lbn_power
 
   // a channel that has not acknowledged ignores a load
   assign pwr_ini_tset_load = grp_chn_tset_load && state_q == PWR_TSET;
+  assign pwr_ini_mrw_en = state_q == PWR_TSET_MRW;
 
   // The bank engine takes the hold a cycle late, so a refresh it decides in the first training
   // cycle is on the bus in the second. The acknowledge waits for the third.

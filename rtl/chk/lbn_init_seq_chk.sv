@@ -9,6 +9,7 @@ module lbn_init_seq_chk
     input timing_t grp_chn_timing,
     input logic    grp_chn_clk_ready,
     input logic    pwr_ini_tset_load,
+    input logic    pwr_ini_mrw_en,
 
     input logic dfi_reset_n,
     input logic dfi_init_start,
@@ -171,7 +172,10 @@ module lbn_init_seq_chk
       : owed_lowest == 2'd1 ? grp_chn_timing.t_wl : grp_chn_timing.t_wr));
 
   update_write_presented_a :
-  assert property (ini_mnt_done && owed_q != '0 |-> ini_bke_cmd_valid);
+  assert property (ini_mnt_done && owed_q != '0 && pwr_ini_mrw_en |-> ini_bke_cmd_valid);
+
+  update_write_opened_a :
+  assert property (ini_bke_cmd_valid && ini_mnt_done |-> pwr_ini_mrw_en);
 
   update_busy_a :
   assert property (ini_mnt_done && !pwr_ini_tset_load
@@ -201,6 +205,7 @@ bind lbn_init_seq lbn_init_seq_chk #(
     .grp_chn_timing   (grp_chn_timing),
     .grp_chn_clk_ready(grp_chn_clk_ready),
     .pwr_ini_tset_load(pwr_ini_tset_load),
+    .pwr_ini_mrw_en   (pwr_ini_mrw_en),
     .dfi_reset_n      (dfi_reset_n),
     .dfi_init_start   (dfi_init_start),
     .dfi_init_complete(dfi_init_complete),
