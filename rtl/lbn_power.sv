@@ -9,6 +9,7 @@ module lbn_power
     input pwr_state_e grp_chn_pwr_req,
     input logic       grp_chn_tset_req,
     input logic       grp_chn_tset_load,
+    input logic       grp_chn_tset_switch,
     input logic       dfi_phymstr_req,
 
     // channel activity
@@ -122,13 +123,14 @@ module lbn_power
       || grp_chn_tset_req || sr_wanted || !pd_allowed;
   assign sr_leave = !traffic_idle || dfi_phymstr_req || grp_chn_tset_req || !sr_allowed;
 
-  // self-refresh residency, tXS from SRE to SRX
+  // Self-refresh residency, tXS from SRE to SRX. A load in the self-refresh
+  // of a frequency switch starts it again with the new set's tXS.
   logic [9:0] stay_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stay_q <= '0;
-    end else if (state_q == PWR_SR_ENTER) begin
+    end else if (state_q == PWR_SR_ENTER || pwr_ini_tset_load) begin
       stay_q <= 10'(grp_chn_timing.t_xs[9:1]) + 10'd1;
     end else if (stay_q != '0) begin
       stay_q <= stay_q - 10'd1;
@@ -163,6 +165,9 @@ module lbn_power
         if (quiet) begin
           if (dfi_phymstr_req) begin
             state_d = PWR_TRAIN;
+          end else if (grp_chn_tset_req && grp_chn_tset_switch) begin
+            state_d  = PWR_SR_ENTER;
+            for_sr_d = 1'b0;
           end else if (grp_chn_tset_req) begin
             state_d = PWR_TSET;
           end else if (for_sr_q && traffic_idle && sr_allowed) begin
@@ -217,8 +222,9 @@ module lbn_power
         end
       end
 
+      // the self-refresh of a switch is left only when the request falls
       PWR_SR: begin
-        if (stay_q == '0 && sr_leave) begin
+        if (stay_q == '0 && (for_sr_q ? sr_leave : !grp_chn_tset_req)) begin
           state_d = PWR_SR_EXIT;
         end
       end
@@ -231,7 +237,7 @@ module lbn_power
 
       PWR_SR_PAY: begin
         if (!ref_pwr_owed) begin
-          state_d = PWR_RUN;
+          state_d = (!for_sr_q && ini_pwr_tset_busy) ? PWR_TSET_MRW : PWR_RUN;
         end
       end
 
@@ -280,8 +286,26 @@ module lbn_power
   assign pwr_ref_chan_idle = state_q == PWR_RUN && traffic_idle;
   assign pwr_dp_scrub_hold = state_q != PWR_RUN;
 
+  // A self-refresh entered for a frequency switch has for_sr_q clear. Its
+  // acknowledge starts in the cycle after SRE is on the DFI and lasts through
+  // the exit, the refreshes owed after it and the mode-register writes.
+  logic switch_sr;
+  logic switch_ack_q;
+
+  assign switch_sr = !for_sr_q
+      && (state_q == PWR_SR || state_q == PWR_SR_EXIT || state_q == PWR_SR_PAY);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      switch_ack_q <= 1'b0;
+    end else begin
+      switch_ack_q <= switch_sr;
+    end
+  end
+
   // a channel that has not acknowledged ignores a load
-  assign pwr_ini_tset_load = grp_chn_tset_load && state_q == PWR_TSET;
+  assign pwr_ini_tset_load = grp_chn_tset_load
+      && (state_q == PWR_TSET || (state_q == PWR_SR && chn_grp_tset_ack));
   assign pwr_ini_mrw_en = state_q == PWR_TSET_MRW;
 
   // The bank engine takes the hold a cycle late, so a refresh it decides in the first training
@@ -299,7 +323,8 @@ module lbn_power
   end
 
   assign dfi_phymstr_ack = state_q == PWR_TRAIN && train_wait_q == 2'd2;
-  assign chn_grp_tset_ack = state_q == PWR_TSET || state_q == PWR_TSET_MRW;
+  assign chn_grp_tset_ack = state_q == PWR_TSET || state_q == PWR_TSET_MRW
+      || (switch_sr && switch_ack_q);
 
   always_comb begin
     case (state_q)
