@@ -15,4 +15,5 @@ chk/lbn_scrub_chk.sv
 chk/lbn_apb_bridge_chk.sv
 chk/lbn_init_seq_chk.sv
 chk/lbn_power_chk.sv
+chk/lbn_maint_chk.sv
 chk/lbn_refresh_chk.sv

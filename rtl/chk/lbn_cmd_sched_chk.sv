@@ -122,6 +122,38 @@ module lbn_cmd_sched_chk
       mnt_bke_cmd.op
   ));
 
+  // From SRE on the DFI to SRX on the DFI the device takes no command but SRX.
+  logic sre_on_bus;
+  logic srx_on_bus;
+  logic device_sr_q;
+
+  assign sre_on_bus = dfi_row_cmd_p0.op == ROW_SRE || dfi_row_cmd_p1.op == ROW_SRE;
+  assign srx_on_bus = dfi_row_cmd_p0.op == ROW_SRX || dfi_row_cmd_p1.op == ROW_SRX;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      device_sr_q <= 1'b0;
+    end else if (sre_on_bus) begin
+      device_sr_q <= 1'b1;
+    end else if (srx_on_bus) begin
+      device_sr_q <= 1'b0;
+    end
+  end
+
+  sre_alone_a :
+  assert property (dfi_row_cmd_p0.op == ROW_SRE |-> dfi_row_cmd_p1 == '0 && dfi_col_cmd_p1 == '0);
+
+  self_refresh_quiet_a :
+  assert property (device_sr_q && !srx_on_bus |-> dfi_row_cmd_p0 == '0 && dfi_row_cmd_p1 == '0
+      && dfi_col_cmd_p0 == '0 && dfi_col_cmd_p1 == '0);
+
+  self_refresh_exit_first_a :
+  assert property (device_sr_q && dfi_row_cmd_p1.op == ROW_SRX |-> dfi_row_cmd_p0 == '0
+      && dfi_col_cmd_p0 == '0);
+
+  self_refresh_single_entry_a :
+  assert property (device_sr_q |-> !sre_on_bus);
+
   // cover points
   logic line_seen_q;
   logic prea_seen_q;
