@@ -623,4 +623,13 @@ Timing-set load
 
 An interval running at a load in cycle L ends no earlier than the later of its old end and its new length after p0 of cycle L + 2 (DR11, DR31). The bank and channel timers keep their old counts, and the timer of the commands that stop every other command is loaded in cycle L with the larger of its running count and the hold, so no command goes on the bus before slot 2(L + 3) plus the OR of every new length (which is at least the longest). The larger count is kept when a REFab, SRX or PDX shortly before the load still runs longer than the hold. REFab and the command port wait for this timer like every other command. A refresh decided in the cycle of the load is covered, because the hold is longer than its new length. The channel is quiesced at a load, so the wait costs no bandwidth.
 
-The mode-register writes of an update come from ``lbn_init_seq`` on the command port, which ``lbn_maint`` passes to the scheduler after initialization whenever a write is pending, and otherwise passes the power commands. The two never meet, because power commands are only presented outside the timing-set acknowledge. ``lbn_power`` lowers ``mnt_bke_hold`` while the channel waits for the load, so the quiesced channel keeps refreshing, and raises it from cycle L + 1 until the acknowledge falls.
+The mode-register writes of an update come from ``lbn_init_seq`` on the command port, which ``lbn_maint`` passes to the scheduler after initialization whenever a write is presented, and otherwise passes the power commands. ``lbn_init_seq`` presents a write only while ``lbn_power`` is in its write state, which presents no power command, so the two never meet. ``lbn_power`` lowers ``mnt_bke_hold`` while the channel waits for the load, so the quiesced channel keeps refreshing, and raises it from cycle L + 1 until the acknowledge falls.
+
+Frequency switch
+^^^^^^^^^^^^^^^^
+
+A request with ``grp_chn_tset_switch`` high takes the quiesce of an update, but at the quiet point ``lbn_power`` enters self-refresh through its own entry states instead of waiting for the load. The self-refresh is marked by a clear ``for_sr_q``, which is otherwise set in every self-refresh because only a quiesce for self-refresh entry leads there. One flop delays the acknowledge to the cycle after SRE is on the DFI. In this self-refresh the unit looks at nothing but the request and the residency count, so training, power-state requests and upstream work wait for the end of the switch.
+
+A load in this self-refresh marks the differing latency registers as at an update, and starts the residency count again with the new set's tXS. The scheduler's command timer counts tXS from SRE, and the load keeps the larger of that count and the load hold, which keeps SRX on the bus at least tXS of the old set after SRE as well. When the request has fallen and the count has run out, the unit presents SRX. The refresh counter does not count the cycle in which SRX is on the DFI, and in the next cycle it clears its rate selects as for a new base interval, so it ticks there and restarts the interval in the new clocks. The REFab owed after self-refresh and every positive debt are then paid as after any self-refresh. If the load left a register to write, the unit goes on to its write state, and the acknowledge falls in the cycle after the last write has been taken. Otherwise it falls in the cycle after the debt is paid.
+
+``lbn_init_seq`` leaves the PHY handshake of initialization only in a cycle with both ``dfi_init_complete`` and ``grp_chn_clk_ready`` high, so the fixed waits of initialization never start at a clock that the group is about to change.
