@@ -240,7 +240,8 @@ module tb;
     refpb_bank = bank_t'(grant_refpb_bank);
     refab_done = grant_refab;
     bke_idle   = now >= busy_until;
-    if (dfi_init_start && !dfi_init_complete) begin
+    // the PHY locks whether or not it has seen dfi_init_start fall
+    if (!dfi_init_complete) begin
       if (init_complete_delay > 0) init_complete_delay--;
       else dfi_init_complete = 1'b1;
     end
@@ -452,45 +453,37 @@ module tb;
 
   // scenarios
 
-  // Step 1 of initialization ends only at dfi_init_complete with the clock
-  // ready. The device reset is released 451 cycles after step 1 ends.
+  // dfi_init_start falls in the cycle after the clock is ready, and step 1 ends
+  // at the first dfi_init_complete from the second cycle after the fall. The
+  // device reset is released 451 cycles after step 1 ends.
   task automatic clock_case();
     for (int round = 0; round < 3; round++) begin
-      longint ready_cycle;
-      longint complete_cycle;
+      longint low_cycle;
       longint end_cycle;
       longint release_cycle;
       int ready_wait = pick(50, 400);
       bit complete_late = round == 1;
 
       reset_only(1'b0, complete_late ? ready_wait + pick(10, 100) : pick(1, 20));
-      complete_cycle = -1;
       for (int count = 0; count < ready_wait; count++) begin
         if (!dfi_init_start || dfi_reset_n)
           fail("initialization left step 1 before the clock was ready");
-        if (dfi_init_complete && complete_cycle < 0) complete_cycle = now;
         step();
       end
-      clk_ready   = 1'b1;
-      ready_cycle = now;
-      end_cycle   = -1;
-      while (dfi_init_start && now - ready_cycle < 1000) begin
-        if (dfi_init_complete && complete_cycle < 0) complete_cycle = now;
-        end_cycle = now;
-        step();
-      end
+      clk_ready = 1'b1;
+      if (!dfi_init_start) fail("dfi_init_start fell before the clock was ready");
+      step();
       if (dfi_init_start) fail("dfi_init_start stays high with the clock ready");
-      if (complete_cycle < 0) fail("no dfi_init_complete seen");
-      else if (end_cycle != max2(ready_cycle, complete_cycle))
-        fail($sformatf(
-             "step 1 ended in cycle %0d, clock ready in %0d, complete in %0d",
-             end_cycle,
-             ready_cycle,
-             complete_cycle
-             ));
-      while (!dfi_reset_n && now - end_cycle < 1000) step();
+      low_cycle = now;
+      end_cycle = -1;
+      while (!dfi_reset_n && now - low_cycle < 1000) begin
+        if (dfi_init_start) fail("dfi_init_start rose again in initialization");
+        if (end_cycle < 0 && now >= low_cycle + 2 && dfi_init_complete) end_cycle = now;
+        step();
+      end
       release_cycle = now;
-      if (release_cycle - end_cycle != 451)
+      if (end_cycle < 0) fail("no dfi_init_complete taken");
+      else if (release_cycle - end_cycle != 451)
         fail($sformatf("device reset released %0d cycles after step 1", release_cycle - end_cycle));
       for (int count = 0; count < 5000 && up_init_busy; count++) step();
       if (up_init_busy) fail("initialization did not end");
