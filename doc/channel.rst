@@ -80,6 +80,29 @@ The extra cycle is taken from the margin of the deadline rule, and the rule itse
 
 The refresh interval counter has no adder in its loop. In each cycle it loads one of four values, each formed from flops alone: the interval before refresh counting starts, the reload at a tick, the count less two in a counted cycle, and the count itself while counting stops. ``ini_ref_run``, ``ref_en``, ``pwr_ref_freeze`` and the tick only select among them. A rate change is registered as one select for each step up or down, and the count after it comes from the counter through fixed shifts. On a rise the count is held at 3 or more, so that the three DRAM clocks of the rise come off in the same constant decrement as the two of the cycle. A tick finds the count at 0, 1 or 2, so the reload is the interval less 2, less 1 or unchanged, and all three are formed from the registered interval. Each activation counter likewise forms its count less ``rfm_ref_decrement`` and less ``rfm_threshold`` before the refresh and RFM reports arrive, and takes its two threshold compares from the borrows.
 
+Frequency switch
+~~~~~~~~~~~~~~~~
+
+A switch reuses the self-refresh path of ``lbn_power``. ``for_sr_q``, which marks a quiesce taken for
+an idle or requested self-refresh, is clear for a switch, so the unit needs no new state. A quiet
+channel with ``grp_chn_tset_req`` and ``grp_chn_tset_switch`` goes to SR entry instead of waiting
+for the load. In the self-refresh that follows, only the fall of ``grp_chn_tset_req`` ends the
+residency wait, and neither ``grp_chn_pwr_req`` nor a training request is looked at. The exit runs
+the usual SRX and REFab, and then, when a load has marked registers to write, the writes of an
+update before the acknowledge falls.
+
+The load in self-refresh marks the kept mode registers that differ and restarts the residency
+counter with the new tXS. ``lbn_init_seq`` presents the marked writes only while ``lbn_power`` is
+in its write state, so no MRW meets a device in self-refresh. The refresh unit restarts its
+interval count at the SRX of a switch, with a tick in the next cycle, so nothing counted in the old
+clocks survives. ``grp_chn_clk_ready`` only gates the end of initialization step 1.
+
+The group's part is ``lbn_grp_tset`` beside the group registers. It runs the apply of an update and
+of a switch, keeps the active set's copy and code, drives the group's term of ``dfi_init_start``
+and ``dfi_frequency``, times the accept and lock phases with one counter, and runs the clock
+handshake, whose acknowledge passes through ``lbn_sync``. The eight acknowledges, accepts and locks
+are registered before they reach its state machine, so the group's added paths start at flops.
+
 Channel counters
 ~~~~~~~~~~~~~~~~
 

@@ -16,7 +16,7 @@ Clocks and resets
      - reset
      - logic
    * - ``clk``
-     - 450 MHz
+     - 450 MHz at the reset frequency code, lower after a frequency switch
      - ``rst_n``
      - eight channels, group registers, timing sets, power-state control, interrupt
    * - ``pclk``
@@ -24,7 +24,9 @@ Clocks and resets
      - ``presetn``
      - APB half of the register bridge
 
-Both resets are asserted asynchronously and released synchronously to their own clock inside the group. The DRAM command clock (tCK = 1.111 ns, 900 MHz) lives in the PHY. The DFI-style interface runs on ``clk`` at a 1:2 ratio, so every controller cycle carries two command slots, p0 at DRAM clock 2c and p1 at DRAM clock 2c + 1 for controller cycle c.
+Both resets are asserted asynchronously and released synchronously to their own clock inside the group. The DRAM command clock (tCK = 1.111 ns, 900 MHz at the reset frequency code) lives in the PHY. The DFI-style interface runs on ``clk`` at a 1:2 ratio, so every controller cycle carries two command slots, p0 at DRAM clock 2c and p1 at DRAM clock 2c + 1 for controller cycle c.
+
+``clk`` comes from a clock source outside the group, which the group asks for a frequency through the clock handshake (see Clock source). The controller clock and the DRAM clock change together and keep the 1:2 ratio, so every field that counts DRAM clocks or controller cycles keeps its meaning at any frequency. The frequency is named by a 5-bit code whose meaning is agreed between software, the clock source and the PHYs. The controller only compares codes.
 
 Ports
 -----
@@ -74,6 +76,22 @@ Every channel port of ``lbn_group`` is a packed array with one element per chann
      - out
      - ``pwr_state_e``, 1
      - state common to all channels, and acknowledge of ``pwr_req``
+   * - ``clk_req``
+     - out
+     - 1
+     - clock-change request, level, from a flip-flop on ``clk``
+   * - ``clk_req_freq``
+     - out
+     - ``freq_t`` (5)
+     - frequency code requested, stable while ``clk_req`` is high
+   * - ``clk_ack``
+     - in
+     - 1
+     - acknowledge of the clock source, asynchronous, synchronized to ``clk`` by two flip-flops
+   * - ``clk_freq``
+     - in
+     - ``freq_t`` (5)
+     - frequency code in force, sampled while the synchronized ``clk_ack`` is high
 
 .. list-table:: Per-channel upstream ports
    :header-rows: 1
@@ -173,7 +191,11 @@ Every channel port of ``lbn_group`` is a packed array with one element per chann
    * - ``dfi_init_start``, ``dfi_init_complete``
      - out, in
      - 1
-     - PHY initialization handshake
+     - PHY initialization and frequency-change handshake
+   * - ``dfi_frequency``
+     - out
+     - ``freq_t`` (5)
+     - frequency code for the PHY, the same on every channel
    * - ``dfi_phymstr_req``, ``dfi_phymstr_ack``
      - in, out
      - 1
@@ -218,6 +240,92 @@ A line is four 32 B atoms, each one column command of BL8 on 32 DQ, which takes 
      - c + 1 + ceil((RL + s + 2) / 2) + k, which is c + 10 + k at RL = 15
 
 The check byte of 64-bit word w of a beat is ``dfi_wrdata_ecc[8 w + 7 : 8 w]`` (likewise for read data). The PHY model of the testbench keeps exactly these latencies. A PHY with other latencies is supported as long as ``dfi_t_wrdata`` and ``dfi_t_rddata_en`` of the timing set match it. Both are fields of the timing set, so they change together with RL and WL at a timing-set update. Read data must arrive no earlier than the cycle given above and within ``rd_timeout`` cycles after it, or the channel takes a read fault. The extra latency must be a whole number of controller cycles, the same for lines started in either slot, because the channel keeps one return offset for both.
+
+Initialization and frequency handshake
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dfi_init_start``, ``dfi_init_complete`` and ``dfi_frequency`` carry two handshakes with one set
+of rules for the PHY. ``dfi_frequency`` is the same on every channel and is stable while
+``dfi_init_start`` is high, except after a core reset or a refused change, where it returns to the
+code in force while ``dfi_init_start`` is still high.
+
+- While ``dfi_init_start`` is high, the PHY may accept by lowering ``dfi_init_complete``. It must
+  do so when ``clk`` changes, in its first cycle at the new clock.
+- A PHY that has accepted keeps ``dfi_init_complete`` low until it has seen ``dfi_init_start``
+  fall, then locks for the code on ``dfi_frequency`` at that moment and raises
+  ``dfi_init_complete`` once it is locked. A new rise of ``dfi_init_start`` before it is locked
+  counts as accepted.
+- A PHY that has not accepted keeps ``dfi_init_complete`` high and stays at its frequency.
+- ``dfi_init_complete`` does not rise while ``dfi_init_start`` is high.
+
+At initialization ``dfi_init_start`` is high from the core reset, with the reset code on
+``dfi_frequency``. It falls in the cycle after ``grp_chn_clk_ready`` rises (see Clock source), and
+initialization step 1 ends at the first ``dfi_init_complete`` high in the third cycle after the
+fall or later, so that a completion given before the fall is never taken.
+
+A frequency change starts with ``dfi_init_start`` rising after initialization, with the new code
+on ``dfi_frequency``. Every channel's device is in self-refresh by then, and no command is sent
+until the handshake has ended and ``dfi_init_complete`` is high again.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - controller
+     - PHY
+   * - request
+     - ``dfi_init_start`` and ``dfi_frequency`` change in the same cycle
+     - accepts by lowering ``dfi_init_complete`` within ``ACCEPT_MAX`` cycles, counting the cycle after the rise as the first
+   * - change
+     - changes ``clk`` (see Clock source), then lowers ``dfi_init_start``
+     - keeps ``dfi_init_complete`` low
+   * - lock
+     - waits for ``dfi_init_complete``
+     - raises ``dfi_init_complete`` once locked at the new frequency
+
+A PHY that has not lowered ``dfi_init_complete`` in time has refused. ``dfi_frequency`` then
+returns to the code in force, ``dfi_init_start`` falls in the next cycle, and the clock is not
+changed. A PHY that accepts after the limit, even in the cycle of the refusal, relocks at the code
+in force under the rules above. The group looks at ``dfi_init_complete`` again only from the third
+cycle after the fall, and waits until every PHY shows it high. The PHY keeps its training per
+frequency, so no training window is needed after a change. A PHY that wants one requests it as
+usual once the change has ended.
+
+Clock source
+------------
+
+The group asks the clock source for a frequency through a four-phase handshake. ``clk_ack`` and
+``clk_freq`` are asynchronous to ``clk`` and each pass through two flip-flops, so the group sees a
+change two or three cycles after it is made.
+
+1. The group raises ``clk_req`` with the code on ``clk_req_freq``. It does so only after it has seen
+   ``clk_ack`` low for three cycles in a row, so that no acknowledge is still in its synchronizer.
+2. The source takes the request when it sees ``clk_req`` high with ``clk_ack`` low. It changes
+   ``clk`` without a glitch (the clock may stop for a while, but no phase is shortened), sets
+   ``clk_freq`` to the new code and then raises ``clk_ack``. A request for the code already in
+   force is acknowledged without touching the clock.
+3. The group takes ``clk_freq`` in the first cycle in which it sees ``clk_ack`` high and has seen
+   the same code for two cycles, and lowers ``clk_req`` in the next cycle.
+4. The source lowers ``clk_ack``, and only after it has seen ``clk_req`` low.
+
+The source must see each change of ``clk_req`` within 32 cycles of ``clk``. Once it has taken a
+request, it finishes that change even if ``clk_req`` falls early, which only a core reset does.
+``clk_freq`` changes only between the source taking a request and raising ``clk_ack``. The group
+acts on an acknowledge only while it waits for one. An acknowledge that comes at any other time is
+a late answer to a request cut short by a core reset, and is ignored.
+
+If the code taken at the acknowledge is not the code requested, the acknowledge belonged to a
+change that the source took before a core reset. The group then lowers ``clk_req``, waits until it
+has seen ``clk_ack`` low for three cycles and asks again.
+
+After a core reset ``clk_req`` is low for at least 32 cycles, so the source has seen it low before
+the group asks again. The group then waits until it has seen ``clk_ack`` low for three cycles and
+always runs the handshake for the reset code, which costs only the handshake when the clock is
+already there. It does not decide from ``clk_freq`` alone whether a change is needed, because a
+source that took a request just before the reset still reports the old code with ``clk_ack`` low
+(see Model checking of the frequency switch). When it has seen ``clk_ack`` low again after a
+matching acknowledge, the group raises ``grp_chn_clk_ready`` and the channels go on with
+initialization, so initialization always runs at the reset frequency and its fixed waits hold.
 
 Device
 ------
@@ -1321,8 +1429,8 @@ Initialization runs after every core reset. ``up_init_busy`` and ``mnt_ing_busy`
      - action
      - ends
    * - 1
-     - ``dfi_init_start`` high, ``dfi_reset_n`` low
-     - in the first cycle with ``dfi_init_complete`` high
+     - ``dfi_init_start`` high until the cycle after ``grp_chn_clk_ready`` rises, ``dfi_reset_n`` low
+     - in the first cycle with ``dfi_init_complete`` high, from the third cycle after ``dfi_init_start`` fell
    * - 2
      - ``dfi_reset_n`` low
      - 451 cycles later (at least 900 tCK)
@@ -1546,6 +1654,19 @@ The acknowledge of a channel is high for as long as the slowest channel takes to
 
 At the default set at ``TEMP_RATE_4X`` with every bank queue empty, this is about 2,616 + 2,050 + 274 + 1,900 cycles, or about 6,850 cycles, and the PHY must be able to wait that long.
 
+Frequency switch
+^^^^^^^^^^^^^^^^
+
+With ``grp_chn_tset_switch`` high, ``grp_chn_tset_req`` asks for the channel's part of a frequency switch. ``grp_chn_tset_switch`` is stable while the request is high. A channel in power-down or self-refresh when the request comes leaves that state first, as for an update.
+
+1. The channel quiesces as for an update and pays every positive debt. When it is quiet, it presents SRE, and ``chn_grp_tset_ack`` rises in the cycle after SRE is on the DFI. From SRE to SRX the device refreshes itself, the interval count and every debt are frozen, and no refresh is owed or counted, as in any self-refresh. ``chn_grp_pwr_state`` reports ``PWR_SELF_REF`` over the same span.
+2. While the acknowledge is high the channel issues nothing but SRX. A training request waits until the acknowledge has fallen and is then served by a new quiesce. A change of ``grp_chn_pwr_req`` takes effect after the acknowledge has fallen.
+3. A load (``grp_chn_tset_load``) in cycle L comes while the device is in self-refresh. The new set governs every command from then on, under the rules of Timing-set update for intervals running at the load. The kept values of ``MR_RL``, ``MR_WL`` and ``MR_WR`` are compared with the new set, and the residency count restarts, so SRX is presented no earlier than floor(tXS / 2) + 3 cycles after cycle L, with the new set's tXS, as well as after SRE.
+4. When ``grp_chn_tset_req`` falls, the channel presents SRX as soon as the residency allows. The scheduler keeps tXS of the set in force before the next command, the REFab owed after self-refresh is issued, and every positive debt is paid. Then the registers that differ are written in the order and spacing of an update, and ``chn_grp_tset_ack`` falls in the cycle after the scheduler has taken the last write, or in the cycle after the debts are paid when nothing differs. Normal operation resumes with it.
+5. When the request falls without a load, the switch was refused. The channel leaves self-refresh in the same way under the old set and writes nothing.
+
+No time counted in the old clocks is carried into the new frequency. Every minimum interval restarts under the load rule, the residency count restarts at the load, and the refresh interval restarts at SRX: a tick falls in the cycle after SRX is on the DFI, and the interval counts from there at the new set's tREFIpb or tREFI and the rate in force. Together with the REFab after SRX this never moves a refresh due time later. The first read line after the switch returns alone and measures the return offset again (see Read return), because the PHY's read timing changes with the clock and with RL.
+
 Power states
 ~~~~~~~~~~~~
 
@@ -1622,7 +1743,7 @@ The timing set supplies ``t_refi_pb``, ``t_refi``, ``t_xs`` and the mode-registe
 Reset
 ~~~~~
 
-A core reset clears every state, counter, debt and activation count of the unit. In reset and until ``dfi_init_complete`` is seen, ``dfi_init_start`` is high, ``dfi_reset_n`` is low, ``up_init_busy``, ``mnt_ing_busy``, ``mnt_bke_hold`` and ``mnt_txq_stop`` are high, no acknowledge is given and no refresh is requested.
+A core reset clears every state, counter, debt and activation count of the unit. In reset and until the cycle after ``grp_chn_clk_ready`` rises, ``dfi_init_start`` is high. Until initialization step 1 has ended, ``dfi_reset_n`` is low, ``up_init_busy``, ``mnt_ing_busy``, ``mnt_bke_hold`` and ``mnt_txq_stop`` are high, no acknowledge is given and no refresh is requested.
 
 Datapath
 --------
@@ -2044,7 +2165,7 @@ condition                                                           answer
 ==================================================================  ==============================
 address not in the map                                              PSLVERR, no effect
 write to the active timing set                                      PSLVERR, no effect
-write to either timing set or to ``TSET_CTRL`` while an apply runs  PSLVERR, no effect
+write to a set, ``TSET_CTRL`` or ``FREQ_CTRL`` while an apply runs  PSLVERR, no effect
 write of ``APPLY`` for a set that breaks a rule of Timing           PSLVERR, no effect
 core domain in reset, or its clear handshake not yet complete       PSLVERR, no effect
 APB clear handshake not yet complete, core domain running           wait states until it completes
@@ -2072,14 +2193,15 @@ offset  register           access  reset       content
 0x028   ``SCRUB_CTRL``     RW      0x10000000  patrol scrubber
 0x02C   ``DFI_CTRL``       RW      0x40000000  read time-out
 0x030   ``FILL_ROWS``      RW      0x00010000  rows filled at initialization
+0x048   ``FREQ_CTRL``      RW      0x10000100  time limits of a frequency switch
 0x040   ``TSET_CTRL``      RW, WO  0x00000000  timing-set select and apply
-0x044   ``TSET_STATUS``    RO      0x00000000  active timing set, apply busy
+0x044   ``TSET_STATUS``    RO      0x00000000  active timing set, apply state, clock handshake
 0x050   ``PSTATE_REQ``     RW      0x00000000  power-state request
 0x054   ``PSTATE_STATUS``  RO      0x00000100  agreed power state, acknowledge, target
 0x060   ``IRQ_STATUS``     W1C,RO  0x00000000  group interrupt causes, channel lines
-0x064   ``IRQ_ENABLE``     RW      0x0000FF00  interrupt enables
-0x080   ``TSET_A``         RW      see below   timing set A, eight registers
-0x0C0   ``TSET_B``         RW      see below   timing set B, eight registers
+0x064   ``IRQ_ENABLE``     RW      0x0000FF0C  interrupt enables
+0x080   ``TSET_A``         RW      see below   timing set A, nine registers
+0x0C0   ``TSET_B``         RW      see below   timing set B, nine registers
 ======  =================  ======  ==========  =======================================
 
 The reset value of ``ID`` is that of the default build. Its option bits read as the build's own
@@ -2141,9 +2263,10 @@ Timing sets and apply
 ^^^^^^^^^^^^^^^^^^^^^
 
 Two timing sets, A and B, each hold every field of ``timing_t``, in DRAM clocks except the DFI
-latencies. Both reset to the
-default timing table, and set A is active after reset. The channels see only the active set
-(``grp_chn_timing``), which is copied from the register set at the moment of an apply.
+latencies, and a frequency code. Both reset to the default timing table and the reset code 0, and
+set A is active after reset. The channels see only the active set (``grp_chn_timing``), which is
+copied from the register set at the moment of an apply, and the group keeps the code of the active
+set beside it. Software writes each set in the clocks of its own frequency.
 
 ======  ====  ============  ===================  ================  ===================
 offset  name  bits 7:0      bits 15:8            bits 23:16        bits 31:24
@@ -2161,6 +2284,7 @@ offset  name  bits 9:0 or 11:0   bits 25:16 or 27:16
 +0x14   TIM5  ``T_RFC_PB`` 252   ``T_RFC_AB`` 342
 +0x18   TIM6  ``T_RFM_PB`` 180   ``T_XS`` 351
 +0x1C   TIM7  ``T_REFI_PB`` 438  ``T_REFI`` 3510
++0x20   TIM8  ``FREQ`` 0 (4:0)
 ======  ====  =================  ===================
 
 Each field is shown with its reset value. ``T_REFI_PB`` and ``T_REFI`` use 12-bit fields (11:0
@@ -2169,19 +2293,38 @@ and 27:16), and the other four in TIM5 to TIM7 use 10-bit fields. The three DFI 
 count controller cycles and use bits 4:0 of their byte. Bits 7:5 of each are reserved.
 
 The register reset values are TIM0 0x020F1B29, TIM1 0x060F010F, TIM2 0x0403090F, TIM3 0x09080112,
-TIM4 0x10040707, TIM5 0x015600FC, TIM6 0x015F00B4 and TIM7 0x0DB601B6.
+TIM4 0x10040707, TIM5 0x015600FC, TIM6 0x015F00B4, TIM7 0x0DB601B6 and TIM8 0x00000000. Bits 31:5
+of TIM8 are reserved.
 
-===============  ====  ==========  ======  ====================================
-register         bits  field       access  meaning
-===============  ====  ==========  ======  ====================================
-``TSET_CTRL``    0     ``SELECT``  RW      set to make active on the next apply
-``TSET_CTRL``    8     ``APPLY``   WO      one starts an apply of ``SELECT``
-``TSET_STATUS``  0     ``ACTIVE``  RO      set that drives the channels
-``TSET_STATUS``  8     ``BUSY``    RO      an apply is running
-===============  ====  ==========  ======  ====================================
+===============  =====  ==============  ======  =====  ==============================================
+register         bits   field           access  reset  meaning
+===============  =====  ==============  ======  =====  ==============================================
+``TSET_CTRL``    0      ``SELECT``      RW      0      set to make active on the next apply
+``TSET_CTRL``    8      ``APPLY``       WO      0      one starts an apply of ``SELECT``
+``TSET_STATUS``  0      ``ACTIVE``      RO      0      set that drives the channels
+``TSET_STATUS``  8      ``BUSY``        RO      0      an apply is running
+``TSET_STATUS``  9      ``SWITCH``      RO      0      the running apply is a frequency switch
+``TSET_STATUS``  16     ``REFUSED``     RO      0      the last apply was a switch that a PHY refused
+``TSET_STATUS``  17     ``LOCK_LATE``   RO      0      a PHY locked later than ``LOCK_MAX`` in the
+                                                       last switch
+``TSET_STATUS``  20     ``CLK_READY``   RO      0      the clock handshake after the core reset has
+                                                       ended (``grp_chn_clk_ready``)
+``TSET_STATUS``  28:24  ``CLK_FREQ``    RO      0      ``clk_freq`` sampled at the last acknowledge
+``TSET_STATUS``  29     ``CLK_REQ``     RO      0      ``clk_req``
+``TSET_STATUS``  30     ``CLK_ACK``     RO      0      ``clk_ack`` after its synchronizer
+``FREQ_CTRL``    15:0   ``ACCEPT_MAX``  RW      256    cycles the PHYs have to accept a change
+``FREQ_CTRL``    31:16  ``LOCK_MAX``    RW      4096   cycles from the end of the DFI handshake to a
+                                                       late lock
+===============  =====  ==============  ======  =====  ==============================================
+
+``REFUSED`` and ``LOCK_LATE`` keep their value until the next apply starts. ``FREQ_CTRL`` is
+written only while no apply runs, like the timing sets.
 
 Software writes the new values into the inactive set, then writes ``TSET_CTRL`` with ``SELECT``
-naming that set and ``APPLY`` set, and polls ``BUSY``. The apply runs as follows.
+naming that set and ``APPLY`` set, and polls ``BUSY`` or waits for the interrupt. An apply of a set
+whose ``FREQ`` equals the code of the active set is a timing-set update. An apply of a set with
+another code is a frequency switch (see Frequency switch). The compare uses the group's copy of the
+active code, which software cannot write. An update runs as follows.
 
 1. The group raises ``grp_chn_tset_req`` to all channels.
 2. Each channel quiesces (admissions stop, lines in flight finish, banks close within their
@@ -2202,6 +2345,81 @@ active set reloads the same values through the same sequence. A write of ``TSET_
 of them is refused with PSLVERR, leaving ``SELECT`` and the active set unchanged. Software must
 also keep the refresh-free span of a timing-set update within the training-window limit (see
 Timing-set update), which the group does not check.
+
+Frequency switch
+^^^^^^^^^^^^^^^^
+
+A frequency switch changes the clock of the whole group. It runs through self-refresh, so that no
+time counted in the old clocks is carried into the new frequency and the device needs no external
+refresh while the clock changes. ``SWITCH`` is high while it runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - group
+     - ends when
+   * - S1
+     - raises ``grp_chn_tset_req`` with ``grp_chn_tset_switch`` in the cycle after the ``APPLY`` write
+     - every ``chn_grp_tset_ack`` is high: each channel has quiesced, paid its debt and entered self-refresh
+   * - S2
+     - raises ``dfi_init_start`` with the new code on ``dfi_frequency``
+     - every ``dfi_init_complete`` is low within ``ACCEPT_MAX`` cycles, or else the switch is refused
+   * - S3
+     - copies the set to ``grp_chn_timing`` and pulses ``grp_chn_tset_load`` as in an update; ``ACTIVE`` and the active code change here
+     - the load pulse
+   * - S4
+     - raises ``clk_req`` with the new code
+     - the acknowledge with the requested code is seen; ``clk_req`` and ``dfi_init_start`` fall together
+   * - S5
+     - waits for the PHYs to lock
+     - every ``dfi_init_complete`` is high
+   * - S6
+     - lowers ``grp_chn_tset_req``
+     - every acknowledge is low and ``clk_ack`` is seen low; ``BUSY`` falls and ``TSET_DONE`` is set
+
+The load comes only after every PHY has accepted, so a refused switch has nothing to undo. When a
+PHY has not accepted after ``ACCEPT_MAX`` cycles, ``dfi_frequency`` returns to the active code,
+``dfi_init_start`` falls in the next cycle, and the group waits until every ``dfi_init_complete``
+is high again. It then lowers ``grp_chn_tset_req``, the channels leave self-refresh under the old
+set, and when every acknowledge is low, ``BUSY`` falls and ``REFUSED`` and
+``IRQ_STATUS.TSET_REFUSED`` are set. The clock is not touched and ``TSET_DONE`` is not set.
+
+A lock timer starts when ``dfi_init_start`` falls, after a change or a refusal. When it reaches
+``LOCK_MAX`` cycles with a PHY still not locked, ``LOCK_LATE`` and ``IRQ_STATUS.TSET_LOCK_LATE``
+are set, and the group goes on waiting, because no command can be sent through a PHY that is not
+locked.
+
+While a switch runs, ``pwr_state`` and ``pwr_ack`` keep their values and ``PSTATE_DONE`` is not
+set. They follow the channels again from the cycle after ``BUSY`` falls.
+
+The table gives what each event does at each step. The steps of a channel are its quiesce, its
+self-refresh with the acknowledge high (S1 to S6), and its exit after ``grp_chn_tset_req`` falls.
+
+============================  =============================================================================
+event                         effect
+============================  =============================================================================
+core reset                    At any step the switch is abandoned and the core domain returns to its reset
+                              state, set A active. The clock source finishes a change it has taken, and the
+                              group runs its clock handshake for the reset code before initialization (see
+                              Clock source), so the device is initialized again at the reset frequency.
+APB reset                     No effect on a running switch. A ``TSET_CTRL`` write in flight is performed
+                              whole or not at all, and an apply it started runs to its end.
+training request              Before a channel acknowledges, training is served first at the quiet point
+                              and the quiesce for the switch follows. Once the channel acknowledges, the
+                              request waits until the acknowledge falls and is then served by a new
+                              quiesce.
+power-state request           Taken by the channels only after their acknowledge has fallen, then served
+                              as usual. ``pwr_state`` and ``pwr_ack`` hold until ``BUSY`` falls.
+apply during initialization   Waits. The channels acknowledge only after initialization has ended, and the
+                              group starts no switch before its clock handshake after the reset has ended.
+second apply                  Refused with PSLVERR at every step, like any write of ``TSET_CTRL`` while
+                              ``BUSY`` is high.
+PHY refusal                   Possible only in S2, and ends the switch as described above.
+late lock                     Possible only in S5, and sets ``LOCK_LATE`` while the switch goes on.
+============================  =============================================================================
+
+SWITCH_TIMES_PLACEHOLDER
 
 Power state
 ^^^^^^^^^^^
@@ -2243,16 +2461,20 @@ Interrupt
 masked by its ``CHN_IRQ_ENABLE``. A cause that is set in the same cycle as its W1C write stays
 set.
 
-==============  ====  ===============  ======  =====  ================================
-register        bits  field            access  reset  meaning
-==============  ====  ===============  ======  =====  ================================
-``IRQ_STATUS``  0     ``TSET_DONE``    W1C     0      a timing-set apply finished
-``IRQ_STATUS``  1     ``PSTATE_DONE``  W1C     0      ``pwr_ack`` rose
-``IRQ_STATUS``  15:8  ``CHANNEL``      RO      0      interrupt line of channel 0 to 7
-``IRQ_ENABLE``  0     ``TSET_DONE``    RW      0
-``IRQ_ENABLE``  1     ``PSTATE_DONE``  RW      0
-``IRQ_ENABLE``  15:8  ``CHANNEL``      RW      0xFF
-==============  ====  ===============  ======  =====  ================================
+==============  ====  ==================  ======  =====  ====================================
+register        bits  field               access  reset  meaning
+==============  ====  ==================  ======  =====  ====================================
+``IRQ_STATUS``  0     ``TSET_DONE``       W1C     0      a timing-set apply finished
+``IRQ_STATUS``  1     ``PSTATE_DONE``     W1C     0      ``pwr_ack`` rose
+``IRQ_STATUS``  2     ``TSET_REFUSED``    W1C     0      a PHY refused a frequency switch
+``IRQ_STATUS``  3     ``TSET_LOCK_LATE``  W1C     0      a PHY locked later than ``LOCK_MAX``
+``IRQ_STATUS``  15:8  ``CHANNEL``         RO      0      interrupt line of channel 0 to 7
+``IRQ_ENABLE``  0     ``TSET_DONE``       RW      0
+``IRQ_ENABLE``  1     ``PSTATE_DONE``     RW      0
+``IRQ_ENABLE``  2     ``TSET_REFUSED``    RW      1
+``IRQ_ENABLE``  3     ``TSET_LOCK_LATE``  RW      1
+``IRQ_ENABLE``  15:8  ``CHANNEL``         RW      0xFF
+==============  ====  ==================  ======  =====  ====================================
 
 Channel registers
 ~~~~~~~~~~~~~~~~~
@@ -2370,7 +2592,8 @@ APB port                             PREADY and PSLVERR low during the reset. A 
                                      abandoned, and its write is performed whole or not at all. After the
                                      reset, the first transfer waits until the clear handshake completes,
                                      at most 32 ``clk`` plus 32 ``pclk`` cycles after ``presetn`` rises.
-core registers                       keep their values, including timing sets and an apply in progress
+core registers                       keep their values, including timing sets and an apply or frequency
+                                     switch in progress
 channels, upstream and DFI ports     unaffected
 ``irq``, ``pwr_state``, ``pwr_ack``  unaffected
 ===================================  ====================================================================
@@ -2387,7 +2610,11 @@ APB port                             A transfer in flight ends with PSLVERR, or 
                                      with no effect, and so is every transfer until the bridge has seen
                                      the core leave reset, at most 32 ``clk`` plus 32 ``pclk`` cycles after
                                      ``rst_n`` rises.
-group registers                      reset values, set A active, an apply in progress abandoned
+group registers                      reset values, set A active, an apply or frequency switch in
+                                     progress abandoned
+clock source handshake               ``clk_req`` low from the reset. After the reset the group waits
+                                     for ``clk_ack`` low and runs the handshake for the reset code
+                                     before the channels take ``dfi_init_complete`` (see Clock source)
 channel registers                    reset values, logs and counters zero
 upstream request and write data      ``up_req_ready`` and ``up_wdata_ready`` low from the reset until
                                      initialization ends
@@ -2398,7 +2625,7 @@ upstream read data and responses     every accepted request is abandoned and get
                                      and reload 32 read and 31 write credits
 queues                               every queue, bank queue and buffer is cleared
 DFI                                  the device initialization reruns from ``dfi_init_start`` once the
-                                     reset ends
+                                     reset ends, with the reset code on ``dfi_frequency``
 ``irq``, ``pwr_state``, ``pwr_ack``  ``irq`` low, ``pwr_state`` active and ``pwr_ack`` high until the
                                      channels report otherwise
 ===================================  ======================================================================
