@@ -259,9 +259,9 @@ code in force while ``dfi_init_start`` is still high.
 - ``dfi_init_complete`` does not rise while ``dfi_init_start`` is high.
 
 At initialization ``dfi_init_start`` is high from the core reset, with the reset code on
-``dfi_frequency``. It falls in the cycle after ``grp_chn_clk_ready`` rises (see Clock source), and
-initialization step 1 ends at the first ``dfi_init_complete`` high in the third cycle after the
-fall or later, so that a completion given before the fall is never taken.
+``dfi_frequency``. It falls in the cycle after ``grp_chn_clk_ready`` rises (see Clock source). If
+it is low from cycle c, initialization step 1 ends at the first ``dfi_init_complete`` high in cycle
+c + 2 or later, so that a completion given before the PHY saw the fall is never taken.
 
 A frequency change starts with ``dfi_init_start`` rising after initialization, with the new code
 on ``dfi_frequency``. Every channel's device is in self-refresh by then, and no command is sent
@@ -286,8 +286,9 @@ until the handshake has ended and ``dfi_init_complete`` is high again.
 A PHY that has not lowered ``dfi_init_complete`` in time has refused. ``dfi_frequency`` then
 returns to the code in force, ``dfi_init_start`` falls in the next cycle, and the clock is not
 changed. A PHY that accepts after the limit, even in the cycle of the refusal, relocks at the code
-in force under the rules above. The group looks at ``dfi_init_complete`` again only from the third
-cycle after the fall, and waits until every PHY shows it high. The PHY keeps its training per
+in force under the rules above. When the group's ``dfi_init_start`` changes from cycle c, the group
+looks at ``dfi_init_complete`` again only from cycle c + 2, and after a fall it waits until every
+PHY shows it high. The PHY keeps its training per
 frequency, so no training window is needed after a change. A PHY that wants one requests it as
 usual once the change has ended.
 
@@ -1430,7 +1431,7 @@ Initialization runs after every core reset. ``up_init_busy`` and ``mnt_ing_busy`
      - ends
    * - 1
      - ``dfi_init_start`` high until the cycle after ``grp_chn_clk_ready`` rises, ``dfi_reset_n`` low
-     - in the first cycle with ``dfi_init_complete`` high, from the third cycle after ``dfi_init_start`` fell
+     - in the first cycle with ``dfi_init_complete`` high, from the second cycle after the first with ``dfi_init_start`` low
    * - 2
      - ``dfi_reset_n`` low
      - 451 cycles later (at least 900 tCK)
@@ -2420,6 +2421,54 @@ late lock                     Possible only in S5, and sets ``LOCK_LATE`` while 
 ============================  =============================================================================
 
 SWITCH_TIMES_PLACEHOLDER
+
+Model checking of the frequency switch
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The handshakes among the group, two channels, two PHYs and the clock source were model-checked in
+Murphi before the RTL was written (``model/lbn_freq_switch.m``, run by ``make model``). Every level
+change is an event, the clock acknowledge and code cross through a synchronizer, a core reset can
+strike at any step, a PHY can refuse or accept late at any step where it may answer, and a change
+that the receiving state does not expect is an error. The model checks that no state deadlocks,
+that the clock request and the load come only after every channel acknowledges and every PHY has
+accepted, that the channels initialize only with the clock at the reset code and no change
+running, that a finished switch leaves the clock, the active code and every PHY at the new code,
+and that a refused one leaves them at the old. The rules below are the ones the model needed, and
+each constant of the model that restores an earlier rule shows its counterexample, which
+``make model`` checks as well.
+
+.. list-table::
+   :header-rows: 1
+
+   * - counterexample
+     - rule taken
+   * - A core reset after the source has taken the request for a new code but before it acknowledges. The group sees the acknowledge low and the old code, skips the handshake and lets the channels initialize while the clock changes.
+     - After a reset the handshake for the reset code always runs, and the code is checked at the acknowledge.
+   * - As above, with the clock already changed. The group takes the late acknowledge of the old change as the answer to its new request.
+     - A code taken at the acknowledge that is not the code requested makes the group ask again.
+   * - After a reset the source raises the old acknowledge and drops it at once, then takes the new request. The group, whose synchronizer shows the old pulse late, reads ``clk_freq`` while it changes.
+     - ``clk_freq`` passes through a synchronizer and is taken only when it has been the same for two cycles.
+   * - Two core resets in quick succession. The group asks again while an acknowledge is still in its synchronizer or before the source has seen the request low, and matches a stale acknowledge while a change still runs.
+     - ``clk_req`` stays low for 32 cycles after a reset, the source sees each change within 32 cycles, and a request waits for three cycles of low acknowledge.
+   * - A refusal that lowered ``dfi_init_start`` with the new code still on ``dfi_frequency``. A PHY that accepted in that cycle relocked for the new code at the old clock.
+     - ``dfi_frequency`` returns to the code in force before ``dfi_init_start`` falls, and a PHY locks for the code shown when it sees the fall.
+   * - After a reset a PHY took the reset's ``dfi_init_start`` as a change and accepted it in the cycle in which the channel saw ``dfi_init_complete`` high, so initialization started while the PHY relocked.
+     - The channel lowers ``dfi_init_start`` after ``grp_chn_clk_ready`` and takes only a completion from the third cycle after the fall.
+   * - A PHY kept its lock through a clock change after a reset and was used at the wrong clock. A PHY raised ``dfi_init_complete`` before ``dfi_init_start`` fell.
+     - Both are PHY rules of Initialization and frequency handshake.
+
+A late acknowledge of a same-code request can still come while the group is idle, for example a
+request for the reset code, a reset, and the same request again. The group ignores it, and the
+model shows that no clock change comes of it.
+
+The model has no cycle counts, so ``ACCEPT_MAX``, ``LOCK_MAX`` and the late lock are left out, the
+time-out is a free choice while a PHY has not accepted, and a PHY always locks in the end. Quiesce,
+self-refresh, refresh, the mode-register writes, training, power states and traffic are single
+steps of a channel. Registers, PSLVERR, interrupts and the APB reset are left out, and software
+writes only the inactive set's code while no apply runs. The model has two of the eight channels,
+three codes and at most three core resets a run, which always reset the group and the channels
+together. It starts idle at set A with every PHY locked. The clock source's glitch-free switching
+and its effect on device timing are not modelled.
 
 Power state
 ^^^^^^^^^^^

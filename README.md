@@ -2,35 +2,38 @@
 
 Leoben-MC is an eight-channel DRAM memory-controller group for fine-grained 3D-stacked DRAM, written in SystemVerilog. Each channel drives one DRAM channel of 32 DQ plus ECC, eight banks and 512 B rows at 28.8 GB/s through a DFI-style PHY interface at a 1:2 clock ratio. The channel follows the minimally sorting controller of *PARE: A Power and Area-Efficient Memory Controller for High-Bandwidth DRAM* (sections V and VI): 32-entry read and write queues whose entries hold only the bank ID and status bits, a round-robin scan that advances on a grant, eight two-entry bank queues and a row-hit guard decided exactly at the push into a bank queue.
 
-This is release 1.0 of the block. Every feature below is built in, the measured results were taken on this tree, and the one missed target is given with its figure and reason. The known-issues list (`doc/known_issues.rst`) holds no data corruption, hang or failing test, and every item on it has its reason.
+This is release 1.1 of the block, which adds frequency switching to release 1.0. Every feature below is built in, the measured results were taken on this tree, and the one missed target is given with its figure and reason. The known-issues list (`doc/known_issues.rst`) holds no data corruption, hang or failing test, and every item on it has its reason.
 
 ```
-            APB (pclk)                     pwr_req, pwr_state, irq
-                |                                   |
-+---------------v-----------------------------------v---------------------+
-| lbn_group   lbn_apb_bridge --> lbn_grp_regs (control, timing sets A/B)  |
-|                                      | settings, register windows       |
-|  +-----------------------------------v-------------------------------+  |
-|  | lbn_channel (x8)                                                  |  |
-|  |                                                                   |  |
-|  |  up_req, up_wdata --> lbn_ingress (decode, hazard, credits)       |  |
-|  |                           |                                       |  |
-|  |                       lbn_txn_queue (32 read + 32 write entries,  |  |
-|  |                           |          scan, guard, drain)          |  |
-|  |                       lbn_bank_engine (8 x 2 bank queues,         |  |
-|  |                           |  lbn_cmd_sched, lbn_timing)           |  |
-|  |                           +--> DFI row and column commands        |  |
-|  |  lbn_maint (init, refresh, RFM, power, quiesce)                   |  |
-|  |  lbn_datapath (write buffer, ECC, read return, scrubber)          |  |
-|  |        <--> DFI write and read data,  --> up_rdata                |  |
-|  |  lbn_chan_regs (status, error log, counters)                      |  |
-|  +-------------------------------------------------------------------+  |
-+--------------------------------------------------------------------------+
+            APB (pclk)                     pwr_req, pwr_state, irq     clk_req, clk_ack
+                |                                   |                       (clock source)
++---------------v-----------------------------------v-----------------------v-----------+
+| lbn_group   lbn_apb_bridge --> lbn_grp_regs (control, timing sets A/B)                |
+|                                      |   lbn_grp_tset (apply, frequency switch,      |
+|                                      |   clock and DFI frequency handshakes)         |
+|                                      | settings, register windows                    |
+|  +-----------------------------------v-------------------------------+                |
+|  | lbn_channel (x8)                                                  |                |
+|  |                                                                   |                |
+|  |  up_req, up_wdata --> lbn_ingress (decode, hazard, credits)       |                |
+|  |                           |                                       |                |
+|  |                       lbn_txn_queue (32 read + 32 write entries,  |                |
+|  |                           |          scan, guard, drain)          |                |
+|  |                       lbn_bank_engine (8 x 2 bank queues,         |                |
+|  |                           |  lbn_cmd_sched, lbn_timing)           |                |
+|  |                           +--> DFI row and column commands        |                |
+|  |  lbn_maint (init, refresh, RFM, power, quiesce)                   |                |
+|  |  lbn_datapath (write buffer, ECC, read return, scrubber)          |                |
+|  |        <--> DFI write and read data,  --> up_rdata                |                |
+|  |  lbn_chan_regs (status, error log, counters)                      |                |
+|  +-------------------------------------------------------------------+                |
++---------------------------------------------------------------------------------------+
 ```
 
 ## Features
 
 - Eight channels with shared, broadcast control and two shadowed timing sets applied through a quiesce. An update writes the mode registers whose latencies change (RL, WL, tWR), and the DFI latencies switch with the set.
+- Frequency switching between the two timing sets. Each set carries a frequency code. An apply of a set with another code takes every channel into self-refresh, runs the DFI frequency handshake with the eight PHYs within a programmed time, loads the set, asks the clock source for the new clock through a four-phase handshake, waits for the PHYs to lock, and leaves self-refresh with the new set's timings and mode registers. A PHY that refuses leaves the old set and clock in force, and a late lock is reported while the switch waits. After a core reset the group brings the clock back to the reset code before initialization. The handshakes were model-checked in Murphi before the RTL was written.
 - Upstream port per channel: valid-ready requests with credits (32 read, 31 write), 128 B lines, 6-bit tags, 512-bit write beats with byte masks, out-of-order read return by tag, write responses.
 - Read-after-write forwarding and merge under the byte mask, write coalescing, write-after-write and write-after-read ordering (model-checked in Murphi).
 - Grant-advanced round-robin scan, predicted row-hit bits from a short row signature, row-hit guard decided by one row compare at the push, a streak limit, write drain between watermarks with an age timer and a drain-length limit.
