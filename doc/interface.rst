@@ -256,7 +256,9 @@ code in force while ``dfi_init_start`` is still high.
   ``dfi_init_complete`` once it is locked. A new rise of ``dfi_init_start`` before it is locked
   counts as accepted.
 - A PHY that has not accepted keeps ``dfi_init_complete`` high and stays at its frequency.
-- ``dfi_init_complete`` does not rise while ``dfi_init_start`` is high.
+- After initialization ``dfi_init_complete`` does not rise while ``dfi_init_start`` is high. At
+  initialization the PHY may raise it before the fall, and the channel takes it only from the
+  time given below.
 
 At initialization ``dfi_init_start`` is high from the core reset, with the reset code on
 ``dfi_frequency``. It falls in the cycle after ``grp_chn_clk_ready`` rises (see Clock source). If
@@ -1663,7 +1665,7 @@ With ``grp_chn_tset_switch`` high, ``grp_chn_tset_req`` asks for the channel's p
 1. The channel quiesces as for an update and pays every positive debt. When it is quiet, it presents SRE, and ``chn_grp_tset_ack`` rises in the cycle after SRE is on the DFI. From SRE to SRX the device refreshes itself, the interval count and every debt are frozen, and no refresh is owed or counted, as in any self-refresh. ``chn_grp_pwr_state`` reports ``PWR_SELF_REF`` over the same span.
 2. While the acknowledge is high the channel issues nothing but SRX. A training request waits until the acknowledge has fallen and is then served by a new quiesce. A change of ``grp_chn_pwr_req`` takes effect after the acknowledge has fallen.
 3. A load (``grp_chn_tset_load``) in cycle L comes while the device is in self-refresh. The new set governs every command from then on, under the rules of Timing-set update for intervals running at the load. The kept values of ``MR_RL``, ``MR_WL`` and ``MR_WR`` are compared with the new set, and the residency count restarts, so SRX is presented no earlier than floor(tXS / 2) + 3 cycles after cycle L, with the new set's tXS, as well as after SRE.
-4. When ``grp_chn_tset_req`` falls, the channel presents SRX as soon as the residency allows. The scheduler keeps tXS of the set in force before the next command, the REFab owed after self-refresh is issued, and every positive debt is paid. Then the registers that differ are written in the order and spacing of an update, and ``chn_grp_tset_ack`` falls in the cycle after the scheduler has taken the last write, or in the cycle after the debts are paid when nothing differs. Normal operation resumes with it.
+4. When ``grp_chn_tset_req`` falls, the channel presents SRX as soon as the residency allows. The scheduler issues it no earlier than the end of the load hold of Timing-set update, and keeps tXS of the set in force before the next command, the REFab owed after self-refresh is issued, and every positive debt is paid. Then the registers that differ are written in the order and spacing of an update, and ``chn_grp_tset_ack`` falls in the cycle after the scheduler has taken the last write, or in the cycle after the debts are paid when nothing differs. Normal operation resumes with it.
 5. When the request falls without a load, the switch was refused. The channel leaves self-refresh in the same way under the old set and writes nothing.
 
 No time counted in the old clocks is carried into the new frequency. Every minimum interval restarts under the load rule, the residency count restarts at the load, and the refresh interval restarts at SRX: a tick falls in the cycle after SRX is on the DFI, and the interval counts from there at the new set's tREFIpb or tREFI and the rate in force. Together with the REFab after SRX this never moves a refresh due time later. The first read line after the switch returns alone and measures the return offset again (see Read return), because the PHY's read timing changes with the clock and with RL.
