@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan of the channel was reviewed before any RTL by reviewers who had no part in it and were given only the requirements and the plan. They worked concrete cases through it and reported faults shown with a failing case. A second round on the revised plan added the R rows, a review of the queue and area redesign added DR16 to DR19, a review of the rule that the first read line after reset or a recovery returns alone added DR20 to DR25, a review of the mode-register writes at a timing-set update added DR26 to DR32, a review of the queue admission from the previous cycle's bank state and of the lookup against registered entries added DR33 to DR37, and the Murphi models of the ordering rules added the M rows. Each row gives the failing case, its severity, the fix taken and the test or run that covers it.
+The plan of the channel was reviewed before any RTL by reviewers who had no part in it and were given only the requirements and the plan. They worked concrete cases through it and reported faults shown with a failing case. A second round on the revised plan added the R rows, a review of the queue and area redesign added DR16 to DR19, a review of the rule that the first read line after reset or a recovery returns alone added DR20 to DR25, a review of the mode-register writes at a timing-set update added DR26 to DR32, a review of the queue admission from the previous cycle's bank state and of the lookup against registered entries added DR33 to DR37, a review of frequency switching added DR38 to DR42, and the Murphi models of the ordering rules added the M rows. Each row gives the failing case, its severity, the fix taken and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -237,3 +237,28 @@ The plan of the channel was reviewed before any RTL by reviewers who had no part
      - spec gap
      - Both sentences corrected. Two line times fit within the margin of the refresh deadline rule.
      - ``lbn_refresh_chk`` debt limit in every test
+   * - DR38
+     - The plan let every running interval restart with the larger of its remaining time and its new value. Applied to the refresh due timer, applies less than one tREFIpb apart keep pushing the due time out, and at a switch the remainder counted in set A's clocks is counted again at set B's half-speed clock, a due time twice as late in nanoseconds.
+     - serious
+     - Only minimum intervals keep the larger of the two. A changed refresh interval ticks at once and restarts, and at a switch the interval restarts at SRX with a tick in the next cycle, after the self-refresh that the switch runs through, so no count in old clocks is carried over.
+     - ``top_freq_switch_close_applies``, ``top_freq_switch_temp4x_postpone``, ``top_freq_switch_down_up``, the device model's real-time refresh deadline (``refresh_deadline_ns``), ``lbn_refresh_chk``, ``tset_switch_*``
+   * - DR39
+     - A PHY that never answers the DFI frequency handshake holds all eight channels in self-refresh forever, and a time-out cannot back out once the new set is loaded, because set B's counts at set A's clock break tRCD.
+     - serious
+     - The set is loaded only after every PHY has accepted within ``ACCEPT_MAX`` cycles. Otherwise the switch is refused: ``dfi_frequency`` returns, ``dfi_init_start`` falls, the channels leave self-refresh under the old set, and ``REFUSED`` and the error interrupt are set. A PHY that locks later than ``LOCK_MAX`` sets ``LOCK_LATE`` and the interrupt while the group waits.
+     - ``top_freq_switch_refuse`` (each channel in turn, an accept in the last allowed cycle and one a cycle later), ``top_freq_switch_lock_late``, ``make formal`` (``grp_tset``: no load and no clock request before every PHY accepted)
+   * - DR40
+     - A core reset between the group's clock request and the source's acknowledge drops the request, a synchronizer just reset reads the old acknowledge low, and the late acknowledge of the change to B completes the group's request for set A, so initialization runs at B's clock.
+     - serious
+     - The source finishes a change it has taken and lowers its acknowledge only after the request is low. After a reset the group keeps the request low for 32 cycles, waits for three cycles of low acknowledge, always runs the handshake for the reset code and checks the code at the acknowledge, asking again on a mismatch. The channels hold the PHYs in initialization until then. The Murphi model showed that skipping the handshake when the code in force matches is not enough.
+     - ``top_freq_switch_core_reset_early``, ``top_freq_switch_core_reset_late`` (a reset in every step, one between the request and its acknowledge), ``make model`` (``lbn_freq_switch.m`` and its variants), ``make formal`` (``grp_tset``), ``make gls``
+   * - DR41
+     - The plan said each reset is asserted asynchronously into the other domain's half of the APB bridge, which could tear a register write in the core domain.
+     - moderate (plan text)
+     - Sentence corrected to the built bridge, which resets each half from its own reset and crosses a clear handshake.
+     - ``top_freq_switch_apb_reset`` (an APB reset in the cycle of a write to ``TSET_CTRL``), the existing reset tests
+   * - DR42
+     - If the code compare read the register set rather than the values the channels use, an apply of a rewritten active set would skip the clock change.
+     - moderate
+     - The compare uses the group's copy of the active code, and a write to the active set, its ``FREQ`` included, is refused.
+     - ``top_freq_switch_active_freq``, ``top_cov_registers``
