@@ -148,12 +148,15 @@ Harness::~Harness() {
 #endif
 }
 
-// Clock source: +clk_take_delay, +clk_ack_delay and +clk_release_delay in
-// cycles, +clk_stop_ns, +clk_phase_fs and +clk_check=0. PHY frequency
-// handshake: +phy_accept_delay, +phy_lock_time, +phy_refuse=<channel mask>
-// and +phy_timeout=<cycle> for the channels of +phy_timeout_mask.
+// Clock source: +clk_reaction, +clk_take_delay, +clk_ack_delay and
+// +clk_release_delay in cycles, +clk_stop_ns, +clk_phase_fs and +clk_check=0.
+// PHY initialization: +phy_init=before_fall|after_fall|relock_at_fall and
+// +phy_init_delay. PHY frequency handshake: +phy_accept_delay,
+// +phy_lock_time, +phy_refuse=<channel mask>, +phy_accept_at_refusal=<channel
+// mask> and +phy_timeout=<cycle> for the channels of +phy_timeout_mask.
 void Harness::set_model_knobs() {
   ClockSourceKnobs& source = clock_source_->knobs();
+  source.reaction = static_cast<uint64_t>(options_.get("clk_reaction", static_cast<int64_t>(source.reaction)));
   source.take_delay = static_cast<uint64_t>(options_.get("clk_take_delay", static_cast<int64_t>(source.take_delay)));
   source.ack_delay = static_cast<uint64_t>(options_.get("clk_ack_delay", static_cast<int64_t>(source.ack_delay)));
   source.release_delay =
@@ -163,9 +166,22 @@ void Harness::set_model_knobs() {
   source.phase_fs = static_cast<uint64_t>(options_.get("clk_phase_fs", 0));
   source.check = options_.get("clk_check", 1) != 0;
 
+  PhyInitKnobs::Answer init = PhyInitKnobs::Answer::kBeforeFall;
+  std::string init_name = options_.get_string("phy_init", "before_fall");
+  if (init_name == "after_fall") {
+    init = PhyInitKnobs::Answer::kAfterFall;
+  } else if (init_name == "relock_at_fall") {
+    init = PhyInitKnobs::Answer::kRelockAtFall;
+  } else if (init_name != "before_fall") {
+    error("+phy_init takes before_fall, after_fall or relock_at_fall");
+  }
   unsigned refuse = static_cast<unsigned>(options_.get("phy_refuse", 0));
+  unsigned at_refusal = static_cast<unsigned>(options_.get("phy_accept_at_refusal", 0));
   unsigned timeout_mask = static_cast<unsigned>(options_.get("phy_timeout_mask", 0xff));
   for (int ch = 0; ch < kChannels; ++ch) {
+    PhyInitKnobs& init_knobs = phy_[ch]->init_knobs();
+    init_knobs.answer = init;
+    init_knobs.delay = static_cast<int>(options_.get("phy_init_delay", init_knobs.delay));
     PhyFreqKnobs& knobs = phy_[ch]->freq_knobs();
     knobs.accept_delay = static_cast<int>(options_.get("phy_accept_delay", knobs.accept_delay));
     knobs.lock_time = static_cast<int>(options_.get("phy_lock_time", knobs.lock_time));
@@ -173,6 +189,7 @@ void Harness::set_model_knobs() {
       phy_[ch]->time_out_switch(static_cast<int>(options_.get("phy_timeout", 0)));
     }
     if ((refuse >> ch) & 1) phy_[ch]->refuse_switch();
+    if ((at_refusal >> ch) & 1) phy_[ch]->accept_at_refusal();
   }
 }
 

@@ -1,5 +1,6 @@
 #include "clock_source.h"
 
+#include <algorithm>
 #include <array>
 #include <string>
 
@@ -29,42 +30,83 @@ void ClockSource::schedule(State state, uint64_t cycles) {
   event_fs_ = clock_.time_fs() + cycles * period + phase(period);
 }
 
-void ClockSource::check_group(bool req, unsigned code, bool ack) {
+// Each check reports only what the group certainly did. clk_ack changes
+// between edges and reaches the group through two flops, so the group can see
+// it low in a cycle when it was low at the edge before or the one before that.
+// A raise of clk_req in cycle k needs three cycles of low acknowledge before
+// it, which rules out two high edges in a row among the edges ending cycles
+// k - 6 to k - 3.
+void ClockSource::check_group(uint64_t cycle, bool req, unsigned code, bool ack) {
+  bool rise = req && !last_req_;
+  bool fall = !req && last_req_;
+  ack_history_ = (ack_history_ << 1) | (ack ? 1u : 0u);
+  if (rise) reset_since_rise_ = false;
   if (!knobs_.check) return;
-  uint64_t cycle = clock_.cycle();
-  if (req && !last_req_ && ack) {
-    reporter_.error("clock source: clk_req raised in cycle " + std::to_string(cycle) + " while clk_ack is high");
+
+  if (rise) {
+    uint64_t window = ack_history_ >> 3;
+    if (window & (window >> 1) & 0x7) {
+      reporter_.error("clock source: clk_req raised in cycle " + std::to_string(cycle) +
+                      " before clk_ack was seen low for three cycles");
+    }
+    if (reset_seen_ && cycle < reset_cycle_ + kMaxReaction) {
+      reporter_.error("clock source: clk_req raised in cycle " + std::to_string(cycle) + ", " +
+                      std::to_string(cycle - reset_cycle_) + " cycles after a core reset, " +
+                      std::to_string(kMaxReaction) + " required");
+    }
   }
   if (req && last_req_ && code != last_code_) {
     reporter_.error("clock source: clk_req_freq changed from " + std::to_string(last_code_) + " to " +
                     std::to_string(code) + " in cycle " + std::to_string(cycle) + " while clk_req is high");
   }
-  bool waiting = state_ == State::kStopDue || state_ == State::kFreqDue || state_ == State::kAckDue;
-  if (!req && last_req_ && waiting && !reset_since_take_) {
+  if (fall && !ack && !reset_since_rise_) {
     reporter_.error("clock source: clk_req fell in cycle " + std::to_string(cycle) +
                     " before clk_ack with no core reset since the request");
   }
 }
 
-void ClockSource::sample(uint64_t cycle, bool req, unsigned code) {
+// A change is seen reaction cycles late. When the reaction is shortened, the
+// values that would be skipped go only where no change is lost.
+ClockSource::Request ClockSource::seen(bool req, unsigned code) {
+  uint64_t reaction = knobs_.reaction;
+  if (reaction < 1 || reaction > kMaxReaction) {
+    if (!reaction_reported_) {
+      reporter_.error("clock source: reaction of " + std::to_string(reaction) + " cycles, 1 to " +
+                      std::to_string(kMaxReaction) + " allowed");
+    }
+    reaction_reported_ = true;
+    reaction = std::min(std::max<uint64_t>(reaction, 1), kMaxReaction);
+  }
+  Request now{req, code};
+  if (delay_.empty()) delay_.push_back(now);
+  delay_.push_back(now);
+  delay_.pop_front();
+  while (delay_.size() < reaction) delay_.push_front(delay_.front());
+  while (delay_.size() > reaction && delay_[0] == delay_[1]) delay_.pop_front();
+  return delay_.front();
+}
+
+void ClockSource::sample(uint64_t cycle, bool port_req, unsigned port_code) {
   bool ack = io_.clk_ack();
-  check_group(req, code, ack);
-  last_req_ = req;
-  last_code_ = code;
+  check_group(cycle, port_req, port_code, ack);
+  last_req_ = port_req;
+  last_code_ = port_code;
+  Request request = seen(port_req, port_code);
+  bool req = request.req;
+  unsigned code = request.code;
 
   switch (state_) {
     case State::kIdle:
       if (!req || ack) break;
       {
-        ClockRequest request;
-        request.code = code;
-        request.from = clock_.freq_in_force();
-        request.change = code != request.from;
-        request.take_cycle = cycle;
-        request.take_fs = clock_.time_fs();
-        requests_.push_back(request);
+        ClockRequest taken;
+        taken.code = code;
+        taken.from = clock_.freq_in_force();
+        taken.change = code != taken.from;
+        taken.take_cycle = cycle;
+        taken.take_fs = clock_.time_fs();
+        requests_.push_back(taken);
       }
-      reset_since_take_ = false;
       if (!requests_.back().change) {
         schedule(State::kAckDue, knobs_.take_delay + knobs_.ack_delay);
       } else if (!clk_period_of(code)) {
@@ -131,7 +173,9 @@ void ClockSource::fire() {
 
 void ClockSource::core_reset(bool asserted) {
   if (!asserted) return;
-  reset_since_take_ = true;
+  reset_since_rise_ = true;
+  reset_seen_ = true;
+  reset_cycle_ = clock_.cycle();
   if (busy()) requests_.back().core_reset = true;
 }
 

@@ -1,6 +1,7 @@
 #pragma once
 
 #include <cstdint>
+#include <deque>
 #include <limits>
 #include <vector>
 
@@ -30,6 +31,9 @@ class ClockControl {
 };
 
 struct ClockSourceKnobs {
+  // cycles from a change of clk_req to the rising edge at which the source
+  // sees it, 1 for the edge that ends the cycle of the change, at most 32
+  uint64_t reaction = 1;
   // cycles from taking a request to stopping the clock
   uint64_t take_delay = 1;
   // time the clock is held low beyond its phase
@@ -45,6 +49,8 @@ struct ClockSourceKnobs {
   // report breaks of the protocol by the group as errors
   bool check = true;
 };
+
+constexpr uint64_t kMaxReaction = 32;
 
 // one request as the source served it; the cycles are those in progress
 // when the output changed
@@ -65,7 +71,9 @@ struct ClockRequest {
 };
 
 // The clock source of the group: a four-phase handshake on clk_req and
-// clk_ack. clk_ack and clk_freq change between clk edges.
+// clk_ack. clk_ack and clk_freq change between clk edges. The protocol checks
+// look at the ports as they are, and the handshake at clk_req as the source
+// sees it after its reaction time.
 class ClockSource {
  public:
   static constexpr uint64_t kNoEvent = std::numeric_limits<uint64_t>::max();
@@ -91,9 +99,16 @@ class ClockSource {
  private:
   enum class State { kIdle, kStopDue, kFreqDue, kAckDue, kAcked, kReleaseDue };
 
+  struct Request {
+    bool req = false;
+    unsigned code = 0;
+    bool operator==(const Request& other) const { return req == other.req && code == other.code; }
+  };
+
   uint64_t phase(uint64_t period) const;
   void schedule(State state, uint64_t cycles);
-  void check_group(bool req, unsigned code, bool ack);
+  void check_group(uint64_t cycle, bool req, unsigned code, bool ack);
+  Request seen(bool req, unsigned code);
 
   Reporter& reporter_;
   DutIo& io_;
@@ -104,9 +119,17 @@ class ClockSource {
   uint64_t event_fs_ = kNoEvent;
   std::vector<ClockRequest> requests_;
 
+  // clk_req as the source sees it, oldest first
+  std::deque<Request> delay_;
+  bool reaction_reported_ = false;
+
+  // the ports, for the checks
   bool last_req_ = false;
   unsigned last_code_ = 0;
-  bool reset_since_take_ = false;
+  uint64_t ack_history_ = 0;
+  bool reset_since_rise_ = false;
+  bool reset_seen_ = false;
+  uint64_t reset_cycle_ = 0;
 };
 
 }  // namespace lbn

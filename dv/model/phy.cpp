@@ -6,6 +6,8 @@
 
 namespace lbn {
 
+constexpr uint64_t kResetLowCycles = 451;
+
 PhyModel::PhyModel(int ch, Reporter& reporter, DeviceModel& device, DutIo& io,
                    const std::vector<Observer*>& observers, uint64_t seed)
     : ch_(ch),
@@ -44,90 +46,193 @@ void PhyModel::request_training(int window_cycles) {
   train_current_.window = window_cycles;
 }
 
+// dfi_frequency may change with a rise of dfi_init_start, at a core reset,
+// and once at a refusal, where it returns to the code in force a cycle
+// before dfi_init_start falls.
+void PhyModel::check_frequency(uint64_t cycle, bool init_start, bool rise, bool reset_fall, unsigned frequency) {
+  unsigned before = last_frequency_;
+  bool changed = frequency_known_ && frequency != before;
+  frequency_known_ = true;
+  last_frequency_ = frequency;
+  bool handshake = state_ == State::kRequest || state_ == State::kAccepted;
+  FreqHandshake* current = handshake ? &freq_handshakes_.back() : nullptr;
+
+  if (current && current->return_cycle && current->return_cycle < cycle && init_start && !reset_fall) {
+    violation(cycle, -1, "dfi_init_start", "frequency",
+              "still high in the cycle after dfi_frequency returned to " + std::to_string(current->from));
+  }
+  if (!changed || rise || reset_fall) return;
+  if (current && init_start && frequency == current->from && !current->clock_cycle && !current->return_cycle) {
+    current->return_cycle = cycle;
+    return;
+  }
+  std::string when = init_start           ? "while dfi_init_start is high"
+                     : last_init_start_   ? "in the cycle dfi_init_start fell"
+                                          : "while dfi_init_start is low";
+  violation(cycle, -1, "dfi_frequency", "frequency",
+            "changed from " + std::to_string(before) + " to " + std::to_string(frequency) + " " + when);
+}
+
+// A core reset holds dfi_init_start high, also inside a frequency handshake,
+// and initialization starts over.
+void PhyModel::start_init(uint64_t cycle) {
+  if (state_ != State::kInit) end_freq(true);
+  state_ = State::kInit;
+  initialized_ = false;
+  relock_handshake_ = false;
+  drop_complete_ = true;
+  complete_due_ = 0;
+  if (init_knobs_.answer != PhyInitKnobs::Answer::kAfterFall) {
+    complete_due_ = cycle + static_cast<uint64_t>(std::max(init_knobs_.delay, 1));
+  }
+  init_start_cycle_ = cycle;
+  init_fall_cycle_ = 0;
+  init_taken_cycle_ = 0;
+  reset_release_cycle_ = 0;
+}
+
+// The PHY locks for the code on dfi_frequency, which must be the clock's.
+void PhyModel::end_init(uint64_t cycle, unsigned frequency) {
+  initialized_ = true;
+  init_fall_cycle_ = cycle;
+  lock_code_ = frequency;
+  if (frequency != code_) {
+    violation(cycle, -1, "dfi_init_start", "init",
+              "fell with dfi_frequency " + std::to_string(frequency) + " at clock code " + std::to_string(code_));
+  }
+  uint64_t lock = cycle + static_cast<uint64_t>(std::max(freq_knobs_.lock_time, 1));
+  switch (init_knobs_.answer) {
+    case PhyInitKnobs::Answer::kBeforeFall:
+      if (!complete_due_ && init_complete_) {
+        state_ = State::kIdle;
+        return;
+      }
+      relock_cycle_ = std::max(complete_due_, cycle + 1);
+      break;
+    case PhyInitKnobs::Answer::kAfterFall:
+      relock_cycle_ = std::max(complete_due_, lock);
+      break;
+    case PhyInitKnobs::Answer::kRelockAtFall:
+      drop_complete_ = true;
+      relock_cycle_ = std::max(complete_due_, lock);
+      break;
+  }
+  complete_due_ = 0;
+  state_ = State::kRelock;
+}
+
 void PhyModel::init_handshake(uint64_t cycle, bool init_start, bool reset_n) {
   bool rise = init_start && !last_init_start_;
   bool fall = !init_start && last_init_start_;
   bool reset_fall = !reset_n && last_reset_n_;
   unsigned frequency = io_.dfi_frequency(ch_);
+  check_frequency(cycle, init_start, rise, reset_fall, frequency);
+
+  if (clock_change_cycle_ == cycle && !init_start &&
+      (clock_change_state_ == State::kInit || clock_change_state_ == State::kAccepted)) {
+    violation(cycle, -1, "clock", "frequency", "changed in a cycle with dfi_init_start low");
+  }
   last_init_start_ = init_start;
 
-  // A core reset inside a frequency handshake leaves dfi_init_start high, so
-  // initialization starts over at the fall of dfi_reset_n.
-  if (freq_ != Freq::kIdle && (reset_fall || (rise && !reset_n))) {
-    end_freq(true);
-    rise = true;
-  } else if (rise && initialized_ && reset_n) {
-    if (freq_ == Freq::kRelock) {
-      violation(cycle, -1, "dfi_init_start", "frequency", "raised again before the PHY locked at the new clock");
-    }
-    FreqHandshake handshake;
-    handshake.code = frequency;
-    handshake.from = code_;
-    handshake.start_cycle = cycle;
-    freq_handshakes_.push_back(handshake);
-    freq_ = Freq::kRequest;
-    frequency_reported_ = false;
+  if ((reset_fall && init_start) || (rise && !reset_n)) {
+    start_init(cycle);
     return;
   }
   if (rise) {
-    init_complete_ = false;
-    init_countdown_ = init_delay_;
-    init_start_cycle_ = cycle;
-    initialized_ = false;
+    if (state_ == State::kInit) return;
+    FreqHandshake handshake;
+    handshake.code = frequency;
+    handshake.from = lock_code_;
+    handshake.start_cycle = cycle;
+    if (state_ == State::kRelock) {
+      violation(cycle, -1, "dfi_init_start", "frequency", "raised again before the PHY locked");
+      handshake.accept_cycle = cycle;
+      state_ = State::kAccepted;
+    } else {
+      state_ = State::kRequest;
+    }
+    relock_handshake_ = false;
+    freq_handshakes_.push_back(handshake);
     return;
   }
-
-  if (init_start && reset_n && (freq_ == Freq::kRequest || freq_ == Freq::kAccepted) &&
-      frequency != freq_handshakes_.back().code && !frequency_reported_) {
-    frequency_reported_ = true;
-    violation(cycle, -1, "dfi_frequency", "frequency",
-              "changed from " + std::to_string(freq_handshakes_.back().code) + " to " + std::to_string(frequency) +
-                  " while dfi_init_start is high");
-  }
   if (!fall) return;
-  switch (freq_) {
-    case Freq::kRequest:
-      freq_handshakes_.back().end_cycle = cycle;
-      freq_ = Freq::kIdle;
+
+  switch (state_) {
+    case State::kInit:
+      end_init(cycle, frequency);
       break;
-    case Freq::kAccepted:
+    case State::kRequest:
       freq_handshakes_.back().end_cycle = cycle;
-      freq_ = Freq::kRelock;
-      relock_cycle_ = cycle + static_cast<uint64_t>(std::max(freq_knobs_.lock_time, 1));
-      break;
-    case Freq::kIdle:
-    case Freq::kRelock:
-      if (!init_complete_) {
-        violation(cycle, -1, "dfi_init_start", "init", "dfi_init_start dropped before dfi_init_complete");
-      } else {
-        initialized_ = true;
+      freq_handshakes_.back().lock_code = lock_code_;
+      state_ = State::kIdle;
+      if (frequency != lock_code_) {
+        violation(cycle, -1, "dfi_init_start", "frequency",
+                  "fell with dfi_frequency " + std::to_string(frequency) + " at a PHY that stays at code " +
+                      std::to_string(lock_code_));
       }
+      break;
+    case State::kAccepted:
+      freq_handshakes_.back().end_cycle = cycle;
+      freq_handshakes_.back().lock_code = frequency;
+      lock_code_ = frequency;
+      relock_cycle_ = cycle + static_cast<uint64_t>(std::max(freq_knobs_.lock_time, 1));
+      relock_handshake_ = true;
+      state_ = State::kRelock;
+      break;
+    case State::kIdle:
+    case State::kRelock:
       break;
   }
 }
 
 void PhyModel::end_freq(bool abandoned) {
-  if (freq_ != Freq::kIdle && !freq_handshakes_.empty()) freq_handshakes_.back().abandoned = abandoned;
-  freq_ = Freq::kIdle;
+  bool running = state_ == State::kRequest || state_ == State::kAccepted || (state_ == State::kRelock && relock_handshake_);
+  if (running && !freq_handshakes_.empty()) freq_handshakes_.back().abandoned = abandoned;
 }
 
-// The first cycle with dfi_init_complete low is start_cycle + accept_delay,
-// start_cycle being the first with dfi_init_start high.
-void PhyModel::freq_drive(uint64_t cycle) {
-  if (freq_ == Freq::kRequest) {
+// Accept and lock, ahead of the cycle's dfi_init_complete.
+void PhyModel::handshake_drive(uint64_t cycle) {
+  if (state_ == State::kRequest) {
     FreqHandshake& handshake = freq_handshakes_.back();
     int delay = -1;
-    if (freq_knobs_.answer == PhyFreqKnobs::Answer::kAccept) delay = freq_knobs_.accept_delay;
-    if (freq_knobs_.answer == PhyFreqKnobs::Answer::kTimeOut) delay = freq_knobs_.timeout_cycle;
+    switch (freq_knobs_.answer) {
+      case PhyFreqKnobs::Answer::kAccept:
+        delay = freq_knobs_.accept_delay;
+        break;
+      case PhyFreqKnobs::Answer::kTimeOut:
+        delay = freq_knobs_.timeout_cycle;
+        break;
+      case PhyFreqKnobs::Answer::kAtRefusal:
+        if (handshake.return_cycle) delay = 0;
+        break;
+      case PhyFreqKnobs::Answer::kRefuse:
+        break;
+    }
     if (delay >= 0 && cycle >= handshake.start_cycle + static_cast<uint64_t>(std::max(delay, 1))) {
       init_complete_ = false;
       handshake.accept_cycle = cycle;
-      freq_ = Freq::kAccepted;
+      state_ = State::kAccepted;
     }
-  } else if (freq_ == Freq::kRelock && cycle >= relock_cycle_) {
+    return;
+  }
+  if (state_ == State::kInit && complete_due_ && cycle >= complete_due_) {
     init_complete_ = true;
+    init_complete_cycle_ = cycle;
+    complete_due_ = 0;
+    return;
+  }
+  if (state_ != State::kRelock || cycle < relock_cycle_) return;
+  init_complete_ = true;
+  state_ = State::kIdle;
+  if (relock_handshake_) {
     freq_handshakes_.back().lock_cycle = cycle;
-    freq_ = Freq::kIdle;
+    relock_handshake_ = false;
+  } else {
+    init_complete_cycle_ = cycle;
+  }
+  if (lock_code_ != code_) {
+    violation(cycle, -1, "dfi_init_complete", "frequency",
+              "PHY locked for code " + std::to_string(lock_code_) + " at clock code " + std::to_string(code_));
   }
 }
 
@@ -137,27 +242,51 @@ void PhyModel::set_clock(uint64_t cycle, uint64_t cycle_start_fs, uint64_t tck_f
   if (!clock_known_) {
     clock_known_ = true;
     code_ = code;
+    lock_code_ = code;
     return;
   }
   if (code == code_) return;
   std::string change = "from code " + std::to_string(code_) + " to code " + std::to_string(code);
   code_ = code;
-  switch (freq_) {
-    case Freq::kAccepted:
+  clock_change_cycle_ = cycle;
+  clock_change_state_ = state_;
+  switch (state_) {
+    case State::kAccepted:
       freq_handshakes_.back().clock_cycle = cycle;
       break;
-    case Freq::kRequest:
+    case State::kRequest:
       violation(cycle, -1, "clock", "frequency", "changed " + change + " before the PHY accepted the handshake");
+      init_complete_ = false;
+      freq_handshakes_.back().accept_cycle = cycle;
+      freq_handshakes_.back().clock_cycle = cycle;
+      state_ = State::kAccepted;
       break;
-    case Freq::kIdle:
-    case Freq::kRelock:
-      if (last_init_start_ && !initialized_) {
-        init_complete_ = false;
-        init_countdown_ = std::max(init_countdown_, std::max(freq_knobs_.lock_time, 1) + 1);
-      } else {
-        violation(cycle, -1, "clock", "frequency", "changed " + change + " while dfi_init_start is low");
+    case State::kInit:
+      init_complete_ = false;
+      if (init_knobs_.answer != PhyInitKnobs::Answer::kAfterFall) {
+        complete_due_ = std::max(complete_due_, cycle + static_cast<uint64_t>(std::max(freq_knobs_.lock_time, 1)));
       }
       break;
+    case State::kIdle:
+    case State::kRelock:
+      violation(cycle, -1, "clock", "frequency", "changed " + change + " while dfi_init_start is low");
+      break;
+  }
+}
+
+// Step 1 of initialization ends at the first dfi_init_complete high from the
+// second cycle after dfi_init_start fell, and dfi_reset_n stays low for the
+// 451 cycles of step 2 after it.
+void PhyModel::check_reset_release(uint64_t cycle) {
+  reset_release_cycle_ = cycle;
+  if (!init_fall_cycle_) {
+    violation(cycle, -1, "dfi_reset_n", "init", "released before dfi_init_start fell");
+  } else if (!init_taken_cycle_ || cycle < init_taken_cycle_ + kResetLowCycles) {
+    violation(cycle, -1, "dfi_reset_n", "init",
+              "released in cycle " + std::to_string(cycle) + ", dfi_init_start fell in cycle " +
+                  std::to_string(init_fall_cycle_) + " and dfi_init_complete may be taken from cycle " +
+                  (init_taken_cycle_ ? std::to_string(init_taken_cycle_) : std::string("(none yet)")) + ", " +
+                  std::to_string(kResetLowCycles) + " cycles before the release");
   }
 }
 
@@ -229,6 +358,7 @@ void PhyModel::sample(uint64_t cycle) {
   bool ack = io_.phymstr_ack(ch_);
 
   init_handshake(cycle, init_start, reset_n);
+  if (reset_n && !last_reset_n_) check_reset_release(cycle);
 
   // a device reset ends every transfer in flight
   if (!reset_n && last_reset_n_) {
@@ -240,7 +370,7 @@ void PhyModel::sample(uint64_t cycle) {
 
   // commands
   device_.set_clock(cycle_start_fs_, tck_fs_);
-  device_.begin_cycle(cycle, reset_n, init_complete_, rate_);
+  device_.begin_cycle(cycle, reset_n, driven_complete_, rate_);
   for (int slot = 0; slot < 2; ++slot) {
     RowCmd row = io_.row_cmd(ch_, slot);
     if (row.op != RowOp::NOP) {
@@ -348,15 +478,14 @@ void PhyModel::sample(uint64_t cycle) {
 }
 
 void PhyModel::drive(uint64_t cycle) {
-  if (init_countdown_ > 0) --init_countdown_;
-  if (init_countdown_ == 0) {
-    init_complete_ = true;
-    init_complete_cycle_ = cycle;
-    init_countdown_ = -1;
-  }
-  freq_drive(cycle);
+  if (drop_complete_) init_complete_ = false;
+  drop_complete_ = false;
+  handshake_drive(cycle);
   io_.set_init_complete(ch_, init_complete_);
   driven_complete_ = init_complete_;
+  if (init_fall_cycle_ && !init_taken_cycle_ && cycle >= init_fall_cycle_ + 2 && init_complete_) {
+    init_taken_cycle_ = cycle;
+  }
 
   // read data
   bool valid = false;

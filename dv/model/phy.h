@@ -1,5 +1,6 @@
 #pragma once
 
+#include <algorithm>
 #include <cstdint>
 #include <map>
 #include <set>
@@ -18,24 +19,43 @@ namespace lbn {
 struct FreqHandshake {
   unsigned code = 0;
   unsigned from = 0;
+  unsigned lock_code = 0;
   uint64_t start_cycle = 0;
   uint64_t accept_cycle = 0;
+  uint64_t return_cycle = 0;
   uint64_t clock_cycle = 0;
   uint64_t end_cycle = 0;
   uint64_t lock_cycle = 0;
   bool abandoned = false;
 };
 
-// How the PHY answers a frequency handshake. The delays count from the first
-// cycle with dfi_init_start high to the first with dfi_init_complete low, and
-// from the first cycle with dfi_init_start low to the first with
-// dfi_init_complete high again.
+// How the PHY answers a frequency handshake. With r the first cycle with
+// dfi_init_start high, dfi_init_complete is first low in cycle
+// r + accept_delay (accept_delay of 0 counts as 1), or in cycle
+// r + timeout_cycle for an accept meant to come after ACCEPT_MAX. An accept
+// at the refusal comes in the cycle after dfi_frequency returned to the old
+// code, which is the cycle in which dfi_init_start falls. The PHY accepts only
+// while it has not seen dfi_init_start low. Once it has seen the fall it
+// raises dfi_init_complete lock_time cycles after the first cycle with
+// dfi_init_start low.
 struct PhyFreqKnobs {
-  enum class Answer { kAccept, kRefuse, kTimeOut };
+  enum class Answer { kAccept, kRefuse, kTimeOut, kAtRefusal };
   Answer answer = Answer::kAccept;
   int accept_delay = 4;
   int timeout_cycle = 0;
   int lock_time = 24;
+};
+
+// How the PHY answers the dfi_init_start of a core reset. Before the fall it
+// raises dfi_init_complete delay cycles after the first cycle with
+// dfi_init_start high, and again lock_time cycles after a clock change. After
+// the fall it raises it lock_time cycles after the first cycle with
+// dfi_init_start low. The relock does both, lowering dfi_init_complete in the
+// cycle after the fall.
+struct PhyInitKnobs {
+  enum class Answer { kBeforeFall, kAfterFall, kRelockAtFall };
+  Answer answer = Answer::kBeforeFall;
+  int delay = 12;
 };
 
 struct TrainingResult {
@@ -55,11 +75,14 @@ class PhyModel {
            uint64_t seed);
 
   void set_timing(const Timing& timing) { timing_ = timing; }
-  void set_init_delay(int cycles) { init_delay_ = cycles; }
+  PhyInitKnobs& init_knobs() { return init_knobs_; }
+  void set_init_delay(int cycles) { init_knobs_.delay = cycles; }
+  void set_init_answer(PhyInitKnobs::Answer answer) { init_knobs_.answer = answer; }
 
   // The clock of the cycle that starts now, given before drive(). A new code
   // is a clock change, which the PHY expects only inside a frequency
   // handshake it accepted, or while dfi_init_start is high in initialization.
+  // Either way dfi_init_complete is low in this cycle.
   void set_clock(uint64_t cycle, uint64_t cycle_start_fs, uint64_t tck_fs, unsigned code);
   void clock_stopped(uint64_t from_fs, uint64_t to_fs) { device_.clock_stopped(from_fs, to_fs); }
   unsigned freq_in_force() const { return code_; }
@@ -75,9 +98,17 @@ class PhyModel {
     freq_knobs_.answer = PhyFreqKnobs::Answer::kTimeOut;
     freq_knobs_.timeout_cycle = cycle;
   }
+  void accept_at_refusal() { freq_knobs_.answer = PhyFreqKnobs::Answer::kAtRefusal; }
+  // The group's dfi_init_start is high from cycle r, and a PHY whose
+  // dfi_init_complete is low in cycle r + ACCEPT_MAX - 1 has accepted in time.
+  static int last_accept_delay(unsigned accept_max) { return std::max(static_cast<int>(accept_max) - 1, 1); }
+  void accept_in_last_cycle(unsigned accept_max) { accept_switch(last_accept_delay(accept_max)); }
   void set_lock_time(int cycles) { freq_knobs_.lock_time = cycles; }
-  bool locked() const { return init_complete_ && freq_ == Freq::kIdle; }
-  bool freq_handshake_running() const { return freq_ != Freq::kIdle; }
+  bool locked() const { return init_complete_ && state_ == State::kIdle; }
+  bool freq_handshake_running() const {
+    return state_ == State::kRequest || state_ == State::kAccepted || (state_ == State::kRelock && relock_handshake_);
+  }
+  unsigned lock_code() const { return lock_code_; }
   const std::vector<FreqHandshake>& freq_handshakes() const { return freq_handshakes_; }
 
   // end of a cycle: sample every DFI output of the cycle
@@ -135,10 +166,15 @@ class PhyModel {
   uint64_t write_beats_taken() const { return write_beats_taken_; }
   uint64_t init_complete_cycle() const { return init_complete_cycle_; }
   uint64_t init_start_cycle() const { return init_start_cycle_; }
+  // first cycle with dfi_init_start low after a core reset, and the first
+  // from two cycles later with dfi_init_complete high
+  uint64_t init_fall_cycle() const { return init_fall_cycle_; }
+  uint64_t init_taken_cycle() const { return init_taken_cycle_; }
+  uint64_t reset_release_cycle() const { return reset_release_cycle_; }
 
  private:
   enum class Train { kIdle, kRequest, kWindow, kRelease };
-  enum class Freq { kIdle, kRequest, kAccepted, kRelock };
+  enum class State { kInit, kIdle, kRequest, kAccepted, kRelock };
 
   struct ReadBeat {
     Beat data;
@@ -154,7 +190,11 @@ class PhyModel {
   };
 
   void init_handshake(uint64_t cycle, bool init_start, bool reset_n);
-  void freq_drive(uint64_t cycle);
+  void check_frequency(uint64_t cycle, bool init_start, bool rise, bool reset_fall, unsigned frequency);
+  void start_init(uint64_t cycle);
+  void end_init(uint64_t cycle, unsigned frequency);
+  void handshake_drive(uint64_t cycle);
+  void check_reset_release(uint64_t cycle);
   void check_command(uint64_t cycle, int slot, const std::string& what, bool init_start, bool reset_n);
   void end_freq(bool abandoned);
   void schedule_read(uint64_t cycle, int slot, uint32_t line);
@@ -172,12 +212,17 @@ class PhyModel {
   Timing timing_{};
 
   // init handshake
-  int init_delay_ = 12;
+  PhyInitKnobs init_knobs_;
+  State state_ = State::kInit;
   bool last_init_start_ = false;
   bool init_complete_ = false;
-  int init_countdown_ = -1;
+  bool drop_complete_ = false;
+  uint64_t complete_due_ = 0;
   uint64_t init_start_cycle_ = 0;
   uint64_t init_complete_cycle_ = 0;
+  uint64_t init_fall_cycle_ = 0;
+  uint64_t init_taken_cycle_ = 0;
+  uint64_t reset_release_cycle_ = 0;
   bool last_reset_n_ = false;
   bool initialized_ = false;
   bool driven_complete_ = false;
@@ -185,12 +230,16 @@ class PhyModel {
   // clock and frequency handshake
   bool clock_known_ = false;
   unsigned code_ = 0;
+  unsigned lock_code_ = 0;
   uint64_t cycle_start_fs_ = 0;
   uint64_t tck_fs_ = 0;
+  uint64_t clock_change_cycle_ = 0;
+  State clock_change_state_ = State::kInit;
   PhyFreqKnobs freq_knobs_;
-  Freq freq_ = Freq::kIdle;
   uint64_t relock_cycle_ = 0;
-  bool frequency_reported_ = false;
+  bool relock_handshake_ = false;
+  bool frequency_known_ = false;
+  unsigned last_frequency_ = 0;
   std::vector<FreqHandshake> freq_handshakes_;
 
   // data return and capture

@@ -2,7 +2,9 @@
 #include <cstdio>
 #include <string>
 
+#include "freq_env.h"
 #include "harness.h"
+#include "lbn_regs.h"
 #include "regmap.h"
 #include "test_registry.h"
 
@@ -46,7 +48,8 @@ class Tim8Writes : public Observer {
 
 // The clock source serves a stand-in group while the core is held in reset,
 // where every channel keeps dfi_init_start high, so each PHY relocks at the
-// new clock. The group side of the protocol is broken on purpose three times.
+// new clock. The group side of the protocol is broken on purpose, each check
+// at its boundary.
 LBN_TEST(harness_clock_selftest) {
   const uint64_t periods[] = {2222224, 4444446, 3333334, 2666668};
   for (unsigned code = 0; code < 4; ++code) {
@@ -138,14 +141,30 @@ LBN_TEST(harness_clock_selftest) {
   requests = h.clock_source().requests().size();
   h.wait_until([&] { return h.clock_source().requests().size() > requests; }, 10, "the request for code 0");
   h.set_core_reset(true);
+  uint64_t reset_cycle = h.cycle();
   h.force_clk_req(false, 0);
   h.wait_until([&] { return h.io().clk_ack(); }, 200, "clk_ack for code 0");
   h.wait_until([&] { return !h.io().clk_ack(); }, 20, "clk_ack to fall after code 0");
   expect_equal(h, h.freq_in_force(), 0, "code after an early fall across a core reset");
   expect_equal(h, h.expected_error_count("before clk_ack with no core reset"), 1, "reports of the early falls");
 
+  // clk_req low for 32 cycles after a core reset: a raise in the last cycle
+  // of the 32 is reported, one in the cycle after is not
+  const std::string after_reset = "cycles after a core reset";
+  h.expect_error(after_reset);
+  if (h.cycle() >= reset_cycle + 31) h.error("the change after the core reset took 31 cycles or more");
+  h.step(reset_cycle + 31 - h.cycle());
+  handshake(h, 0);
+  expect_equal(h, h.expected_error_count(after_reset), 1, "reports of clk_req raised 31 cycles after a core reset");
+  h.set_core_reset(true);
+  reset_cycle = h.cycle();
+  h.step(32);
+  handshake(h, 0);
+  expect_equal(h, h.expected_error_count(after_reset), 1, "reports of clk_req raised 32 cycles after a core reset");
+
   // clk_req raised again while clk_ack is still high
-  h.expect_error("while clk_ack is high");
+  const std::string early_raise = "before clk_ack was seen low for three cycles";
+  h.expect_error(early_raise);
   knobs.release_delay = 40;
   h.force_clk_req(true, 0);
   h.wait_until([&] { return h.io().clk_ack(); }, 20, "clk_ack for code 0");
@@ -155,7 +174,39 @@ LBN_TEST(harness_clock_selftest) {
   h.wait_until([&] { return !h.io().clk_ack(); }, 60, "the slow fall of clk_ack");
   knobs.release_delay = 1;
   handshake(h, 0);
-  expect_equal(h, h.expected_error_count("while clk_ack is high"), 1, "reports of clk_req raised early");
+  expect_equal(h, h.expected_error_count(early_raise), 1, "reports of clk_req raised while clk_ack is high");
+
+  // With clk_ack low from cycle a, a raise in cycle a + 4 came before three
+  // cycles of low acknowledge out of the group's synchronizer, and one in
+  // cycle a + 5 did not.
+  request = h.clock_source().requests().back();
+  if (h.cycle() > request.release_cycle + 4) h.error("clk_ack fell too long ago for the raise in cycle a + 4");
+  h.step(request.release_cycle + 4 - h.cycle());
+  request = handshake(h, 0);
+  expect_equal(h, h.expected_error_count(early_raise), 2, "reports of clk_req raised four cycles after clk_ack fell");
+  h.step(request.release_cycle + 5 - h.cycle());
+  request = handshake(h, 0);
+  expect_equal(h, h.expected_error_count(early_raise), 2, "reports of clk_req raised five cycles after clk_ack fell");
+
+  // the longest reaction: the change of clk_req in cycle k seen at the edge
+  // that ends cycle k + 31, and a longer one refused
+  knobs.reaction = kMaxReaction;
+  h.step(8);
+  uint64_t raise = h.cycle();
+  request = handshake(h, 1);
+  expect_equal(h, request.take_cycle, raise + kMaxReaction - 1, "cycle in which a request is taken at the longest reaction");
+  expect_equal(h, h.freq_in_force(), 1, "code after a request at the longest reaction");
+  expect_equal(h, request.release_cycle - request.ack_cycle >= kMaxReaction - 1, 1, "release at the longest reaction");
+  h.wait_until([&] { return all_complete(h, true); }, lock_time + 10, "the PHYs to lock at code 1");
+  h.expect_error("reaction of 33 cycles");
+  knobs.reaction = kMaxReaction + 1;
+  h.step(8);
+  raise = h.cycle();
+  request = handshake(h, 0);
+  expect_equal(h, request.take_cycle, raise + kMaxReaction - 1, "cycle in which a request is taken at a reaction past the bound");
+  expect_equal(h, h.expected_error_count("reaction of 33 cycles"), 1, "reports of a reaction past the bound");
+  knobs.reaction = 1;
+  h.wait_until([&] { return all_complete(h, true); }, lock_time + 10, "the PHYs to lock at code 0");
 
   // clk_req_freq changed while clk_req is high
   h.expect_error("clk_req_freq changed");
@@ -210,4 +261,78 @@ LBN_TEST(harness_apply_selftest) {
               static_cast<unsigned long long>(steps.req_rise), static_cast<unsigned long long>(steps.acks_high),
               static_cast<unsigned long long>(steps.load), static_cast<unsigned long long>(steps.acks_low),
               record.apply_to_done_ns);
+}
+
+namespace {
+
+std::string handshake_text(const FreqHandshake& handshake) {
+  auto from = [&](uint64_t cycle) {
+    return cycle ? "r + " + std::to_string(cycle - handshake.start_cycle) : std::string("none");
+  };
+  return "dfi_init_start high from cycle r = " + std::to_string(handshake.start_cycle) + ", accepted " +
+         from(handshake.accept_cycle) + ", dfi_frequency back " + from(handshake.return_cycle) + ", fall " +
+         from(handshake.end_cycle) + ", locked " + from(handshake.lock_cycle) + " for code " +
+         std::to_string(handshake.lock_code);
+}
+
+}  // namespace
+
+// With the group's dfi_init_start high from cycle r, a PHY whose
+// dfi_init_complete is first low in cycle r + ACCEPT_MAX - 1 has accepted in
+// time and one first low in cycle r + ACCEPT_MAX has not. A PHY that accepts
+// in the cycle of the refusal relocks at the old code, and the group lowers
+// grp_chn_tset_req only after it has locked.
+LBN_TEST(harness_accept_selftest) {
+  h.bring_up();
+  const unsigned accept_max = static_cast<unsigned>(h.options().get("accept_max", 40));
+  if (!h.apb_write(LBN_FREQ_CTRL, regmap::freq_ctrl_value(accept_max, 4096))) h.error("FREQ_CTRL write refused");
+  const Timing set_a = h.timing();
+  const Timing b = set_b(set_a);
+  const int accept_delay = h.phy(0).freq_knobs().accept_delay;
+  const int lock_time = h.phy(0).freq_knobs().lock_time;
+  auto back_to_a = [&] {
+    if (h.freq_in_force() == kCodeA) return;
+    ApplyRecord back = h.switch_timing_set(set_a, kCodeA);
+    if (back.refused) h.error("the switch back to code 0 was refused");
+  };
+
+  // in the last cycle
+  h.phy(3).accept_in_last_cycle(accept_max);
+  ApplyRecord in_time = h.switch_timing_set(b, kCodeB);
+  FreqHandshake last = h.phy(3).freq_handshakes().back();
+  h.phy(3).accept_switch(accept_delay);
+  std::printf("ch3 %s: %s\n", handshake_text(last).c_str(), in_time.refused ? "refused" : "switched");
+  expect_equal(h, last.accept_cycle - last.start_cycle, accept_max - 1, "accept cycle of ch3 after r");
+  if (in_time.refused) h.error("a PHY first low in cycle r + ACCEPT_MAX - 1 was refused");
+  expect_equal(h, last.lock_code, kCodeB, "code ch3 locked for");
+  back_to_a();
+
+  // a cycle late
+  h.phy(5).time_out_switch(static_cast<int>(accept_max));
+  ApplyRecord late = h.switch_timing_set(b, kCodeB);
+  FreqHandshake after = h.phy(5).freq_handshakes().back();
+  h.phy(5).accept_switch(accept_delay);
+  std::printf("ch5 %s: %s\n", handshake_text(after).c_str(), late.refused ? "refused" : "switched");
+  expect_equal(h, after.accept_cycle - after.start_cycle, accept_max, "accept cycle of ch5 after r");
+  if (!late.refused) h.error("a PHY first low in cycle r + ACCEPT_MAX was taken as in time");
+  if (late.refused) expect_equal(h, after.lock_code, kCodeA, "code ch5 locked for after the refusal");
+  back_to_a();
+
+  // in the cycle of the refusal
+  h.phy(6).accept_at_refusal();
+  ApplyRecord refusal = h.switch_timing_set(b, kCodeB);
+  FreqHandshake at = h.phy(6).freq_handshakes().back();
+  h.phy(6).accept_switch(accept_delay);
+  std::printf("ch6 %s: %s, grp_chn_tset_req low in cycle r + %llu\n", handshake_text(at).c_str(),
+              refusal.refused ? "refused" : "switched",
+              static_cast<unsigned long long>(refusal.steps.req_fall - at.start_cycle));
+  if (!refusal.refused) h.error("a switch with a PHY that never accepts in time was not refused");
+  if (!at.return_cycle) h.error("dfi_frequency did not return to the old code at the refusal");
+  expect_equal(h, at.accept_cycle, at.return_cycle + 1, "accept cycle of ch6 against the return of dfi_frequency");
+  expect_equal(h, at.end_cycle, at.accept_cycle, "fall of dfi_init_start against the accept of ch6");
+  expect_equal(h, at.lock_code, kCodeA, "code ch6 locked for after the refusal");
+  expect_equal(h, at.lock_cycle, at.end_cycle + lock_time, "lock cycle of ch6");
+  if (refusal.steps.req_fall <= at.lock_cycle) h.error("grp_chn_tset_req fell before ch6 had locked");
+  expect_equal(h, h.freq_in_force(), kCodeA, "code after the refusal");
+  h.drain(20000, "the end of the test");
 }
