@@ -7,6 +7,8 @@ namespace lbn {
 
 namespace {
 
+constexpr unsigned kFreqBits = 5;
+
 template <typename P>
 Beat get_beat(const P& port, unsigned lsb) {
   Beat beat;
@@ -134,5 +136,11 @@ PwrState DutIo::pwr_req() const { return static_cast<PwrState>(top_->pwr_req); }
 PwrState DutIo::pwr_state() const { return static_cast<PwrState>(top_->pwr_state); }
 bool DutIo::pwr_ack() const { return top_->pwr_ack; }
 bool DutIo::tset_load() const { return top_->tb_tset_load; }
+
+bool DutIo::clk_req() const { return top_->clk_req; }
+unsigned DutIo::clk_req_freq() const { return top_->clk_req_freq; }
+void DutIo::set_clk_ack(bool level) { top_->clk_ack = level; }
+void DutIo::set_clk_freq(unsigned code) { top_->clk_freq = code & ((1u << kFreqBits) - 1); }
+unsigned DutIo::dfi_frequency(int ch) const { return get_bits(top_->dfi_frequency, ch * kFreqBits, kFreqBits); }
 
 }  // namespace lbn

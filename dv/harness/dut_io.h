@@ -73,6 +73,13 @@ class DutIo {
   PwrState pwr_state() const;
   bool pwr_ack() const;
 
+  // clock source and dfi frequency
+  bool clk_req() const;
+  unsigned clk_req_freq() const;
+  void set_clk_ack(bool level);
+  void set_clk_freq(unsigned code);
+  unsigned dfi_frequency(int ch) const;
+
   // timing-set load pulse of the group
   bool tset_load() const;
 

@@ -71,6 +71,8 @@ Harness::Harness(const Options& options) : options_(options), rng_(options.seed)
   io_->set_presetn(true);
   io_->set_apb(false, false, false, 0, 0);
   io_->set_pwr_req(PWR_ACTIVE);
+  io_->set_clk_ack(false);
+  io_->set_clk_freq(0);
   top_->eval();
   io_->set_rst_n(false);
   io_->set_presetn(false);
@@ -241,6 +243,22 @@ void Harness::drive_core() {
     phy_[ch]->drive(cycle_);
     up_[ch]->drive(cycle_);
   }
+  drive_clock_source();
+}
+
+// Stand-in for the clock source. clk_ack follows clk_req four cycles later
+// with the requested code on clk_freq, and the clock itself never changes.
+void Harness::drive_clock_source() {
+  constexpr int kAckDelay = 4;
+  if (io_->clk_req() == clock_source_ack_) {
+    clock_source_wait_ = 0;
+    return;
+  }
+  if (++clock_source_wait_ < kAckDelay) return;
+  clock_source_wait_ = 0;
+  if (!clock_source_ack_) io_->set_clk_freq(io_->clk_req_freq());
+  clock_source_ack_ = !clock_source_ack_;
+  io_->set_clk_ack(clock_source_ack_);
 }
 
 void Harness::advance_edge() {

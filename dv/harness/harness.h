@@ -148,6 +148,7 @@ class Harness : public Reporter {
   void advance_edge();
   void sample_core();
   void drive_core();
+  void drive_clock_source();
   void shadow_bases();
   void fail_now();
   void check_assertions();
@@ -184,6 +185,9 @@ class Harness : public Reporter {
 
   bool apply_running_ = false;
   ApplyRecord apply_;
+
+  bool clock_source_ack_ = false;
+  int clock_source_wait_ = 0;
 
   std::vector<std::pair<std::string, uint64_t>> expected_errors_;
   std::string failure_;
