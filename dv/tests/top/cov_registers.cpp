@@ -37,13 +37,25 @@ uint32_t timing_mask(unsigned index) {
       return LBN_TIM6_T_RFM_PB_MASK | LBN_TIM6_T_XS_MASK;
     case 7:
       return LBN_TIM7_T_REFI_PB_MASK | LBN_TIM7_T_REFI_MASK;
+    case 8:
+      return LBN_TIM8_FREQ_MASK;
     default:
       return ~0u;
   }
 }
 
-const uint32_t kTimingReset[8] = {LBN_TIM0_RESET, LBN_TIM1_RESET, LBN_TIM2_RESET, LBN_TIM3_RESET,
-                                  LBN_TIM4_RESET, LBN_TIM5_RESET, LBN_TIM6_RESET, LBN_TIM7_RESET};
+constexpr unsigned kTimingRegs = 9;
+const uint32_t kTimingReset[kTimingRegs] = {LBN_TIM0_RESET, LBN_TIM1_RESET, LBN_TIM2_RESET,
+                                            LBN_TIM3_RESET, LBN_TIM4_RESET, LBN_TIM5_RESET,
+                                            LBN_TIM6_RESET, LBN_TIM7_RESET, LBN_TIM8_RESET};
+
+// The post-reset clock handshake has ended once the channels are up, and with the
+// harness clock source the reset code stays in force.
+constexpr uint32_t kTsetStatusIdle = LBN_TSET_STATUS_RESET | LBN_TSET_STATUS_CLK_READY_MASK;
+
+constexpr uint32_t kIrqEnableWritable = LBN_IRQ_TSET_DONE_MASK | LBN_IRQ_PSTATE_DONE_MASK |
+                                        LBN_IRQ_TSET_REFUSED_MASK | LBN_IRQ_TSET_LOCK_LATE_MASK |
+                                        LBN_IRQ_CHANNEL_MASK;
 
 class RegisterCheck {
  public:
@@ -117,19 +129,20 @@ LBN_TEST(cov_registers) {
        LBN_SCRUB_CTRL_SCRUB_EN_MASK | LBN_SCRUB_CTRL_INTERVAL_MASK},
       {"DFI_CTRL", LBN_DFI_CTRL, LBN_DFI_CTRL_RESET, LBN_DFI_CTRL_RD_TIMEOUT_MASK},
       {"TSET_CTRL", LBN_TSET_CTRL, LBN_TSET_CTRL_RESET, LBN_TSET_CTRL_SELECT_MASK},
+      {"FREQ_CTRL", LBN_FREQ_CTRL, LBN_FREQ_CTRL_RESET,
+       LBN_FREQ_CTRL_ACCEPT_MAX_MASK | LBN_FREQ_CTRL_LOCK_MAX_MASK},
       {"PSTATE_REQ", LBN_PSTATE_REQ, LBN_PSTATE_REQ_RESET, LBN_PSTATE_REQ_STATE_MASK},
-      {"IRQ_ENABLE", LBN_IRQ_ENABLE, LBN_IRQ_ENABLE_RESET,
-       LBN_IRQ_TSET_DONE_MASK | LBN_IRQ_PSTATE_DONE_MASK | LBN_IRQ_CHANNEL_MASK},
+      {"IRQ_ENABLE", LBN_IRQ_ENABLE, LBN_IRQ_ENABLE_RESET, kIrqEnableWritable},
   };
   regs.expect(LBN_ID, id_value(build), "ID");
   regs.expect(LBN_FILL_ROWS, h.fill_rows(), "FILL_ROWS after the harness wrote it");
   for (const Register& r : group) regs.expect(r.addr, r.reset, std::string(r.name) + " after reset");
-  regs.expect(LBN_TSET_STATUS, LBN_TSET_STATUS_RESET, "TSET_STATUS after reset");
+  regs.expect(LBN_TSET_STATUS, kTsetStatusIdle, "TSET_STATUS after reset");
   regs.expect(LBN_IRQ_STATUS, LBN_IRQ_STATUS_RESET, "IRQ_STATUS after reset");
   uint32_t pstate = regs.read(LBN_PSTATE_STATUS);
   if ((pstate & LBN_PSTATE_STATUS_TARGET_MASK) != 0) h.error("PSTATE_STATUS target is not active after reset");
   for (unsigned set = 0; set < 2; ++set) {
-    for (unsigned index = 0; index < 8; ++index) {
+    for (unsigned index = 0; index < kTimingRegs; ++index) {
       regs.expect(LBN_TSET(set) + 4 * index, kTimingReset[index],
                   std::string("timing set ") + char('A' + set) + " TIM" + std::to_string(index) + " after reset");
     }
@@ -149,8 +162,9 @@ LBN_TEST(cov_registers) {
        LBN_SCHED_CTRL_PAGE_IDLE_CLOSE_MASK | LBN_SCHED_CTRL_STREAK_MAX_MASK | LBN_SCHED_CTRL_DRAIN_MAX_MASK},
       {"SR_IDLE", LBN_SR_IDLE, LBN_SR_IDLE_RESET, LBN_SR_IDLE_SR_IDLE_MASK},
       {"SCRUB_CTRL", LBN_SCRUB_CTRL, LBN_SCRUB_CTRL_RESET, LBN_SCRUB_CTRL_INTERVAL_MASK},
-      {"IRQ_ENABLE", LBN_IRQ_ENABLE, LBN_IRQ_ENABLE_RESET,
-       LBN_IRQ_TSET_DONE_MASK | LBN_IRQ_PSTATE_DONE_MASK | LBN_IRQ_CHANNEL_MASK},
+      {"IRQ_ENABLE", LBN_IRQ_ENABLE, LBN_IRQ_ENABLE_RESET, kIrqEnableWritable},
+      {"FREQ_CTRL", LBN_FREQ_CTRL, LBN_FREQ_CTRL_RESET,
+       LBN_FREQ_CTRL_ACCEPT_MAX_MASK | LBN_FREQ_CTRL_LOCK_MAX_MASK},
       {"FILL_ROWS", LBN_FILL_ROWS, h.fill_rows(), LBN_FILL_ROWS_ROWS_MASK},
   };
   for (const Register& r : free_fields) {
@@ -165,11 +179,11 @@ LBN_TEST(cov_registers) {
   regs.write(LBN_ID, 0);
   regs.expect(LBN_ID, id_value(build), "ID after a write");
   regs.write(LBN_TSET_STATUS, ~0u);
-  regs.expect(LBN_TSET_STATUS, 0, "TSET_STATUS after a write");
+  regs.expect(LBN_TSET_STATUS, kTsetStatusIdle, "TSET_STATUS after a write");
   regs.write(LBN_PSTATE_STATUS, 0);
 
   // unmapped addresses
-  const std::vector<uint32_t> unmapped = {0x0004, 0x0034, 0x0048, 0x0058, 0x0068, 0x0100, 0x0FFC,
+  const std::vector<uint32_t> unmapped = {0x0004, 0x0034, 0x004C, 0x0058, 0x0068, 0x00A4, 0x00FC, 0x0100, 0x0FFC,
                                           LBN_CHN(3) + 0x50, LBN_CHN(7) + 0xFC,
                                           0x1800, 0x4000, 0xFFFC};
   for (uint32_t addr : unmapped) {
@@ -184,7 +198,7 @@ LBN_TEST(cov_registers) {
   // timing sets: the active one refuses writes, the other one takes them
   regs.write(LBN_TSET(0) + LBN_TIM4, 9, true);
   regs.expect(LBN_TSET(0) + LBN_TIM4, LBN_TIM4_RESET, "active set A TIM4 after a refused write");
-  for (unsigned index = 0; index < 8; ++index) {
+  for (unsigned index = 0; index < kTimingRegs; ++index) {
     regs.write(LBN_TSET(1) + 4 * index, kTimingReset[index] | ~timing_mask(index));
     regs.expect(LBN_TSET(1) + 4 * index, kTimingReset[index], "set B TIM" + std::to_string(index));
   }
@@ -201,7 +215,7 @@ LBN_TEST(cov_registers) {
     }
     h.wait_until([&] { return !(h.apb_read(LBN_TSET_STATUS) & LBN_TSET_STATUS_BUSY_MASK); }, 50000,
                  "timing-set apply");
-    regs.expect(LBN_TSET_STATUS, target, "TSET_STATUS after the apply");
+    regs.expect(LBN_TSET_STATUS, kTsetStatusIdle | target, "TSET_STATUS after the apply");
     regs.expect(LBN_TSET_CTRL, target, "TSET_CTRL after the apply");
     if (!(regs.read(LBN_IRQ_STATUS) & LBN_IRQ_TSET_DONE_MASK)) h.error("TSET_DONE not set after the apply");
     h.step(4);
