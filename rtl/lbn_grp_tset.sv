@@ -45,11 +45,12 @@ module lbn_grp_tset
     TSET_HOLD    = 4'd1,
     TSET_WAIT    = 4'd2,
     TSET_ACCEPT  = 4'd3,
-    TSET_COPY    = 4'd4,
-    TSET_LOAD    = 4'd5,
-    TSET_CLOCK   = 4'd6,
-    TSET_LOCK    = 4'd7,
-    TSET_RELEASE = 4'd8
+    TSET_REFUSE  = 4'd4,
+    TSET_COPY    = 4'd5,
+    TSET_LOAD    = 4'd6,
+    TSET_CLOCK   = 4'd7,
+    TSET_LOCK    = 4'd8,
+    TSET_RELEASE = 4'd9
   } tset_state_e;
 
   typedef enum logic [1:0] {
@@ -59,14 +60,20 @@ module lbn_grp_tset
     CLOCK_DONE = 2'd3
   } clock_state_e;
 
+  localparam int unsigned QuietCycles = 32;
+  localparam int unsigned QuietW = $clog2(QuietCycles);
+  localparam int unsigned SettleCycles = 3;
+  localparam int unsigned SettleW = $clog2(SettleCycles + 1);
+
   tset_state_e  state_q;
   tset_state_e  state_d;
   clock_state_e clock_q;
   clock_state_e clock_d;
 
-  // The synchronizer leaves reset high, so that an acknowledge left high by a change
-  // started before the reset is never taken for a low one.
+  // The acknowledge synchronizer leaves reset high, so that an acknowledge left high by a
+  // change started before the reset is never taken for a low one.
   logic         ack_sync;
+  freq_t        freq_sync;
 
   lbn_sync #(
       .WIDTH      (1),
@@ -78,27 +85,89 @@ module lbn_grp_tset
       .sync_data (ack_sync)
   );
 
-  // Registered agreement of the eight channels and PHYs. The acknowledges count only while the
-  // request is up and the PHY answers only while dfi_init_start is in the state asked for, so
-  // that a level left from before never moves the sequence on.
-  logic all_ack_q;
-  logic no_ack_q;
-  logic accepted_q;
-  logic locked_q;
-  logic req_q;
-  logic init_start_q;
+  lbn_sync #(
+      .WIDTH      (FREQ_W),
+      .RESET_VALUE(FREQ_DEFAULT)
+  ) u_freq_sync (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .async_data(clk_freq),
+      .sync_data (freq_sync)
+  );
+
+  // clock source history
+  logic  [       1:0] ack_past_q;
+  freq_t              freq_past_q;
+  logic  [QuietW-1:0] quiet_q;
+  logic               quiet_end;
+  logic               clock_raise;
+
+  assign quiet_end = quiet_q == QuietW'(QuietCycles - 1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      all_ack_q  <= 1'b0;
-      no_ack_q   <= 1'b1;
-      accepted_q <= 1'b0;
-      locked_q   <= 1'b0;
+      ack_past_q  <= '1;
+      freq_past_q <= FREQ_DEFAULT;
     end else begin
-      all_ack_q  <= req_q && &chn_grp_tset_ack;
-      no_ack_q   <= ~|chn_grp_tset_ack;
-      accepted_q <= init_start_q && ~|dfi_init_complete;
-      locked_q   <= !init_start_q && &dfi_init_complete;
+      ack_past_q  <= {ack_past_q[0], ack_sync};
+      freq_past_q <= freq_sync;
+    end
+  end
+
+  // The source sees a change of clk_req only within 32 cycles, so after a reset the request
+  // stays low that long, and the source never misses the fall.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quiet_q <= '0;
+    end else if (!quiet_end) begin
+      quiet_q <= quiet_q + 1'b1;
+    end
+  end
+
+  // A request rises only after three cycles of a low acknowledge, so that no acknowledge is
+  // still on its way through the synchronizer.
+  assign clock_raise = quiet_end && !ack_sync && ~|ack_past_q;
+
+  // Registered agreement of the eight channels and PHYs. The acknowledges count only while the
+  // request is up. The PHY answers are taken only from the third cycle after a change of
+  // dfi_init_start, when the round trip through both registers has ended, so that a level
+  // left from before never moves the sequence on.
+  logic               all_ack_q;
+  logic               no_ack_q;
+  logic               accepted_q;
+  logic               unaccepted_q;
+  logic               locked_q;
+  logic               req_q;
+  logic               init_start_q;
+  logic               init_start_d;
+  logic [SettleW-1:0] settle_q;
+  logic               settled;
+
+  assign settled = settle_q == SettleW'(SettleCycles);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settle_q <= '0;
+    end else if (init_start_d != init_start_q) begin
+      settle_q <= '0;
+    end else if (!settled) begin
+      settle_q <= settle_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      all_ack_q    <= 1'b0;
+      no_ack_q     <= 1'b1;
+      accepted_q   <= 1'b0;
+      unaccepted_q <= 1'b0;
+      locked_q     <= 1'b0;
+    end else begin
+      all_ack_q    <= req_q && &chn_grp_tset_ack;
+      no_ack_q     <= ~|chn_grp_tset_ack;
+      accepted_q   <= init_start_q && settled && ~|dfi_init_complete;
+      unaccepted_q <= init_start_q && settled && |dfi_init_complete;
+      locked_q     <= !init_start_q && settled && &dfi_init_complete;
     end
   end
 
@@ -124,6 +193,7 @@ module lbn_grp_tset
   logic [15:0] timer_limit;
   logic        timer_counting;
   logic        timer_end;
+  logic        accept_end_q;
   logic        refuse;
   logic        late_q;
   logic        lock_late;
@@ -131,18 +201,30 @@ module lbn_grp_tset
   assign timer_counting = state_q == TSET_ACCEPT || state_q == TSET_LOCK;
   assign timer_limit = (state_q == TSET_ACCEPT) ? grg_gts_accept_max : grg_gts_lock_max;
   assign timer_end = timer_q == timer_limit;
-  assign refuse = state_q == TSET_ACCEPT && !accepted_q && timer_end;
   assign lock_late = state_q == TSET_LOCK && !locked_q && timer_end && !late_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       timer_q <= '0;
-    end else if (!timer_counting || refuse) begin
+    end else if (!timer_counting) begin
       timer_q <= '0;
     end else if (!timer_end) begin
       timer_q <= timer_q + 16'd1;
     end
   end
+
+  // The refusal waits one cycle past the timer, so that an answer in the last cycle of the
+  // accept window still counts, and for a settled answer when the window is shorter than the
+  // round trip.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accept_end_q <= 1'b0;
+    end else begin
+      accept_end_q <= state_q == TSET_ACCEPT && timer_end;
+    end
+  end
+
+  assign refuse = state_q == TSET_ACCEPT && accept_end_q && unaccepted_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -160,23 +242,27 @@ module lbn_grp_tset
     end
   end
 
-  // clock handshake, run once after reset for the reset code and at each switch
+  // clock handshake, run after each reset for the reset code and at each switch
   logic  clk_req_q;
   logic  clk_ready_q;
+  logic  ack_taken;
   logic  clock_match;
   freq_t clk_freq_q;
 
-  assign clock_match = clock_q == CLOCK_REQ && ack_sync && clk_freq == active_freq_q;
+  // The code is taken once it has been the same for two cycles, because its synchronizer can
+  // resolve a cycle later than the acknowledge.
+  assign ack_taken   = clock_q == CLOCK_REQ && ack_sync && freq_sync == freq_past_q;
+  assign clock_match = ack_taken && freq_sync == active_freq_q;
 
   always_comb begin
     clock_d = clock_q;
     case (clock_q)
       CLOCK_IDLE: begin
-        if (state_q == TSET_LOAD && switch_q) clock_d = ack_sync ? CLOCK_LOW : CLOCK_REQ;
+        if (state_q == TSET_LOAD && switch_q) clock_d = clock_raise ? CLOCK_REQ : CLOCK_LOW;
       end
-      CLOCK_LOW: if (!ack_sync) clock_d = CLOCK_REQ;
+      CLOCK_LOW: if (clock_raise) clock_d = CLOCK_REQ;
       CLOCK_REQ: begin
-        if (ack_sync) clock_d = clock_match ? CLOCK_DONE : CLOCK_LOW;
+        if (ack_taken) clock_d = clock_match ? CLOCK_DONE : CLOCK_LOW;
       end
       CLOCK_DONE: if (!ack_sync) clock_d = CLOCK_IDLE;
       default: clock_d = CLOCK_IDLE;
@@ -195,12 +281,11 @@ module lbn_grp_tset
     end
   end
 
-  // the code is stable while the acknowledge is high, so it is sampled then
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       clk_freq_q <= FREQ_DEFAULT;
-    end else if (clock_q == CLOCK_REQ && ack_sync) begin
-      clk_freq_q <= clk_freq;
+    end else if (ack_taken) begin
+      clk_freq_q <= freq_sync;
     end
   end
 
@@ -221,8 +306,9 @@ module lbn_grp_tset
       end
       TSET_ACCEPT: begin
         if (accepted_q) state_d = TSET_COPY;
-        else if (refuse) state_d = TSET_LOCK;
+        else if (refuse) state_d = TSET_REFUSE;
       end
+      TSET_REFUSE: state_d = TSET_LOCK;
       TSET_COPY: state_d = TSET_LOAD;
       TSET_LOAD: state_d = switch_q ? TSET_CLOCK : TSET_RELEASE;
       TSET_CLOCK: if (clock_match) state_d = TSET_LOCK;
@@ -231,6 +317,9 @@ module lbn_grp_tset
       default: state_d = TSET_IDLE;
     endcase
   end
+
+  assign init_start_d = switch_q && (state_d == TSET_ACCEPT || state_d == TSET_REFUSE
+      || state_d == TSET_COPY || state_d == TSET_LOAD || state_d == TSET_CLOCK);
 
   logic load_q;
 
@@ -242,16 +331,14 @@ module lbn_grp_tset
       init_start_q <= 1'b0;
     end else begin
       state_q <= state_d;
-      req_q <= state_d == TSET_WAIT || state_d == TSET_ACCEPT || state_d == TSET_COPY
-          || state_d == TSET_LOAD || state_d == TSET_CLOCK || state_d == TSET_LOCK;
+      req_q <= state_d != TSET_IDLE && state_d != TSET_HOLD && state_d != TSET_RELEASE;
       load_q <= state_d == TSET_LOAD;
-      init_start_q <= switch_q && (state_d == TSET_ACCEPT || state_d == TSET_COPY
-          || state_d == TSET_LOAD || state_d == TSET_CLOCK);
+      init_start_q <= init_start_d;
     end
   end
 
   // Outside a switch the PHYs see the active code. The new code goes out with the rise of
-  // dfi_init_start, and a refused switch takes it back once dfi_init_start is low.
+  // dfi_init_start, and a refusal takes it back one cycle before dfi_init_start falls.
   freq_t dfi_freq_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -259,7 +346,7 @@ module lbn_grp_tset
       dfi_freq_q <= FREQ_DEFAULT;
     end else if (state_q == TSET_WAIT && state_d == TSET_ACCEPT) begin
       dfi_freq_q <= grg_gts_set_freq[target_q];
-    end else if (state_q == TSET_LOCK) begin
+    end else if (refuse) begin
       dfi_freq_q <= active_freq_q;
     end
   end
