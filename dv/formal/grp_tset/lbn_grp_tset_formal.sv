@@ -37,7 +37,8 @@ module lbn_grp_tset_formal
   assign dut_rst_n = started_q && rst_n;
 
   // Register stand-in. Each set is a small seed spread over every timing field, and the sets
-  // and limits take writes only while no apply runs, as in lbn_grp_regs.
+  // and limits take writes only while no apply runs and never with the apply itself, as in
+  // lbn_grp_regs.
   logic    [ SEED_W-1:0] seed_q       [2];
   freq_t   [        1:0] set_freq_q;
   logic    [LIMIT_W-1:0] accept_max_q;
@@ -52,7 +53,7 @@ module lbn_grp_tset_formal
       set_freq_q   <= '0;
       accept_max_q <= '0;
       lock_max_q   <= '0;
-    end else if (!busy) begin
+    end else if (!busy && !apply) begin
       if (set_write) begin
         seed_q[set_write_index]     <= set_write_seed;
         set_freq_q[set_write_index] <= set_write_freq;
@@ -118,13 +119,16 @@ module lbn_grp_tset_formal
       .clk_freq           (clk_freq)
   );
 
-  logic ack_sync;
+  logic  ack_sync;
+  freq_t freq_sync;
 
-  assign ack_sync = u_dut.ack_sync;
+  assign ack_sync  = u_dut.ack_sync;
+  assign freq_sync = u_dut.freq_sync;
 
   // Clock source, which a group reset does not reach. It takes a request seen with its
   // acknowledge low, may change the code only until it raises the acknowledge, and lowers
-  // the acknowledge only after it has seen the request low.
+  // the acknowledge only after it has seen the request low. The code may still change in
+  // the cycle the acknowledge rises, because its synchronizer can resolve a cycle later.
   logic  source_taken_q = 1'b0;
   logic  source_req_low_q = 1'b0;
   logic  source_ack_q = 1'b0;
@@ -143,54 +147,104 @@ module lbn_grp_tset_formal
     end else begin
       assume (!clk_ack || source_ack_q || source_taken_q);
       assume (clk_ack || !source_ack_q || source_req_low_q);
-      assume (clk_freq == source_freq_q || (source_taken_q && !clk_ack));
+      assume (clk_freq == source_freq_q || (source_taken_q && !source_ack_q));
     end
     assume (!apply || !busy);
   end
 
   // history for the properties
-  logic    clk_req_past_q;
-  logic    ack_sync_past_q;
-  freq_t   req_freq_past_q;
-  logic    init_start_past_q;
-  freq_t   dfi_frequency_past_q;
-  timing_t timing_past_q;
-  logic    acks_seen_q;
-  logic    accepted_q;
-  logic    ack_low_seen_q;
-  logic    raw_ack_low_seen_q;
+  localparam int unsigned QuietCycles = 32;
+  localparam int unsigned SettleCycles = 3;
+  localparam int unsigned ResetCountW = $clog2(QuietCycles + 1);
+  localparam int unsigned SettleW = $clog2(SettleCycles + 1);
+
+  logic    [            2:0] ack_sync_past_q;
+  freq_t   [            1:0] freq_sync_past_q;
+  logic                      clk_req_past_q;
+  freq_t                     req_freq_past_q;
+  freq_t                     status_freq_past_q;
+  logic                      clk_ready_past_q;
+  logic                      init_start_past_q;
+  freq_t                     dfi_frequency_past_q;
+  logic                      dfi_return_q;
+  logic                      req_past_q;
+  timing_t                   timing_past_q;
+  logic    [ResetCountW-1:0] reset_cycles_q;
+  logic    [    SettleW-1:0] settle_q;
+  logic                      acks_seen_q;
+  logic                      accepted_q;
+  logic                      unaccepted_q;
+  logic                      unaccepted_past_q;
+  logic                      locked_q;
+  logic                      match_seen_q;
+  logic                      raw_ack_low_seen_q;
+  logic                      init_start_change;
+  logic                      settled;
+  logic                      ack_taken;
+  logic                      dfi_return;
+
+  // A PHY answer counts only from the third cycle after a change of dfi_init_start.
+  assign init_start_change = init_start != init_start_past_q;
+  assign settled = !init_start_change && settle_q == SettleW'(SettleCycles);
+  assign ack_taken = clk_req && ack_sync && freq_sync == freq_sync_past_q[0];
+  assign dfi_return = init_start && init_start_past_q && dfi_frequency != dfi_frequency_past_q;
 
   always_ff @(posedge clk or negedge dut_rst_n) begin
     if (!dut_rst_n) begin
+      ack_sync_past_q      <= '1;
+      freq_sync_past_q     <= '0;
       clk_req_past_q       <= 1'b0;
-      ack_sync_past_q      <= 1'b1;
       req_freq_past_q      <= FREQ_DEFAULT;
+      status_freq_past_q   <= FREQ_DEFAULT;
+      clk_ready_past_q     <= 1'b0;
       init_start_past_q    <= 1'b0;
       dfi_frequency_past_q <= FREQ_DEFAULT;
+      dfi_return_q         <= 1'b0;
+      req_past_q           <= 1'b0;
       timing_past_q        <= TIMING_DEFAULT;
+      reset_cycles_q       <= '0;
+      settle_q             <= '0;
       acks_seen_q          <= 1'b0;
       accepted_q           <= 1'b0;
-      ack_low_seen_q       <= 1'b0;
+      unaccepted_q         <= 1'b0;
+      unaccepted_past_q    <= 1'b0;
+      locked_q             <= 1'b0;
+      match_seen_q         <= 1'b0;
       raw_ack_low_seen_q   <= 1'b0;
     end else begin
+      ack_sync_past_q      <= {ack_sync_past_q[1:0], ack_sync};
+      freq_sync_past_q     <= {freq_sync_past_q[0], freq_sync};
       clk_req_past_q       <= clk_req;
-      ack_sync_past_q      <= ack_sync;
       req_freq_past_q      <= clk_req_freq;
+      status_freq_past_q   <= status_freq;
+      clk_ready_past_q     <= grp_chn_clk_ready;
       init_start_past_q    <= init_start;
       dfi_frequency_past_q <= dfi_frequency;
+      dfi_return_q         <= dfi_return;
+      req_past_q           <= grp_chn_tset_req;
       timing_past_q        <= grp_chn_timing;
-      acks_seen_q          <= grp_chn_tset_req && (acks_seen_q || &chn_grp_tset_ack);
-      accepted_q           <= init_start && (accepted_q || ~|dfi_init_complete);
-      ack_low_seen_q       <= ack_low_seen_q || !ack_sync;
-      raw_ack_low_seen_q   <= raw_ack_low_seen_q || !clk_ack;
+      if (reset_cycles_q != ResetCountW'(QuietCycles)) reset_cycles_q <= reset_cycles_q + 1'b1;
+      if (init_start_change) settle_q <= SettleW'(1);
+      else if (!settled) settle_q <= settle_q + 1'b1;
+      acks_seen_q        <= grp_chn_tset_req && (acks_seen_q || &chn_grp_tset_ack);
+      accepted_q         <= init_start && (accepted_q || (settled && ~|dfi_init_complete));
+      unaccepted_q       <= init_start && settled && |dfi_init_complete;
+      unaccepted_past_q  <= unaccepted_q;
+      locked_q           <= !init_start && (locked_q || (settled && &dfi_init_complete));
+      match_seen_q       <= match_seen_q || (ack_taken && freq_sync == clk_req_freq);
+      raw_ack_low_seen_q <= raw_ack_low_seen_q || !clk_ack;
     end
   end
 
   logic clk_req_rise;
   logic clk_req_fall;
+  logic ack_quiet_past;
+  logic freq_stable_past;
 
   assign clk_req_rise = clk_req && !clk_req_past_q;
   assign clk_req_fall = !clk_req && clk_req_past_q;
+  assign ack_quiet_past = ~|ack_sync_past_q;
+  assign freq_stable_past = freq_sync_past_q[0] == freq_sync_past_q[1];
 
   // properties of lbn_grp_tset_chk, one expression each
   always_comb begin
@@ -200,14 +254,30 @@ module lbn_grp_tset_formal
           (grp_chn_tset_req && grp_chn_tset_switch && acks_seen_q && accepted_q));
       switch_load_after_accept_a :
       assert (!(grp_chn_tset_load && grp_chn_tset_switch) || accepted_q);
-      clk_req_after_ack_low_a : assert (!clk_req_rise || ack_low_seen_q);
+      clk_req_after_ack_quiet_a : assert (!clk_req_rise || ack_quiet_past);
       clk_req_after_raw_ack_low_a : assert (!clk_req_rise || raw_ack_low_seen_q);
-      clk_req_held_until_ack_a : assert (!clk_req_fall || ack_sync_past_q);
-      clk_req_rise_with_ack_low_a : assert (!clk_req_rise || !ack_sync_past_q);
+      clk_req_quiet_after_reset_a :
+      assert (!clk_req || reset_cycles_q == ResetCountW'(QuietCycles));
+      clk_req_held_until_ack_a : assert (!clk_req_fall || (ack_sync_past_q[0] && freq_stable_past));
+      clk_req_falls_at_ack_a :
+      assert (!(clk_req_past_q && ack_sync_past_q[0] && freq_stable_past) || !clk_req);
       clk_req_freq_stable_a :
       assert (!(clk_req && clk_req_past_q) || clk_req_freq == req_freq_past_q);
-      dfi_frequency_stable_a :
-      assert (!(init_start && init_start_past_q) || dfi_frequency == dfi_frequency_past_q);
+      clk_freq_taken_at_ack_a : assert (!clk_req_fall || status_freq == freq_sync_past_q[0]);
+      clk_freq_changes_at_ack_a : assert (status_freq == status_freq_past_q || clk_req_fall);
+      clk_ready_after_match_a :
+      assert (!(grp_chn_clk_ready && !clk_ready_past_q) || (match_seen_q && !ack_sync_past_q[0]));
+      clk_ready_stays_a : assert (grp_chn_clk_ready || !clk_ready_past_q);
+      init_start_falls_at_match_a :
+      assert (!(clk_req_fall && grp_chn_clk_ready) || init_start == (status_freq != clk_req_freq));
+      dfi_frequency_returns_first_a :
+      assert (!dfi_return || (dfi_frequency == clk_req_freq && !clk_req));
+      init_start_falls_after_return_a : assert (!dfi_return_q || !init_start);
+      refusal_order_a :
+      assert (!(init_start_past_q && !init_start) || clk_req_past_q || dfi_return_q);
+      refusal_after_settled_answer_a : assert (!dfi_return || unaccepted_past_q);
+      release_after_lock_a :
+      assert (!(req_past_q && !grp_chn_tset_req && grp_chn_tset_switch) || locked_q);
       init_start_in_switch_a : assert (!init_start || (grp_chn_tset_req && grp_chn_tset_switch));
       timing_changes_at_load_a : assert (grp_chn_timing == timing_past_q || grp_chn_tset_load);
       load_after_acks_a : assert (!grp_chn_tset_load || (grp_chn_tset_req && acks_seen_q));
@@ -227,10 +297,12 @@ module lbn_grp_tset_formal
   lock_late_c :
   cover property (@(posedge clk) dut_rst_n && lock_late);
   switch_retry_c :
-  cover property (@(posedge clk) dut_rst_n && grp_chn_clk_ready && clk_req && ack_sync &&
-      clk_freq != clk_req_freq);
+  cover property (@(posedge clk) dut_rst_n && grp_chn_clk_ready && ack_taken &&
+      freq_sync != clk_req_freq);
   post_reset_retry_c :
-  cover property (@(posedge clk) dut_rst_n && !grp_chn_clk_ready && clk_req && ack_sync &&
-      clk_freq != clk_req_freq);
+  cover property (@(posedge clk) dut_rst_n && !grp_chn_clk_ready && ack_taken &&
+      freq_sync != clk_req_freq);
+  late_code_c :
+  cover property (@(posedge clk) dut_rst_n && clk_req && ack_sync && !ack_taken);
 
 endmodule
