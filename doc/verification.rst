@@ -447,7 +447,7 @@ Simulation
 Mutants
 -------
 
-A mutant is a one-line fault placed in the RTL on purpose to show that a unit test can fail. The 30 mutants are deliberate test bugs. Each is applied to a copy of the tree in ``build/mutants/<id>/``, never to the design itself, and is run against the one test that is meant to catch it. Mutants are drawn and run per unit, so they do not wait for the top level.
+A mutant is a one-line fault placed in the RTL on purpose to show that a unit test can fail. The mutants are deliberate test bugs. The table holds the 30 rows of release 1.0 and four rows drawn from the lines added for frequency switching. Each mutant is applied to a copy of the tree in ``build/mutants/<id>/``, never to the design itself, and is run against the one test that is meant to catch it. Mutants are drawn and run per unit, so they do not wait for the top level.
 
 Table
 ~~~~~
@@ -462,7 +462,7 @@ All rows are kept in ``dv/mutants/table.tsv``, one tab-separated row per mutant 
    * - ``id``
      - ``m`` and a three-digit number, never reused
    * - ``file``, ``line``
-     - the RTL file and the line number at the draw
+     - the RTL file and the line number in the current tree
    * - ``old``
      - the line as drawn, without its indentation
    * - ``new``
@@ -470,7 +470,7 @@ All rows are kept in ``dv/mutants/table.tsv``, one tab-separated row per mutant 
    * - ``test``
      - the name of the test in ``dv/tests.list`` that must catch it
 
-The table is committed before any run. Later draws only add rows. A row leaves the table only when its mutant does not build or its line is gone, and a note ``# dropped <id> <file>:<line>`` with the reason takes its place, so that its id and line are not drawn again. A line that has moved since the draw is still found, because the runner follows the file's history from the commit that added the row.
+The table is committed before any run. Later draws only add rows. A row leaves the table only when its mutant does not build or its line is gone, and a note ``# dropped <id> <file>:<line>`` with the reason takes its place, so that its id and line are not drawn again. When a line moves without changing, the number in its row is corrected, which is not a new draw. A moved line is still found before that correction, because the runner follows the file's history from the commit that last set the row's line number.
 
 Drawing
 ~~~~~~~
@@ -482,7 +482,7 @@ Drawing
    python3 scripts/mutants_draw rtl/lbn_ingress.sv rtl/lbn_hazard.sv -n 5 \
        --test rtl/lbn_ingress.sv=ingress_fourstate --test rtl/lbn_hazard.sv=ingress_fourstate
 
-Candidate lines are the statements inside ``always`` blocks and the single-line continuous assignments to which at least one operator applies. A line is data logic when it names data, a beat, an atom, a mask, a syndrome, a check, ECC, poison or a payload, and control logic otherwise. Half of each share, rounded up, is drawn from the control lines and the rest from the data lines. A unit short of data lines takes the rest from its control lines. The lines are shuffled by ``shuf`` with a random source made from ``dv/mutants/seed``, so a draw can be repeated exactly. The fault comes from a fixed list of operators, starting at the row number modulo 8 and taking the first operator that changes the line.
+Candidate lines are the statements inside ``always`` blocks and the single-line continuous assignments to which at least one operator applies. A line is data logic when it names data, a beat, an atom, a mask, a syndrome, a check, ECC, poison or a payload, and control logic otherwise. Half of each share, rounded up, is drawn from the control lines and the rest from the data lines. A unit short of data lines takes the rest from its control lines. The lines are shuffled by ``shuf`` with a random source made from ``dv/mutants/seed``, so a draw can be repeated exactly. The fault comes from a fixed list of operators, starting at the row number modulo 8 and taking the first operator that changes the line. ``--added-since <revision>`` limits the candidates to the lines that differ from that revision in more than white space, so that a release can draw from its own lines.
 
 .. list-table::
    :header-rows: 1
@@ -537,8 +537,22 @@ A share is drawn once ``make test`` passes on the tests of its unit.
      - ``lbn_group``, ``lbn_apb_bridge``, ``lbn_grp_regs``, ``lbn_chan_regs``
      - 3
      - ``apb_fourstate``
+   * - frequency switch
+     - ``lbn_grp_tset``, and the lines of ``lbn_maint``, ``lbn_refresh``, ``lbn_init_seq`` and ``lbn_grp_regs`` added since release 1.0
+     - 4
+     - ``apb_fourstate``, ``tset_switch_fourstate``
 
-The maintenance files have no data lines, so their share is all control.
+The maintenance files had no data lines in release 1.0, so that share is all control. The frequency-switch share was drawn from the tree in which both of its tests first passed:
+
+.. code-block:: sh
+
+   python3 scripts/mutants_draw rtl/lbn_grp_tset.sv rtl/lbn_maint.sv rtl/lbn_refresh.sv \
+       rtl/lbn_init_seq.sv rtl/lbn_grp_regs.sv -n 4 --added-since main \
+       --test rtl/lbn_grp_tset.sv=apb_fourstate --test rtl/lbn_grp_regs.sv=apb_fourstate \
+       --test rtl/lbn_maint.sv=tset_switch_fourstate --test rtl/lbn_refresh.sv=tset_switch_fourstate \
+       --test rtl/lbn_init_seq.sv=tset_switch_fourstate
+
+The register testbench is the fastest test that runs the apply sequencer of ``lbn_grp_tset``. Both timing sets carry the same frequency code there, because no PHY stand-in answers a switch, so a fault that only acts during a switch needs a ``top_freq_*`` test.
 
 Running
 ~~~~~~~
@@ -587,109 +601,103 @@ Results
      - test
      - outcome
    * - m001
-     - ``lbn_txq_entries.sv:114``
+     - ``lbn_txq_entries.sv:156``
      - ``invert_condition``
      - control
      - ``txq_fourstate``
      - killed
    * - m004
-     - ``lbn_txq_core.sv:496``
+     - ``lbn_txq_core.sv:635``
      - ``off_by_one``
      - control
      - ``txq_fourstate``
      - killed
    * - m005
-     - ``lbn_txn_queue.sv:139``
+     - ``lbn_txn_queue.sv:143``
      - ``off_by_one``
      - data
      - ``txq_fourstate``
      - killed
    * - m006
-     - ``lbn_txn_queue.sv:141``
+     - ``lbn_txn_queue.sv:145``
      - ``off_by_one``
      - data
      - ``txq_fourstate``
      - killed
    * - m007
-     - ``lbn_txn_queue.sv:142``
+     - ``lbn_txn_queue.sv:146``
      - ``off_by_one``
      - data
      - ``txq_fourstate``
      - killed
    * - m008
-     - ``lbn_ingress.sv:137``
+     - ``lbn_ingress.sv:138``
      - ``off_by_one``
      - control
      - ``ingress_fourstate``
      - killed
    * - m009
-     - ``lbn_ingress.sv:247``
+     - ``lbn_ingress.sv:262``
      - ``off_by_one``
      - control
      - ``ingress_fourstate``
      - killed
    * - m010
-     - ``lbn_ingress.sv:142``
+     - ``lbn_ingress.sv:143``
      - ``off_by_one``
      - control
      - ``ingress_fourstate``
      - killed
    * - m011
-     - ``lbn_ingress.sv:275``
+     - ``lbn_ingress.sv:290``
      - ``off_by_one``
      - data
      - ``ingress_fourstate``
      - killed
    * - m012
-     - ``lbn_ingress.sv:285``
+     - ``lbn_ingress.sv:300``
      - ``off_by_one``
      - data
      - ``ingress_fourstate``
      - killed
    * - m013
-     - ``lbn_bank_engine.sv:571``
-     - ``off_by_one``
-     - control
-     - ``sched_fourstate``
-     - killed
-   * - m014
-     - ``lbn_timing.sv:208``
+     - ``lbn_bank_engine.sv:563``
      - ``off_by_one``
      - control
      - ``sched_fourstate``
      - killed
    * - m015
-     - ``lbn_bank_engine.sv:283``
+     - ``lbn_bank_engine.sv:299``
      - ``drop_enable_term``
      - control
      - ``sched_mut_fourstate``
      - killed (survived ``sched_fourstate``)
    * - m016
-     - ``lbn_cmd_sched.sv:462``
+     - ``lbn_cmd_sched.sv:477``
      - ``swap_constant``
      - data
      - ``sched_fourstate``
      - equivalent
    * - m017
-     - ``lbn_cmd_sched.sv:454``
+     - ``lbn_cmd_sched.sv:469``
      - ``off_by_one``
      - data
      - ``sched_fourstate``
      - killed
    * - m018
-     - ``lbn_cmd_sched.sv:458``
+     - ``lbn_cmd_sched.sv:473``
      - ``swap_constant``
      - data
      - ``sched_fourstate``
      - equivalent
    * - m020
-     - ``lbn_txq_entries.sv:129``
+     - ``lbn_txq_entries.sv:157``
      - ``swap_constant``
      - control
      - ``txq_fourstate``
      - killed
    * - m022
-     - ``lbn_init_seq.sv:84``
+     - ``lbn_init_seq.sv:124``
      - ``off_by_one``
      - control
      - ``refresh_fourstate``
@@ -699,13 +707,13 @@ Results
      - ``swap_constant``
      - control
      - ``apb_fourstate``
-     - killed
+     - killed in release 1.0
    * - m024
      - ``lbn_apb_bridge.sv:180``
      - ``invert_condition``
      - control
      - ``apb_fourstate``
-     - killed
+     - killed in release 1.0
    * - m025
      - ``lbn_grp_regs.sv:521``
      - ``off_by_one``
@@ -713,67 +721,99 @@ Results
      - ``apb_fourstate``
      - killed
    * - m026
-     - ``lbn_init_seq.sv:199``
+     - ``lbn_init_seq.sv:284``
      - ``invert_condition``
      - control
      - ``refresh_fourstate``
      - killed
    * - m027
-     - ``lbn_maint.sv:189``
+     - ``lbn_maint.sv:210``
      - ``swap_constant``
      - control
      - ``refresh_fourstate``
      - waived
-   * - m028
-     - ``lbn_read_capture.sv:140``
-     - ``off_by_one``
-     - control
-     - ``rr_fourstate``
-     - killed
    * - m029
-     - ``lbn_scrub.sv:37``
+     - ``lbn_scrub.sv:76``
      - ``invert_condition``
      - control
      - ``rr_fourstate``
      - killed
    * - m030
-     - ``lbn_read_capture.sv:360``
+     - ``lbn_read_capture.sv:519``
      - ``off_by_one``
      - control
      - ``rr_fourstate``
      - killed
    * - m031
-     - ``lbn_read_capture.sv:146``
+     - ``lbn_read_capture.sv:200``
      - ``drop_enable_term``
      - data
      - ``rr_fourstate``
      - killed
-   * - m032
-     - ``lbn_read_capture.sv:337``
+   * - m034
+     - ``lbn_timing.sv:114``
+     - ``off_by_one``
+     - control
+     - ``sched_fourstate``
+     - not run
+   * - m035
+     - ``lbn_timing.sv:197``
+     - ``flip_logic``
+     - control
+     - ``sched_fourstate``
+     - not run
+   * - m036
+     - ``lbn_read_capture.sv:442``
      - ``off_by_one``
      - data
      - ``rr_fourstate``
      - killed
-   * - m033
-     - ``lbn_dfi_data.sv:171``
-     - ``invert_condition``
+   * - m037
+     - ``lbn_dfi_data.sv:74``
+     - ``off_by_one``
      - data
-     - ``rr_no_ecc_fourstate``
-     - killed
+     - ``rr_fourstate``
+     - not run
    * - m038
      - ``lbn_txq_entries.sv:185``
      - ``off_by_one``
      - control
      - ``txq_fourstate``
+     - killed in release 1.0
+   * - m039
+     - ``lbn_grp_tset.sv:159``
+     - ``invert_condition``
+     - control
+     - ``apb_fourstate``
+     - killed
+   * - m040
+     - ``lbn_grp_regs.sv:375``
+     - ``off_by_one``
+     - control
+     - ``apb_fourstate``
+     - killed
+   * - m041
+     - ``lbn_grp_regs.sv:393``
+     - ``off_by_one``
+     - data
+     - ``apb_fourstate``
+     - killed
+   * - m042
+     - ``lbn_init_seq.sv:90``
+     - ``flip_logic``
+     - data
+     - ``tset_switch_fourstate``
      - killed
 
-Every row is killed but m016 and m018, which are equivalent, and m027, which is waived. ``make mutants`` took 51 s with eight jobs on the shared build machine. After the lookup was taken off the push, the rows of the queues and the ingress (m001, m004 to m012, m020 and m038) were run again with ``make mutants IDS=...`` and all were killed. The other rows were not run again.
+The rows were last run in this tree with ``make mutants IDS=... JOBS=3``, naming the four new rows and every row whose line moved (m001, m004 to m013, m015 to m018, m020, m022, m025 to m027, m029 to m031, m036 and m039 to m042). Each of these 28 rows is killed but m016 and m018, which are proved equivalent again, and m027, which is waived. The run took 367 s with three jobs while a build of the harness shared the machine. m023, m024, m034, m035, m037 and m038 were not run in this tree. Their lines have not changed since release 1.0, where m023, m024 and m038 were killed, and no run of m034, m035 and m037 is recorded.
 
 m016 and m018 set the auto-precharge flag on the first and second atom of a line, and the flag is read only on the fourth, so the netlists are equal. m027 fills the unused fields of a scrub admission (tag, write-buffer line and link) with ones. The bank engine is the only reader of ``mnt_bke_adm`` and keeps only the kind and the address of a scrub line, so no output of the channel shows the change, and a proof over the whole channel did not finish within 10 minutes.
 
-Four rows were dropped. m002 and m003 lost their lines when the queue entries were moved into the slot memory and the scan was changed to start above its pointer, and m019 and m020 replaced them. m019 lost its line in turn when the lookup stopped leaving out the entry being pushed, and m038 replaced it. m021 (an enum state plus one) does not build, and m027 replaced it. m026 completed the maintenance share after the first draw found no data line in those files.
+Eight rows were dropped. m002 and m003 lost their lines when the queue entries were moved into the slot memory and the scan was changed to start above its pointer, and m019 and m020 replaced them. m019 lost its line in turn when the lookup stopped leaving out the entry being pushed, and m038 replaced it. m021 (an enum state plus one) does not build, and m027 replaced it. m026 completed the maintenance share after the first draw found no data line in those files. m014, m028, m032 and m033 lost their lines when the timing engine stopped keeping a copy of tXS, the read window started to keep the measured lateness of the stream, RMW merges were written in the arrival cycle and the DFI write lanes lost their register. m034 to m037 were drawn in the same units to replace them. No line was lost with frequency switching, but the lines of m022 and m026 (``lbn_init_seq``) and m027 (``lbn_maint``) moved, and their numbers were corrected together with those of the rows that had moved during release 1.0.
 
-m033 lies in the branch of ``lbn_dfi_data`` that is built without ECC, so its test is the no-ECC run of the datapath testbench. m015 survived ``sched_fourstate``, whose random hold windows never end while an all-bank refresh waits with every bank closed, and is killed by ``sched_mut_fourstate``. m038 sets the hit bit of an entry whose push the guard refuses, where it must be cleared. It survived the first run of ``txq_fourstate``, whose traffic seldom makes the guard refuse a false hit, and is killed by the ``refused`` case of the queue testbench. There a push of row 1 marks a queued read of row 5 (same signature) as a hit, and its push is refused while the bank queue is held. The testbench's model then shows a miss for the bank, so the case went into that testbench rather than one of its own.
+m039 inverts the reset of the registered agreement of channels and PHYs in the apply sequencer, so the acknowledge of the channels is never taken and the apply of the register testbench never finishes. m040 raises the reset value of the frequency code of each timing set by one, which the register testbench finds when it checks the reset values against the register header. m041 adds one to a written ``ACCEPT_MAX``, which it finds when it reads ``FREQ_CTRL`` back. m042 lets the mode-register writes of an update start whenever initialization is done, and the switch testbench finds an MRW presented without the hold of the power unit. m042 counts as a data line because it names the update mask.
+
+m015 survived ``sched_fourstate``, whose random hold windows never end while an all-bank refresh waits with every bank closed, and is killed by ``sched_mut_fourstate``. m038 sets the hit bit of an entry whose push the guard refuses, where it must be cleared. It survived the first run of ``txq_fourstate``, whose traffic seldom makes the guard refuse a false hit, and is killed by the ``refused`` case of the queue testbench. There a push of row 1 marks a queued read of row 5 (same signature) as a hit, and its push is refused while the bank queue is held. The testbench's model then shows a miss for the bank, so the case went into that testbench rather than one of its own.
 
 Coverage
 --------
