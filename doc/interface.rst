@@ -277,7 +277,7 @@ until the handshake has ended and ``dfi_init_complete`` is high again.
      - PHY
    * - request
      - ``dfi_init_start`` and ``dfi_frequency`` change in the same cycle
-     - accepts by lowering ``dfi_init_complete`` within ``ACCEPT_MAX`` cycles, counting the cycle after the rise as the first
+     - accepts by lowering ``dfi_init_complete`` in cycle r + max(``ACCEPT_MAX``, 3) at the latest, where r is the first cycle with ``dfi_init_start`` high
    * - change
      - changes ``clk`` (see Clock source), then lowers ``dfi_init_start``
      - keeps ``dfi_init_complete`` low
@@ -285,14 +285,17 @@ until the handshake has ended and ``dfi_init_complete`` is high again.
      - waits for ``dfi_init_complete``
      - raises ``dfi_init_complete`` once locked at the new frequency
 
-A PHY that has not lowered ``dfi_init_complete`` in time has refused. ``dfi_frequency`` then
-returns to the code in force, ``dfi_init_start`` falls in the next cycle, and the clock is not
-changed. A PHY that accepts after the limit, even in the cycle of the refusal, relocks at the code
-in force under the rules above. When the group's ``dfi_init_start`` changes from cycle c, the group
-looks at ``dfi_init_complete`` again only from cycle c + 2, and after a fall it waits until every
-PHY shows it high. The PHY keeps its training per
-frequency, so no training window is needed after a change. A PHY that wants one requests it as
-usual once the change has ended.
+When the group's ``dfi_init_start`` changes from cycle c, the group takes ``dfi_init_complete``
+again only from cycle c + 3, because an answer needs that long for the round trip through the
+registers on both sides. With M = max(``ACCEPT_MAX``, 3), the group takes the accept in the first
+cycle from r + 3 to r + M in which every PHY shows ``dfi_init_complete`` low, so an ``ACCEPT_MAX``
+below 3 acts as 3. A PHY that is still high in cycle r + M has refused, and the switch is refused
+in cycle r + M + 1. ``dfi_frequency`` returns to the code in force from cycle r + M + 2,
+``dfi_init_start`` is low from cycle r + M + 3, and the clock is not changed. A PHY that accepts
+after the limit, even in the cycle of the refusal, relocks at the code in force under the rules
+above. After a fall the group waits until every PHY shows ``dfi_init_complete`` high. The PHY keeps
+its training per frequency, so no training window is needed after a change. A PHY that wants one
+requests it as usual once the change has ended.
 
 Clock source
 ------------
@@ -1664,7 +1667,7 @@ With ``grp_chn_tset_switch`` high, ``grp_chn_tset_req`` asks for the channel's p
 
 1. The channel quiesces as for an update and pays every positive debt. When it is quiet, it presents SRE, and ``chn_grp_tset_ack`` rises in the cycle after SRE is on the DFI. From SRE to SRX the device refreshes itself, the interval count and every debt are frozen, and no refresh is owed or counted, as in any self-refresh. ``chn_grp_pwr_state`` reports ``PWR_SELF_REF`` over the same span.
 2. While the acknowledge is high the channel issues nothing but SRX. A training request waits until the acknowledge has fallen and is then served by a new quiesce. A change of ``grp_chn_pwr_req`` takes effect after the acknowledge has fallen.
-3. A load (``grp_chn_tset_load``) in cycle L comes while the device is in self-refresh. The new set governs every command from then on, under the rules of Timing-set update for intervals running at the load. The kept values of ``MR_RL``, ``MR_WL`` and ``MR_WR`` are compared with the new set, and the residency count restarts, so SRX is presented no earlier than floor(tXS / 2) + 3 cycles after cycle L, with the new set's tXS, as well as after SRE.
+3. A load (``grp_chn_tset_load``) in cycle L comes while the device is in self-refresh. The new set governs every command from then on, under the rules of Timing-set update for intervals running at the load. The kept values of ``MR_RL``, ``MR_WL`` and ``MR_WR`` are compared with the new set, and the residency count restarts, so SRX is presented no earlier than floor(tXS / 2) + 3 cycles after cycle L, with the new set's tXS. The restarted count replaces the one started at SRE, and the scheduler keeps tXS of the old set after SRE as an interval running at the load.
 4. When ``grp_chn_tset_req`` falls, the channel presents SRX as soon as the residency allows. The scheduler issues it no earlier than the end of the load hold of Timing-set update, and keeps tXS of the set in force before the next command, the REFab owed after self-refresh is issued, and every positive debt is paid. Then the registers that differ are written in the order and spacing of an update, and ``chn_grp_tset_ack`` falls in the cycle after the scheduler has taken the last write, or in the cycle after the debts are paid when nothing differs. Normal operation resumes with it.
 5. When the request falls without a load, the switch was refused. The channel leaves self-refresh in the same way under the old set and writes nothing.
 
@@ -2367,7 +2370,7 @@ refresh while the clock changes. ``SWITCH`` is high while it runs.
      - every ``chn_grp_tset_ack`` is high: each channel has quiesced, paid its debt and entered self-refresh
    * - S2
      - raises ``dfi_init_start`` with the new code on ``dfi_frequency``
-     - every ``dfi_init_complete`` is low within ``ACCEPT_MAX`` cycles, or else the switch is refused
+     - every ``dfi_init_complete`` is low in one cycle from r + 3 to r + max(``ACCEPT_MAX``, 3), r being the first cycle with ``dfi_init_start`` high, or else the switch is refused in the next cycle
    * - S3
      - copies the set to ``grp_chn_timing`` and pulses ``grp_chn_tset_load`` as in an update; ``ACTIVE`` and the active code change here
      - the load pulse
@@ -2382,11 +2385,11 @@ refresh while the clock changes. ``SWITCH`` is high while it runs.
      - every acknowledge is low and ``clk_ack`` is seen low; ``BUSY`` falls and ``TSET_DONE`` is set
 
 The load comes only after every PHY has accepted, so a refused switch has nothing to undo. When a
-PHY has not accepted after ``ACCEPT_MAX`` cycles, ``dfi_frequency`` returns to the active code,
-``dfi_init_start`` falls in the next cycle, and the group waits until every ``dfi_init_complete``
-is high again. It then lowers ``grp_chn_tset_req``, the channels leave self-refresh under the old
-set, and when every acknowledge is low, ``BUSY`` falls and ``REFUSED`` and
-``IRQ_STATUS.TSET_REFUSED`` are set. The clock is not touched and ``TSET_DONE`` is not set.
+PHY has not accepted in time (see Initialization and frequency handshake), ``dfi_frequency``
+returns to the active code, ``dfi_init_start`` falls in the next cycle, and the group waits until
+every ``dfi_init_complete`` is high again. It then lowers ``grp_chn_tset_req``, the channels leave
+self-refresh under the old set, and when every acknowledge is low, ``BUSY`` falls and ``REFUSED``
+and ``IRQ_STATUS.TSET_REFUSED`` are set. The clock is not touched and ``TSET_DONE`` is not set.
 
 A lock timer starts when ``dfi_init_start`` falls, after a change or a refusal. When it reaches
 ``LOCK_MAX`` cycles with a PHY still not locked, ``LOCK_LATE`` and ``IRQ_STATUS.TSET_LOCK_LATE``
@@ -2422,7 +2425,79 @@ PHY refusal                   Possible only in S2, and ends the switch as descri
 late lock                     Possible only in S5, and sets ``LOCK_LATE`` while the switch goes on.
 ============================  =============================================================================
 
-SWITCH_TIMES_PLACEHOLDER
+Duration of a switch
+^^^^^^^^^^^^^^^^^^^^
+
+A switch spends cycles of the old clock up to the clock request, the clock source's own time, and
+cycles of the new clock from the acknowledge. From the ``APPLY`` write to the fall of ``BUSY`` it
+takes
+
+    T = N_old x t_old + T_source + N_new x t_new
+
+where t_old and t_new are the ``clk`` periods at the old and the new code. Cycle P is the core
+cycle in which the ``TSET_CTRL`` write takes effect, a primed field (tXS') is that of the new set,
+and every command goes out as early as its spacing allows.
+
+``grp_chn_tset_req`` rises in cycle P + 1. Q is the number of cycles from there to the cycle in
+which the SRE of the slowest channel is on the DFI. It is 4 for a channel that is idle with every
+bank closed and no refresh owed. Lines in flight, bank closes, the owed refreshes that the quiesce
+pays (Quiesce step 3) and the spacing of SRE after the last of them add to it. The group raises
+``dfi_init_start`` three cycles after that SRE, in cycle r. If every ``dfi_init_complete`` is low
+from cycle r + d, the group takes the accept in cycle r + max(d, 3), pulses the load three cycles
+later (cycle L) and raises ``clk_req`` in the cycle after the load. The old clock therefore runs
+
+    N_old = Q + max(d, 3) + 8
+
+cycles from cycle P to the first cycle with ``clk_req`` high, 15 at the least.
+
+T_source runs from the start of that cycle to the start of the cycle in which ``clk_ack`` rises.
+It is the time of the source alone, made of its reaction to ``clk_req`` (at most 32 cycles), the
+glitch-free change with any stop of the clock, and its delay from setting ``clk_freq`` to raising
+``clk_ack``.
+
+The new clock is counted from the cycle c in which ``clk_ack`` rises. The group takes the
+acknowledge in cycle c + 2 + s, where s is 1 when ``clk_freq`` also changed in cycle c and 0
+otherwise, and lowers ``clk_req`` and ``dfi_init_start`` in the next cycle. If every
+``dfi_init_complete`` is high t_lock cycles after that fall, the group takes the lock in cycle
+c + 3 + s + max(t_lock, 3) and lowers ``grp_chn_tset_req`` two cycles later. Each channel then has
+SRX on the DFI two cycles after the fall of the request, in cycle c + 7 + s + max(t_lock, 3), unless
+one of three earlier waits ends later:
+
+- the residency, which presents SRX no earlier than floor(tXS' / 2) + 3 cycles after cycle L,
+- the load hold of Timing-set update, which keeps every command from the slots before
+  2 (L + 1) + H',
+- tXS of the old set after SRE, which the scheduler keeps as an interval running at the load.
+
+These waits count cycles of both clocks, so with a fast source and fast PHYs they set the time of
+SRX. The channel issues the REFab owed after self-refresh tXS' after SRX, writes the n registers
+that differ (0 to 3) from tRFCab' after the REFab, tMRD' apart, and lowers its acknowledge in the
+cycle in which the last write is on the DFI, or two cycles after the REFab when nothing is written.
+``BUSY`` falls two cycles after the last acknowledge falls, once ``clk_ack`` has been seen low. With SRX
+on the DFI in cycle X,
+
+    N_new = X - c + ceil((tXS' + tRFCab' + (n - 1) x tMRD') / 2) + 2    for n of 1 to 3
+
+    N_new = X - c + ceil(tXS' / 2) + 4                                   for n = 0
+
+Each spacing can take one cycle more where the slot of its command falls that way.
+
+SWITCH_TIMES_MEASURED
+
+The device receives no REF from the last one before SRE to the REFab after SRX, and it refreshes
+itself from SRE to SRX. The group sets no limit on the self-refresh span, because it waits for the
+clock source and for the PHY lock without a time-out (``LOCK_MAX`` only reports a late lock).
+Outside self-refresh the span is bounded by the refresh debt, which counts no cycle from SRE to SRX.
+
+- At the quiet point before SRE every debt is at most zero, so no more than ``ref_pullin_max`` of a
+  bank's ticks fall between its last refresh and that point.
+- Ticks go on until SRE is on the DFI, which can wait for tRFCab after the last refresh of the
+  quiesce. A bank that gets a tick meanwhile enters self-refresh owing one refresh.
+- A tick falls in the cycle after SRX is on the DFI. The REFab tXS' after SRX lowers every debt by
+  one, and the channel pays any debt that is still positive before the mode-register writes.
+
+As long as the wait for SRE and tXS' are each shorter than a round of ticks (8 x tREFIpb_eff in
+per-bank mode, tREFI_eff in all-bank mode), no debt exceeds two around a switch, and the deadline
+rule of Deadline holds across it with ``ref_postpone_max`` at 2 or more.
 
 Model checking of the frequency switch
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
