@@ -1,7 +1,7 @@
 Verification
 ============
 
-The block is checked at three levels. Unit testbenches check the hardest units against models of their own. A C++ harness runs the whole group against a PHY model, a device model that checks every timing and refresh deadline, and a transaction-level model of the expected data. Formal proofs cover the transaction queues at small sizes, and one-line RTL faults (mutants) check that the tests can fail. ``make test`` runs every test listed in ``dv/tests.list``, and ``dv/known_fail.list`` names the tests that are known to fail, each with its reason.
+The block is checked at three levels. Unit testbenches check the hardest units against models of their own. A C++ harness runs the whole group against a PHY model, a device model that checks every timing and refresh deadline, and a transaction-level model of the expected data. Formal proofs cover the transaction queues at small sizes and the apply sequencer of the group, a Murphi model covers the handshakes of a frequency switch, and one-line RTL faults (mutants) check that the tests can fail. ``make test`` runs every test listed in ``dv/tests.list``, and ``dv/known_fail.list`` names the tests that are known to fail, each with its reason.
 
 Targets
 -------
@@ -273,6 +273,215 @@ The two faults below are deliberate test bugs. Each was applied to a copy of the
      - ``assign push_bank_empty = |granted_bank;``
      - ``top_queue_scrub_meets_miss``
      - fail on ``miss_push_empty_a``, and without it on the test's own check that the patrol line ended in a plain RD followed by a PRE while the miss waited
+
+Frequency switches
+------------------
+
+Clock and clock source
+~~~~~~~~~~~~~~~~~~~~~~
+
+The harness generates ``clk`` in femtoseconds. Each code of the clock source has a period rounded up to an even number of femtoseconds, so that a DRAM clock is a whole number of them. Codes 4 and above have no clock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - code
+     - ``clk``
+     - period (fs)
+   * - 0
+     - 450 MHz
+     - 2,222,224
+   * - 1
+     - 225 MHz
+     - 4,444,446
+   * - 2
+     - 300 MHz
+     - 3,333,334
+   * - 3
+     - 375 MHz
+     - 2,666,668
+
+A change holds ``clk`` low after its next falling edge for the longer half period of the two codes plus the stop time of the source, and then runs at the new period, while ``pclk`` keeps running. The harness logs every change with its cycle, time, codes and stop, and gives the start and DRAM clock of every cycle to the PHY and device models. The device model reports a stop or a change of the period outside reset and self-refresh (rule ``clock``). It also checks every interval in real time against the reference part (the rules ending in ``_ns``), the mode-register latencies against the part at the clock in force, and the refresh deadline in real time (``refresh_deadline_ns``), so a set too short for the clock in force is found even where its counts in DRAM clocks are legal.
+
+The clock-source model (``dv/model/clock_source.*``) serves the four-phase handshake. It takes a request that it sees with ``clk_ack`` low, stops the clock, sets ``clk_freq`` a quarter period into the new clock and raises ``clk_ack`` later still. A request for the code in force is acknowledged without a change. It lowers ``clk_ack`` after it has seen ``clk_req`` low, and it finishes a change that it has taken even when a core reset lowers ``clk_req`` first. Its outputs change between edges of ``clk``, and a change that would fall on an edge is moved one femtosecond later. It reports a group that raises ``clk_req`` before it can have seen ``clk_ack`` low for three cycles or within 32 cycles of a core reset, changes ``clk_req_freq`` while ``clk_req`` is high, or lowers ``clk_req`` before the acknowledge without a core reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - knob
+     - plusarg
+     - default
+   * - cycles until the source sees a change of ``clk_req`` (1 to 32)
+     - ``+clk_reaction``
+     - 1
+   * - cycles from taking a request to stopping the clock
+     - ``+clk_take_delay``
+     - 1
+   * - stop beyond the longer half period
+     - ``+clk_stop_ns``
+     - 20 ns
+   * - cycles at the new clock from ``clk_freq`` to ``clk_ack``
+     - ``+clk_ack_delay``
+     - 2
+   * - cycles from seeing ``clk_req`` low to ``clk_ack`` low
+     - ``+clk_release_delay``
+     - 1
+   * - offset of each output change after a rising edge
+     - ``+clk_phase_fs``
+     - a quarter period
+   * - protocol checks
+     - ``+clk_check=0`` turns them off
+     - on
+
+PHY frequency handshake
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The PHY model (``dv/model/phy.*``) answers both handshakes on ``dfi_init_start``. With r the first cycle with ``dfi_init_start`` high after initialization, a PHY set to accept lowers ``dfi_init_complete`` in cycle r + n, with n from ``+phy_accept_delay`` (4 by default). One set to time out does so in the cycle r + n given by ``+phy_timeout``, one set to refuse never does, and one set to accept at the refusal does so in the cycle after ``dfi_frequency`` has returned to the old code. A PHY that has accepted locks for the code that ``dfi_frequency`` shows when ``dfi_init_start`` falls, and raises ``dfi_init_complete`` ``+phy_lock_time`` cycles (24 by default) after the first cycle with ``dfi_init_start`` low. ``+phy_refuse`` and ``+phy_accept_at_refusal`` take channel masks, and ``+phy_timeout_mask`` selects the channels that time out.
+
+At initialization ``+phy_init`` selects the answer. ``before_fall`` raises ``dfi_init_complete`` ``+phy_init_delay`` cycles (12 by default) after the rise of ``dfi_init_start`` and again the lock time after a clock change, ``after_fall`` raises it only the lock time after the fall, and ``relock_at_fall`` lowers it in the cycle after the fall and raises it again the lock time after the fall. Each handshake is recorded with the cycles of its rise, accept, return of ``dfi_frequency``, clock change, fall and lock, and the code locked.
+
+The PHY model reports these under the rules ``frequency`` and ``init``:
+
+- a change of ``dfi_frequency`` other than with a rise of ``dfi_init_start``, at a core reset, or once at a refusal, where it must come one cycle before ``dfi_init_start`` falls;
+- a clock change outside a handshake that the PHY has accepted and outside initialization, or in a cycle with ``dfi_init_start`` low;
+- ``dfi_init_start`` raised again before the PHY has locked, and a lock for a code other than the clock's;
+- a command while ``dfi_init_complete`` is low, while ``dfi_init_start`` is high after initialization, or with ``dfi_frequency`` other than the clock's code;
+- ``dfi_reset_n`` released before ``dfi_init_start`` fell, or less than 451 cycles after the first ``dfi_init_complete`` that step 1 of initialization may take.
+
+Apply record and switch tracker
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The switch tracker (``dv/harness/switch_tracker.*``) follows every apply at the boundary between the group and the channels, whoever wrote ``TSET_CTRL``. The testbench top brings ``grp_chn_tset_req``, ``chn_grp_tset_ack`` and ``grp_chn_tset_load`` out by hierarchical references. The tracker keeps the codes of both sets and the active code from the APB writes that the group accepted, and records the first cycle of each step: the rise of the request, the first and the last acknowledge, the rise of ``dfi_init_start``, every PHY accepting, the load, the rise of ``clk_req`` and ``clk_ack``, the fall of ``clk_req`` and ``dfi_init_start``, every PHY locked, the fall of the request and every acknowledge low. Tests use the step it reports to act inside a given step.
+
+``Harness::switch_timing_set`` writes the inactive set, its ``TIM8`` only where the code differs, and ``TSET_CTRL``, and then reads ``TSET_STATUS`` until ``BUSY`` is low with ``ACTIVE`` naming the new set or ``REFUSED`` set. The device and PHY models take the new set at the load as under Timing-set updates. The apply record holds the codes before and after, whether the apply was a switch, refused or late, the cycles of the write, the load and the end, the tracker's steps, each device's update record, and the apply-to-done time from the start of the ``APPLY`` write to the end of the read that saw ``BUSY`` low. The harness reports a refused update, a load in a refused switch, a completed apply without a load, a clock change in an update or a refused switch, and a code other than the new one in force after a switch.
+
+The frequency tests check each apply through ``FreqBench`` (``dv/tests/top/freq_env.h``). A completed switch must show its steps in order with the registers between them, ``clk_req`` and ``dfi_init_start`` falling together and the accept no later than ``ACCEPT_MAX`` cycles after the rise, the new code and period in force, ``dfi_frequency`` at the new code, the expected ``TSET_STATUS`` fields, the update writes of ``TopEnv::check_apply``, and, where the test gives one, an apply-to-done time within ``switch_bound``. That bound is summed step by step from the two sets and the model knobs, each step at its worst. A refused switch must leave the old set and clock, hold ``dfi_init_start`` high for ``ACCEPT_MAX`` + 1 to ``ACCEPT_MAX`` + 3 cycles, return ``dfi_frequency``, write no mode register, and set ``REFUSED`` and its interrupt. Every ``dfi_frequency`` must be equal in every cycle and ``clk_req_freq`` stable while ``clk_req`` is high. The switch tests under traffic (``down_up``, ``refuse``, ``lock_late`` and ``random``) also check that the first read line after each apply returns alone.
+
+Tests
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+   * - ``top_harness_selftest_clock``
+     - the clock generator and the source against a stand-in group with the core in reset: the four periods, a change to code 1 and its stop, every PHY low in the first cycle at the new clock and locked ``lock_time`` later, a request for the code in force, an early fall of ``clk_req`` with and without a core reset, ``clk_req`` raised 31 and 32 cycles after a core reset, while ``clk_ack`` is high, and four and five cycles after ``clk_ack`` fell, reactions of 32 and 33 cycles, and ``clk_req_freq`` changed while ``clk_req`` is high. Each broken rule must be reported once and each legal case not at all
+   * - ``top_harness_selftest_apply``
+     - a timing-set update through the harness, with its steps in order, the request falling one cycle after the load, no switch step, no clock change and no ``TIM8`` write
+   * - ``top_harness_selftest_accept``
+     - ``ACCEPT_MAX`` of 40, with the PHY of ch3 first low in cycle r + 39, which must switch, that of ch5 first low in cycle r + 40, which the test expects to be refused, and that of ch6 accepting in the cycle of the refusal, which must relock at the old code ``lock_time`` after the fall before ``grp_chn_tset_req`` falls
+   * - ``top_harness_selftest_init_after``, ``_init_relock``
+     - the harness self-test with PHYs that complete initialization only after the fall of ``dfi_init_start``, or relock at the fall with a lock time of 40 cycles
+   * - ``top_device_selftest``
+     - besides the cases of release 1.0, scripted switches through self-refresh into set B at half the clock and back, with and without a stop of 1 µs, refresh rounds at set B after a switch, and a clock change in reset, all clean. A switch up that keeps set B's tRCD, RL, WL or tWR must be reported (``tRCD_RD_ns``, ``read_latency``, ``write_latency``, ``write_recovery``), as must set A's refresh interval after a switch down (``refresh_deadline_ns``) and a clock change while active or a stop in power-down (``clock``)
+   * - ``top_freq_switch_down_up``
+     - mixed traffic on every channel, a switch to set B and one back to set A
+   * - ``top_freq_switch_temp4x_postpone``
+     - row hits on every bank at ``TEMP_RATE_4X`` with pull-in off, until every bank is refreshed only at the postpone limit, then a switch down and one back up, with the refresh deadlines checked in real time across both clocks and no debt above the limit
+   * - ``top_freq_switch_close_applies``
+     - nine applies under saturating traffic, switches and updates in turn, each started as soon as the one before has ended, so that every request comes less than tREFIpb after the acknowledges of the one before fell (``pclk`` of 2.5 ns)
+   * - ``top_freq_switch_refuse``
+     - a switch refused by the PHY of each channel in turn, with traffic on the old set after each, then ``ACCEPT_MAX`` of 40 with the PHY of ch3 first low in cycle r + 40, which must switch, and that of ch5 first low in cycle r + 41, which must be refused
+   * - ``top_freq_switch_lock_late``
+     - the PHY of ch6 locking 500 cycles after the fall with ``LOCK_MAX`` of 120. ``LOCK_LATE`` and its interrupt must come within four cycles of ``LOCK_MAX`` while ``BUSY`` stays high, no channel may leave self-refresh before every PHY is locked, and the next switch in time must clear ``LOCK_LATE``
+   * - ``top_freq_switch_core_reset_early``, ``_late``
+     - a core reset in each of the first five steps of a switch to set B, and in each of the last five, under traffic and with an APB access from the first cycle after it. Initialization must run at set A's clock after the group's own clock handshake. The reset in the clock step falls while the source has taken the change and not yet acknowledged it
+   * - ``top_freq_switch_apb_reset``
+     - an APB reset in successive ``pclk`` cycles of the ``TSET_CTRL`` write that starts a switch, then in each step of a running switch. ``SELECT`` and the apply must take effect together or not at all, and a switch that started must complete
+   * - ``top_freq_switch_active_freq``
+     - the reset values of the new fields, writes to ``FREQ`` and to the timing of the active set refused, an apply of the active set and one of the inactive set with the active code as updates, and every write to a set, ``FREQ_CTRL`` or ``TSET_CTRL`` refused while a switch runs
+   * - ``top_freq_switch_training``, ``_power_request``
+     - a training request, or a self-refresh request on the power-state port, at each step of a switch. Training waits until the channel's acknowledge has fallen, ``pwr_state`` and ``pwr_ack`` hold while the switch runs, and the request is served after it. The power case also switches with every channel in self-refresh
+   * - ``top_freq_switch_second_apply``
+     - ``TSET_CTRL`` writes with ``APPLY`` at every step of a switch (``pclk`` of 1 ns), each answered with PSLVERR and without effect, one aimed at the load cycle
+   * - ``top_freq_switch_during_init``
+     - an ``APPLY`` while the group runs its clock handshake after reset, and one while every channel initializes after a core reset. The switch waits and runs once initialization has ended at set A's clock
+   * - ``top_freq_switch_random_1``, ``_2``
+     - eight applies at random points of a mixed run, between the four codes: updates, switches, one refused by a PHY in about one switch in five, and a late PHY in about one in five, with the PHY and source knobs drawn for each. The second run adds 40 % backpressure and ``+gap_max=1``
+   * - ``top_freq_switch_perf``
+     - a switch from set A to set B and back on idle channels, and the streaming trace at set B. It prints the apply-to-done times against their bounds and the read utilization at set B
+
+The unit testbench ``dv/unit/tset_switch`` runs ``lbn_maint`` with a stand-in for the bank engine and the scheduler that is idle except for refresh and the maintenance commands. A model of the debt written from this specification follows every tick and refresh. In every cycle it checks that nothing but SRX is presented in self-refresh, that no mode-register write comes in self-refresh, before the REFab after it or without the hold, the state report, that no tick falls in self-refresh and that SRE follows a quiet cycle. For each switch it checks that the acknowledge rises in the cycle after SRE is on the DFI, that SRX is presented at the later of the cycle after the request falls and floor(tXS / 2) + 3 cycles after the load (or after SRE when nothing was loaded), that the REFab and then the writes of the registers that differ follow, that the acknowledge falls in the cycle after the last write or within three cycles of the REFab, and that a tick falls in the cycle after SRX is on the DFI and the next one an interval later.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - stimulus
+   * - ``clock``
+     - three initializations with ``grp_chn_clk_ready`` raised 50 to 400 cycles after reset, one with the PHY completing after that. ``dfi_init_start`` must fall in the cycle after, step 1 takes ``dfi_init_complete`` only from the second cycle after the fall, the device reset is released 451 cycles later, and the clock input is ignored once initialization has ended
+   * - ``switch``
+     - a load to set B in self-refresh with training and power-state requests ignored while the acknowledge is high, and a switch back to set A, each round followed by a held self-refresh request that must be served after the switch
+   * - ``partial``
+     - loads that change one latency or none, with random tXS and tREFIpb
+   * - ``refused``
+     - the request falling without a load, with the old set kept
+   * - ``low_power``
+     - a switch that finds the channel in power-down, and one that finds it in self-refresh
+   * - ``debt``
+     - debt built up with refresh held off, paid before SRE, with a training request going first
+
+``tset_switch_verilator`` runs every case with seed 1, ``tset_switch_random_verilator`` six rounds of ``switch`` with seed 7, and ``tset_switch_fourstate`` every case in the four-state simulator.
+
+Proof of the apply sequencer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/formal/grp_tset`` proves ``lbn_grp_tset`` alone with its synchronizers. The wrapper ``lbn_grp_tset_formal.sv`` stands in for the group registers. Each timing set is a 3-bit seed spread over every field, the codes are free, ``ACCEPT_MAX`` and ``LOCK_MAX`` take the values 0 to 3 (so the values below the settle time of three cycles are covered), and the sets and limits take writes only while no apply runs and never in the cycle of the apply. The eight channel acknowledges and the eight ``dfi_init_complete`` are free in every cycle. ``clk_ack`` and ``clk_freq`` follow a source that no group reset reaches. It takes a request only with its acknowledge low, changes the code only between taking a request and raising the acknowledge (the code may still change in the cycle the acknowledge rises), and lowers the acknowledge only after it has seen the request low. The first cycle is in reset, and the solver may reset the group at any later cycle.
+
+The wrapper holds 22 immediate assertions. Twenty are those of ``lbn_grp_tset_chk``, which leaves out only its checks of unknown values, of a one-cycle load pulse and of a stable ``grp_chn_tset_switch``. The other two need the raw acknowledge or the cycle after a return of ``dfi_frequency``. They require ``clk_req`` to rise only after a low ``clk_ack`` has been seen, and ``dfi_init_start`` to be low in the cycle after ``dfi_frequency`` returned. Among them, the clock request and the load come only after every channel acknowledged and every PHY accepted, a refusal comes only after a settled answer and returns ``dfi_frequency`` one cycle before ``dfi_init_start`` falls, the release waits for the lock, and ``grp_chn_clk_ready`` rises only after a matching acknowledge. Eight cover statements reach a switch with its clock request, a completed switch and update, a refusal, a late lock, a retry after a wrong code with the clock ready and after a reset, and an acknowledge taken a cycle late for its code.
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - engine
+     - result
+     - time
+   * - ``prove``
+     - ``abc pdr``, 300 s limit
+     - RESULT_PENDING
+     - RESULT_PENDING
+   * - ``cover``
+     - ``smtbmc yices``, 72 cycles
+     - RESULT_PENDING
+     - RESULT_PENDING
+
+Model of the handshakes
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``model/lbn_freq_switch.m`` is the Murphi model of the handshakes described under Model checking of the frequency switch in the specification. ``make model`` builds it with rumur on two threads, compiles the verifier and runs it with a limit of 300 s (``MODEL_SECONDS``), like the two ordering models. It passes when the verifier reports no error and exits with status zero. ``scripts/model_variants`` then runs each row of ``model/lbn_freq_switch.variants``, ``MODEL_JOBS`` at a time. A row sets one constant to the value that restores an earlier rule or drops an assumption, and the verifier must then report the row's error with a trace that shows the row's rules in order. The model is run outside CI.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - states
+     - result
+     - time
+   * - ``lbn_freq_switch``
+     - RESULT_PENDING
+     - RESULT_PENDING
+     - RESULT_PENDING
+   * - the ten variants
+     - RESULT_PENDING
+     - RESULT_PENDING
+     - RESULT_PENDING
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - tests
+     - result
+   * - ``make test TESTS='top_freq_*'``
+     - RESULT_PENDING
+   * - ``top_harness_selftest_*``, ``top_device_selftest``
+     - RESULT_PENDING
+   * - ``tset_switch_*``
+     - RESULT_PENDING
 
 Formal proofs
 -------------
