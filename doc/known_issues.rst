@@ -48,3 +48,8 @@ Weaknesses
 - ``make gls`` runs the synthesized group of the default build only, and without the bound checkers, whose modules the netlist no longer has.
 - The ports of every laid-out unit are timed from the unit's earliest and latest flip-flop, which stands for a neighbour whose port registers are flip-flops behind a tree like the unit's own. The tree of the routed channel reaches its register-file macros up to 113 ps before its first flip-flop (``make pnr-layout``), so a port that a neighbour launched or captured at such a macro would be checked optimistically by up to that figure.
 - The routed modules of the channel's units are not proved on their own, because the router's buffers change their ports. The routed channel is proved equal to its synthesized netlist register by register, and that netlist unit by unit to the RTL (see the verification notes).
+- The testbench clock periods are rounded up to an even number of femtoseconds, so at code 0 the all-bank refresh interval of 3,510 DRAM clocks lasts 3.12 ps longer than the 3.9 µs of the device table. The real-time deadline check of the device model gains a whole cycle on the controller's ticks only after about 712 intervals (1.25 million cycles), and even then it can flag only a bank that sits at the postpone limit.
+- A late acknowledge of a same-code clock request that a core reset cut short can arrive while the group is idle. The group ignores it, but a clock request or the release of an update that meets it waits until it has fallen.
+- At a load in the self-refresh of a switch the power unit restarts its residency count with the new set's tXS in place of the count still running, so it can present SRX before tXS of the old set has passed since SRE. The scheduler holds SRX for the longer count, so tXS is kept on the DFI.
+- The refresh interval also restarts at the SRX of a refused switch, although the clock has not changed. That exit brings the next tick forward, one tick more than the time calls for, and the REFab after SRX pays it.
+- ``clk_ack`` and ``clk_freq`` are timed in ``syn/lbn.sdc`` like every other core input, with input delays of 30 % (late) and 5 % (early) of the 2,222 ps period against the virtual core clock. They reach only their two-flop synchronizers, so no path exception was set, and the only exception in the file is the false path from ``rst_n`` and ``presetn``.
