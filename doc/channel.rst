@@ -575,9 +575,9 @@ The engine counts slots. A command decided in cycle d that goes in slot s of cyc
 
 Every bank has three timers: its rest (ACT and refresh, after tRP, an implied precharge or the refresh interval), its precharge (tRAS or tRC - tRP after ACT, then the recovery of its lines), and the longer of tRCD (read) and tRCD (write). The channel has timers for tRRD, the four tFAW windows, tRREFD, bus turnaround, and the commands that stop every other command (tRFCab, tMRD, tXP, tXS and the hold after a timing-set load). Line timers count from the line's first command, three slots before its last. The turnaround timer holds write to read after a write line and read to write after a read line, because a line waits only for the last line of the other direction.
 
-An open bank has no use for its rest timer, because its ACT and refresh wait for its close and every close loads the timer. The ACT loads it with the shorter tRCD instead, and once that has passed it counts the page idle time. It is loaded with 2 ``page_idle_close`` + 2 while the bank queue holds a line and runs down once the queue is empty, so it runs out ``page_idle_close`` cycles after the queue empties. The idle load starts in the first cycle in which the shorter tRCD is met in p1, which is no later than the start of the bank's first line, so the queue never empties before it. A flag set with the first idle load and cleared by the ACT keeps the shorter tRCD met from the next cycle until the bank closes. The choice of the longer tRCD is registered and is one cycle late after a timing-set load, when the load hold stops every command. An ACT is never decided in a cycle with a maintenance command, so it shares the rest value of REFpb and RFMpb.
+An open bank has no use for its rest timer, because its ACT and refresh wait for its close and every close loads the timer. The ACT loads it with the shorter tRCD instead, and once that has passed it counts the page idle time. It is loaded with 2 ``page_idle_close`` + 2 while the bank queue holds a line and runs down once the queue is empty, so it runs out ``page_idle_close`` cycles after the queue empties. The idle load starts in the first cycle in which the shorter tRCD is met in p1, which is no later than the start of the bank's first line, so the queue never empties before it. A flag set with the first idle load and cleared by the ACT keeps the shorter tRCD met from the next cycle until the bank closes. The choice of the longer tRCD is registered and is one cycle late after a timing-set load, when the load hold stops every command. An ACT is never decided in a cycle in which a maintenance command is picked, so it shares the rest value of REFpb and RFMpb. The value is chosen by the maintenance pick, which settles well before the ACT grant.
 
-The recovery of a line (tRTP or write recovery after its last command) is applied to its bank's precharge timer in the cycle after the line starts, with one comparator shared by the banks. The line replaces the timer when its recovery ends no earlier than the timer, and only then may it carry auto-precharge. No PRE of that bank is decided in that cycle.
+The recovery of a line (tRTP or write recovery after its last command) is applied to its bank's precharge timer in the cycle after the line starts, with one comparator shared by the banks. The line replaces the timer when its recovery ends no earlier than the timer, and only then may it carry auto-precharge. No PRE of that bank and no PREA is decided in that cycle.
 
 .. list-table::
    :header-rows: 1

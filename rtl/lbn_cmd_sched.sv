@@ -74,6 +74,7 @@ module lbn_cmd_sched
   logic [NUM_BANKS-1:0][1:0] act_ok;
   logic [1:0] act_channel_ok;
   logic [NUM_BANKS-1:0][1:0] pre_ok;
+  logic [1:0] prea_ok;
   logic [NUM_BANKS-1:0][1:0] ref_ok;
   logic [NUM_BANKS-1:0][1:0] rd_ok;
   logic [NUM_BANKS-1:0][1:0] wr_ok;
@@ -81,6 +82,7 @@ module lbn_cmd_sched
   logic ap_ok;
   logic [1:0] cmd_ok;
 
+  logic maint_valid;
   logic [NUM_BANKS-1:0] act_grant;
   logic act_slot;
   logic [NUM_BANKS-1:0] pre_grant;
@@ -128,6 +130,7 @@ module lbn_cmd_sched
       .sch_tim_pdx           (pdx_grant),
       .sch_tim_sre           (sre_grant),
       .sch_tim_srx           (srx_grant),
+      .sch_tim_maint_valid   (maint_valid),
       .sch_tim_maint_slot    (maint_slot),
       .sch_tim_line          (line_valid),
       .sch_tim_line_slot     (line_slot),
@@ -142,6 +145,7 @@ module lbn_cmd_sched
       .tim_sch_act_ok        (act_ok),
       .tim_sch_act_channel_ok(act_channel_ok),
       .tim_sch_pre_ok        (pre_ok),
+      .tim_sch_prea_ok       (prea_ok),
       .tim_sch_ref_ok        (ref_ok),
       .tim_sch_rd_ok         (rd_ok),
       .tim_sch_wr_ok         (wr_ok),
@@ -200,20 +204,15 @@ module lbn_cmd_sched
   logic [NUM_BANKS-1:0] ref_cand0;
   logic [NUM_BANKS-1:0] ref_cand1;
   logic [1:0] all_rest;
-  // A bank closed by auto-precharge still has its line on the bus, so PREA
-  // waits for the precharge interval of every bank, not only the open ones.
-  logic [1:0] prea_timing;
   logic [1:0] maint_any;
 
   always_comb begin
     for (int slot = 0; slot < 2; slot++) begin
       all_rest[slot] = 1'b1;
-      prea_timing[slot] = 1'b1;
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
         all_rest[slot] = all_rest[slot] && bank_rest[bank][slot];
-        prea_timing[slot] = prea_timing[slot] && pre_ok[bank][slot];
       end
-      prea_cand[slot]  = eng_sch_prea_req && !asleep && prea_timing[slot];
+      prea_cand[slot]  = eng_sch_prea_req && !asleep && prea_ok[slot];
       refab_cand[slot] = eng_sch_refab_req && !asleep && all_rest[slot];
     end
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
@@ -225,7 +224,6 @@ module lbn_cmd_sched
   end
 
   // maintenance pick: PREA or REFab, then urgent REFpb/RFMpb
-  logic maint_valid;
   logic maint_pick_slot;
   logic maint_prea;
   logic maint_refab;

@@ -20,6 +20,7 @@ module lbn_timing
     input logic                 sch_tim_pdx,
     input logic                 sch_tim_sre,
     input logic                 sch_tim_srx,
+    input logic                 sch_tim_maint_valid,
     input logic                 sch_tim_maint_slot,
     input logic                 sch_tim_line,
     input logic                 sch_tim_line_slot,
@@ -41,6 +42,7 @@ module lbn_timing
     output logic [NUM_BANKS-1:0][1:0] tim_sch_act_ok,
     output logic [          1:0]      tim_sch_act_channel_ok,
     output logic [NUM_BANKS-1:0][1:0] tim_sch_pre_ok,
+    output logic [          1:0]      tim_sch_prea_ok,
     output logic [NUM_BANKS-1:0][1:0] tim_sch_ref_ok,
     output logic [NUM_BANKS-1:0][1:0] tim_sch_rd_ok,
     output logic [NUM_BANKS-1:0][1:0] tim_sch_wr_ok,
@@ -139,17 +141,18 @@ module lbn_timing
   assign rcd_short = read_long ? grp_chn_timing.t_rcd_wr : grp_chn_timing.t_rcd_rd;
   assign rcd_long  = read_long ? grp_chn_timing.t_rcd_rd : grp_chn_timing.t_rcd_wr;
 
-  // one maintenance command or ACT per cycle
+  // One maintenance command or ACT per cycle. The value is chosen by the
+  // maintenance pick, because the ACT grant settles too late for it.
   long_t maint_rest;
   logic  maint_rest_slot;
   long_t maint_cmd;
 
   always_comb begin
-    if (|sch_tim_act) maint_rest = long_t'(rcd_short);
+    if (!sch_tim_maint_valid) maint_rest = long_t'(rcd_short);
     else if (|sch_tim_ref) maint_rest = grp_chn_timing.t_rfc_pb;
     else if (|sch_tim_rfm) maint_rest = grp_chn_timing.t_rfm_pb;
     else maint_rest = t_rp;
-    maint_rest_slot = (|sch_tim_act) ? sch_tim_act_slot : sch_tim_maint_slot;
+    maint_rest_slot = sch_tim_maint_valid ? sch_tim_maint_slot : sch_tim_act_slot;
 
     if (sch_tim_refab) maint_cmd = grp_chn_timing.t_rfc_ab;
     else if (sch_tim_mrw) maint_cmd = long_t'(grp_chn_timing.t_mrd);
@@ -423,6 +426,17 @@ module lbn_timing
       tim_sch_wr_ok[bank] = (read_long ? rcd_short_ready[bank] : rcd_long_ready[bank])
           & wr_channel_ok;
       tim_sch_bank_rest[bank] = rest_ready[bank] & any_ok;
+    end
+  end
+
+  // A bank closed by auto-precharge still has its line on the bus, so PREA
+  // waits for the precharge timer of every bank, not only the open ones. A
+  // line started last cycle stops it outright, which keeps the started bank's
+  // decode off the maintenance pick.
+  always_comb begin
+    tim_sch_prea_ok = any_ok & {2{!sch_tim_started}};
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      tim_sch_prea_ok = tim_sch_prea_ok & pre_ready[bank];
     end
   end
 
