@@ -533,7 +533,7 @@ module lbn_grp_regs
         TsetStatusWord: begin
           group_rdata[0]                      = gts_grg_active;
           group_rdata[TsetBusyBit]            = tset_busy;
-          group_rdata[TsetSwitchBit]          = gts_grg_switch;
+          group_rdata[TsetSwitchBit]          = gts_grg_busy && gts_grg_switch;
           group_rdata[TsetRefusedBit]         = refused_q;
           group_rdata[TsetLockLateBit]        = lock_late_q;
           group_rdata[TsetClkReadyBit]        = grp_chn_clk_ready;
