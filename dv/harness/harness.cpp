@@ -604,7 +604,9 @@ ApplyRecord Harness::finish_apply(uint64_t limit) {
     error("clock code " + std::to_string(clk_code_) + " in force after the switch to code " +
           std::to_string(apply_.code_after) + " " + span);
   }
-  for (int ch = 0; ch < kChannels; ++ch) apply_.channel[ch] = device_[ch]->end_update();
+  for (int ch = 0; ch < kChannels; ++ch) {
+    apply_.channel[ch] = apply_.refused ? device_[ch]->cancel_update() : device_[ch]->end_update();
+  }
   apply_running_ = false;
   if (!apply_.refused) timing_ = apply_.after;
   apply_model_settings();

@@ -767,6 +767,12 @@ UpdateRecord DeviceModel::end_update() {
   return update_record_;
 }
 
+UpdateRecord DeviceModel::cancel_update() {
+  expected_writes_.clear();
+  update_ = Update::kIdle;
+  return update_record_;
+}
+
 double DeviceModel::refresh_period() const {
   if (cfg_.ref_pb_en) return 8.0 * scaled_interval(timing_.t_refi_pb, rate_);
   return scaled_interval(timing_.t_refi, rate_);

@@ -107,6 +107,8 @@ class DeviceModel {
   void begin_update(const Timing& next);
   void load(uint64_t cycle);
   UpdateRecord end_update();
+  // a refused switch loads nothing, so the old set stays in force
+  UpdateRecord cancel_update();
   bool updating() const { return update_ != Update::kIdle; }
   bool update_loaded() const { return update_ == Update::kLoaded; }
   size_t update_writes_left() const;
