@@ -100,8 +100,9 @@ class PhyModel {
   }
   void accept_at_refusal() { freq_knobs_.answer = PhyFreqKnobs::Answer::kAtRefusal; }
   // The group's dfi_init_start is high from cycle r, and a PHY whose
-  // dfi_init_complete is low in cycle r + ACCEPT_MAX - 1 has accepted in time.
-  static int last_accept_delay(unsigned accept_max) { return std::max(static_cast<int>(accept_max) - 1, 1); }
+  // dfi_init_complete is low in cycle r + ACCEPT_MAX has accepted in time. The
+  // group reads the PHYs only from cycle r + 3, so a shorter limit acts as 3.
+  static int last_accept_delay(unsigned accept_max) { return std::max(static_cast<int>(accept_max), 3); }
   void accept_in_last_cycle(unsigned accept_max) { accept_switch(last_accept_delay(accept_max)); }
   void set_lock_time(int cycles) { freq_knobs_.lock_time = cycles; }
   bool locked() const { return init_complete_ && state_ == State::kIdle; }

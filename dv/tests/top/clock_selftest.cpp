@@ -20,6 +20,9 @@ bool all_complete(Harness& h, bool level) {
 }
 
 // one request of a stand-in group, held until the acknowledge
+// cycles of low clk_ack that the stand-in group waits before a new request
+constexpr uint64_t kQuietAck = 5;
+
 ClockRequest handshake(Harness& h, unsigned code) {
   h.force_clk_req(true, code);
   h.wait_until([&] { return h.io().clk_ack(); }, 5000, "clk_ack to rise");
@@ -115,11 +118,13 @@ LBN_TEST(harness_clock_selftest) {
 
   // the code in force
   size_t changes = h.freq_log().size();
+  h.step(kQuietAck);
   request = handshake(h, 1);
   if (request.change || h.freq_log().size() != changes) h.error("a request for the code in force changed the clock");
   expect_equal(h, request.ack_cycle - request.take_cycle, 1 + knobs.take_delay + knobs.ack_delay,
                "cycles to acknowledge the code in force");
 
+  h.step(kQuietAck);
   handshake(h, 0);
   expect_equal(h, h.freq_in_force(), 0, "code after the change back");
   h.wait_until([&] { return all_complete(h, true); }, lock_time + 10, "the PHYs to lock at code 0");
@@ -137,6 +142,7 @@ LBN_TEST(harness_clock_selftest) {
   expect_equal(h, h.expected_error_count("before clk_ack with no core reset"), 1, "reports of the early fall");
 
   // the same early fall across a core reset is legal
+  h.step(kQuietAck);
   h.force_clk_req(true, 0);
   requests = h.clock_source().requests().size();
   h.wait_until([&] { return h.clock_source().requests().size() > requests; }, 10, "the request for code 0");
@@ -165,6 +171,7 @@ LBN_TEST(harness_clock_selftest) {
   // clk_req raised again while clk_ack is still high
   const std::string early_raise = "before clk_ack was seen low for three cycles";
   h.expect_error(early_raise);
+  h.step(kQuietAck);
   knobs.release_delay = 40;
   h.force_clk_req(true, 0);
   h.wait_until([&] { return h.io().clk_ack(); }, 20, "clk_ack for code 0");
@@ -173,6 +180,7 @@ LBN_TEST(harness_clock_selftest) {
   h.force_clk_req(true, 0);
   h.wait_until([&] { return !h.io().clk_ack(); }, 60, "the slow fall of clk_ack");
   knobs.release_delay = 1;
+  h.step(kQuietAck);
   handshake(h, 0);
   expect_equal(h, h.expected_error_count(early_raise), 1, "reports of clk_req raised while clk_ack is high");
 
@@ -302,19 +310,20 @@ LBN_TEST(harness_accept_selftest) {
   FreqHandshake last = h.phy(3).freq_handshakes().back();
   h.phy(3).accept_switch(accept_delay);
   std::printf("ch3 %s: %s\n", handshake_text(last).c_str(), in_time.refused ? "refused" : "switched");
-  expect_equal(h, last.accept_cycle - last.start_cycle, accept_max - 1, "accept cycle of ch3 after r");
-  if (in_time.refused) h.error("a PHY first low in cycle r + ACCEPT_MAX - 1 was refused");
+  const uint64_t last_delay = static_cast<uint64_t>(PhyModel::last_accept_delay(accept_max));
+  expect_equal(h, last.accept_cycle - last.start_cycle, last_delay, "accept cycle of ch3 after r");
+  if (in_time.refused) h.error("a PHY first low in cycle r + ACCEPT_MAX was refused");
   expect_equal(h, last.lock_code, kCodeB, "code ch3 locked for");
   back_to_a();
 
   // a cycle late
-  h.phy(5).time_out_switch(static_cast<int>(accept_max));
+  h.phy(5).time_out_switch(static_cast<int>(last_delay) + 1);
   ApplyRecord late = h.switch_timing_set(b, kCodeB);
   FreqHandshake after = h.phy(5).freq_handshakes().back();
   h.phy(5).accept_switch(accept_delay);
   std::printf("ch5 %s: %s\n", handshake_text(after).c_str(), late.refused ? "refused" : "switched");
-  expect_equal(h, after.accept_cycle - after.start_cycle, accept_max, "accept cycle of ch5 after r");
-  if (!late.refused) h.error("a PHY first low in cycle r + ACCEPT_MAX was taken as in time");
+  expect_equal(h, after.accept_cycle - after.start_cycle, last_delay + 1, "accept cycle of ch5 after r");
+  if (!late.refused) h.error("a PHY first low in cycle r + ACCEPT_MAX + 1 was taken as in time");
   if (late.refused) expect_equal(h, after.lock_code, kCodeA, "code ch5 locked for after the refusal");
   back_to_a();
 
