@@ -120,7 +120,7 @@ class RefreshLog : public Observer {
 // ticks for every bank to have reached the postpone limit, each bank is
 // refreshed only there, once a round, and sits at the limit or one below.
 // The switch down and the one back up are each taken once every bank has
-// had such a refresh in the last round. The device model checks every
+// had such a refresh in the last round and a quarter. The device model checks every
 // refresh deadline in real time across both clocks.
 LBN_TEST(freq_switch_temp4x_postpone) {
   TopEnv env(h);
@@ -151,14 +151,20 @@ LBN_TEST(freq_switch_temp4x_postpone) {
     uint64_t round = static_cast<uint64_t>(8 * effective_interval(from.t_refi_pb, TEMP_4X) / 2);
     uint64_t saturated = h.cycle() + static_cast<uint64_t>(postpone + 2) * round;
     h.step(saturated - h.cycle());
-    h.wait_until([&] { return refreshes.all_since(h.cycle() > round ? h.cycle() - round : 0); }, 4 * round,
-                 "every bank refreshed within the last round");
+    // A bank at the limit waits for its close after each tick, so its gaps
+    // vary around one round and a window of exactly one round can miss a bank.
+    uint64_t window = round + round / 4;
+    h.wait_until([&] { return refreshes.all_since(h.cycle() > window ? h.cycle() - window : 0); }, 4 * round,
+                 "every bank refreshed within the last round and a quarter");
     int highest = 0;
     for (int ch = 0; ch < kChannels; ++ch) highest = std::max(highest, h.device(ch).stats().max_refresh_debt);
     std::printf("%s: APPLY in cycle %llu, every bank refreshed in the last %llu cycles, highest debt so far %d\n",
-                what.c_str(), static_cast<unsigned long long>(h.cycle()), static_cast<unsigned long long>(round),
+                what.c_str(), static_cast<unsigned long long>(h.cycle()), static_cast<unsigned long long>(window),
                 highest);
-    if (highest < postpone) h.error(what + ": no bank reached the postpone limit before the switch");
+    // The device model counts every bank's ticks at the end of each round of
+    // eight intervals, while the controller ticks bank b b + 1 intervals into
+    // the round, so the model's debt can be one below the controller's.
+    if (highest < postpone - 1) h.error(what + ": no bank reached the postpone limit before the switch");
     Timing to = set_for_code(bench.reset_set(), code);
     SwitchBound bound = switch_bound(from, from_code, to, code, h.cfg(), TEMP_4X, knobs, h.options().pclk_ps);
     ApplyRecord record = bench.run(to, code);

@@ -48,8 +48,19 @@ class SecondApplies : public Observer {
     shift_ = shift;
     running_ = true;
     aimed_ = false;
+    refreshed_ = false;
   }
   void stop() { running_ = false; }
+
+  // A write lands some cycles after it is issued, so the writes stop at the
+  // REFab after SRX. The acknowledges fall no earlier than tRFCab later, and a
+  // write still in flight then cannot land after BUSY has fallen.
+  void on_dfi_row(int ch, uint64_t cycle, int slot, const RowCmd& cmd) override {
+    (void)ch;
+    (void)cycle;
+    (void)slot;
+    if (cmd.op == RowOp::REFAB && h_.tracker().running() && h_.tracker().steps().req_fall) refreshed_ = true;
+  }
 
   void on_cycle_end(uint64_t cycle) override {
     if (last_ && last_->done && !counted_) {
@@ -64,7 +75,7 @@ class SecondApplies : public Observer {
     if (!running_ || (last_ && !last_->done)) return;
     const SwitchTracker& tracker = h_.tracker();
     const ApplySteps& steps = tracker.steps();
-    if (!tracker.running() || steps.acks_low) return;
+    if (!tracker.running() || steps.acks_low || refreshed_) return;
     if (!aimed_ && steps.init_start_rise && !steps.load) {
       int64_t target = static_cast<int64_t>(steps.init_start_rise) + accept_delay_ + 2 + shift_;
       if (static_cast<int64_t>(cycle + latency_) < target) return;
@@ -83,6 +94,7 @@ class SecondApplies : public Observer {
   Harness& h_;
   bool running_ = false;
   bool aimed_ = false;
+  bool refreshed_ = false;
   bool counted_ = true;
   unsigned select_ = 0;
   int accept_delay_ = 0;
