@@ -27,7 +27,7 @@ Weaknesses
 ----------
 
 - With the patrol scrubber at a short interval, ``rand_maint`` saw no self-refresh entry, because each scrub read ends the idle time that self-refresh waits for.
-- The harness takes the load of a timing-set update from ``grp_chn_tset_load`` inside the group, but ``chn_grp_tset_ack`` is not brought out. The fall of the acknowledge is therefore not checked, and the rule that no refresh is decided after the load until the acknowledge falls is checked through the load hold, the update writes and tMRD instead.
+- The harness takes the load of a timing-set update from ``grp_chn_tset_load`` and the acknowledges from ``chn_grp_tset_ack`` inside the group, but uses the acknowledges only to record the steps of an apply. The rule that no refresh is decided after the load until the acknowledge falls is checked through the load hold, the update writes and tMRD instead.
 - ``rand_maint`` applies its timing sets without the harness's apply, so the harness leaves its loads alone. It holds the device models to the looser of the two sets until ``BUSY`` falls, and its applies check neither the switch at the load nor the mode-register writes.
 - A PHY whose read latency changes at any time other than a training window or a timing-set update takes one read fault, and the reads outstanding at that moment return with the error flag.
 - The ``top_first_line_recovery_*`` tests take the first line after a recovery to be the first RD after 20 cycles without one, with ``T_RDLAT_MAX`` at 24. A gap of that length in a saturating stream for another reason would move the drop to a line that is not the first after a recovery.
