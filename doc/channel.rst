@@ -162,12 +162,12 @@ The channel must fit in 20,000 standard cells after synthesis with every feature
      - recounted at two cells per flop: 16 bank-queue entries of 32 bits (1,024), 24 bank timers of 8 or 10 bits and 8 channel timers, each with a slot bit, and the bank tRCD flags (700), bank state, request and block flops, age order, datapath starts and DFI command registers (560), about three gates per timer bit (900), queue reads and the push and admission row compares (520), picks, slot packing and control (1,340)
      - 4,000
      - 5,080
-     - 5,453
+     - 5,467
    * - refresh, RFM, power, init
      - 278 flops (eight 5-bit debts, eight 8-bit activation counts, 13-bit interval counter, 25 request flops, idle and residency timers, fill address, three kept 8-bit mode-register values and their 3-bit write mask), eight saturating subtractors and 16 threshold compares (about 550), debt steps and compares (about 300), interval scaling (about 150), three 8-bit mode-register compares (about 50), power and init state machines (about 450)
      - 1,400
      - 2,060
-     - 2,163
+     - 2,172
    * - datapath (codec, buffers' control, read return, scrubber, DFI data)
      - recounted without the DFI registers and the zero gating: eight encoders (about 740) and eight decoders with correction (about 2,760), write-buffer write-port mux (576), read-buffer write mux for the copies (576), mask and poison write registers (160), issued-read and completion FIFO control, window checks, announcements of arriving beats, drain and read-enable schedules and scrubber (about 1,400)
      - 5,300
@@ -182,18 +182,20 @@ The channel must fit in 20,000 standard cells after synthesis with every feature
      -
      - 20,000
      - 25,420
-     - 29,594
+     - 29,757
+
+Frequency switching and the other changes since release 1.0 add 163 cells to the default build (29,757 against 29,594, both by ``make synth TOP=lbn_channel``), which is within the spread of about 200 cells that synthesis shows from run to run on unchanged RTL. The channel's part of the switch lies in ``lbn_maint``, which has 2,172 cells against 2,163 (``make synth TOP=lbn_maint``). The bank engine, whose timing engine now forms the PREA timing check, has 5,467 against 5,453 (``make synth TOP=lbn_bank_engine``).
 
 The maintenance and register rows are recounted at two cells per flop. Both units stay over their lines of 1,400 and 1,200 cells. The registers hold 294 counter flops (588 cells) at the widths that the specification needs, and the activation and debt counters of the eight banks alone take about 1,000 cells.
 
-The bank engine, scheduler and timing engine miss their line of 4,000 cells (``make synth TOP=lbn_bank_engine``, about 1,120 registers). The timers are down to three a bank, and most of the remaining cells are in the bank-queue entries, their reads and the picks. A narrower entry needs its row, tag and link to come from the transaction queues' slot memory at the line start.
+The bank engine, scheduler and timing engine miss their line of 4,000 cells (``make synth TOP=lbn_bank_engine``, about 1,130 registers). The timers are down to three a bank, and most of the remaining cells are in the bank-queue entries, their reads and the picks. A narrower entry needs its row, tag and link to come from the transaction queues' slot memory at the line start.
 
 The transaction queues take the largest share. Their entry flops alone (bank, hit, age, dependency and status bits, the read columns and signatures, and the write line addresses that the exact lookup needs) come to about 3,300 cells, so the queue budget of 5,000 cannot hold them together with the 64 lookup compares and the per-entry eligibility. The datapath is over its line by its eight encoders and eight decoders (about 3,500 cells) and the two 512-bit write multiplexers. Savings not taken: one set of check-bit trees shared by the encoder and the syndrome generator (about 700 cells), which needs the drain's RAM read and a read beat's arrival never to fall in the same cycle, and bank-queue entries without row, tag and link, which needs the line start to read them from the queues' slot memory.
 
 Layout
 ------
 
-``make pnr`` places and routes the channel whole and the units that sit beside the channels in the group (``lbn_reset_sync``, ``lbn_apb_bridge`` and ``lbn_grp_regs``) one by one. The group itself, about 239,000 cells, is past the 40,000 cells that one layout run takes, so it is synthesized and timed whole by ``make synth TOP=lbn_group`` only. Each unit is synthesized from the default build with the block constraints (``syn/lbn.sdc``), and every unit is laid out from the one configuration in ``syn/pnr/config.mk``. Timing is checked after extraction at the slow corner (WC, SS cells at 0.63 V and 100 °C) and at the fast corner (BC, FF cells at 0.77 V and 25 °C), with clk at 2,222 ps and pclk at 10,000 ps.
+``make pnr`` places and routes the channel whole and the units that sit beside the channels in the group (``lbn_reset_sync``, ``lbn_apb_bridge`` and ``lbn_grp_regs``) one by one. The apply sequencer ``lbn_grp_tset`` also sits beside the channels but is not laid out on its own. Synthesized alone it has 1,009 cells and +540.4 ps of worst setup slack (``make synth TOP=lbn_grp_tset``), and ``lbn_grp_regs`` has 2,881 cells and +495.8 ps (``make synth TOP=lbn_grp_regs``). The group itself, 238,430 cells after synthesis, is past the 40,000 cells that one layout run takes, so it is synthesized and timed whole by ``make synth TOP=lbn_group`` only. Each unit is synthesized from the default build with the block constraints (``syn/lbn.sdc``), and every unit is laid out from the one configuration in ``syn/pnr/config.mk``. Timing is checked after extraction at the slow corner (WC, SS cells at 0.63 V and 100 °C) and at the fast corner (BC, FF cells at 0.77 V and 25 °C), with clk at 2,222 ps and pclk at 10,000 ps.
 
 The channel is laid out whole, with its six units (``lbn_ingress``, ``lbn_txn_queue``, ``lbn_bank_engine``, ``lbn_datapath``, ``lbn_maint`` and ``lbn_chan_regs``) kept as modules through synthesis and layout, so that the routed channel is proved equal to the RTL unit by unit (see ``verification.rst``). Synthesis keeps the ports of the RTL at these borders and optimizes nothing across them. The router keeps the modules, but its buffers may drive a unit's output from the parent and add ports to the unit. The units are listed in ``syn/synth.mk`` (``KEPT_UNITS_lbn_channel``).
 
@@ -393,7 +395,7 @@ Synthesis timing
 
 The clock is met by structure rather than by the synthesis settings alone. The queue scan admits grants from the bank state and per-bank summaries of the previous cycle, which the queues register themselves, so no bank-engine input and no summary reaches the grant in the same cycle. The guard at the push still reads the emptiness of its own cycle and stays exact. The lookup compares only the entries as registered at the start of the cycle, and a request that finds a write in its push cycle is held for that cycle, so the push decision no longer reaches the ingress decision. The ingress drives the lookup from its own copy of the address, which synthesis must not merge with the request register. The refresh interval counter forms every value it can load from flops, and the late run and tick conditions only choose among them.
 
-Synthesis aims at 0.9 of the period and every report times the full 2,222 ps. At an aim of 1 the synthesis tool spends any time to spare on area until its own layout estimate is just met, while the reported paths count wires from the die area. That left the group, whose die is eight channels wide, up to 300 ps short on paths that the channel alone met, and it moved the worst path between units from one version of the RTL to the next. At 0.9 the channel is smaller than it was at 1 (29,594 cells against 29,634 before these changes).
+Synthesis aims at 0.9 of the period and every report times the full 2,222 ps. At an aim of 1 the synthesis tool spends any time to spare on area until its own layout estimate is just met, while the reported paths count wires from the die area. That left the group, whose die is eight channels wide, up to 300 ps short on paths that the channel alone met, and it moved the worst path between units from one version of the RTL to the next. In release 1.0 the channel came out smaller at 0.9 than it had been at 1 (29,594 cells against 29,634 before these changes).
 
 .. list-table:: Channel builds (``make synth TOP=lbn_channel BUILD_NAME=<build>``) and the group
    :header-rows: 1
@@ -402,25 +404,25 @@ Synthesis aims at 0.9 of the period and every report times the full 2,222 ps. At
      - cells
      - worst setup slack
    * - ``default``
-     - 29,594
-     - +218.3 ps
+     - 29,757
+     - +177.6 ps
    * - ``no_ecc``
-     - 24,609
-     - +127.3 ps
+     - 25,195
+     - +190.8 ps
    * - ``no_guard``
-     - 28,127
-     - +205.1 ps
+     - 28,455
+     - +282.3 ps
    * - ``no_rfm``
-     - 28,728
-     - +186.2 ps
+     - 29,061
+     - +229.6 ps
    * - ``no_counters``
-     - 28,696
-     - +226.1 ps
+     - 28,865
+     - +218.2 ps
    * - group (``make synth TOP=lbn_group``)
-     - 237,926
-     - +12.9 ps
+     - 238,430
+     - +17.1 ps
 
-The group keeps only 12.9 ps, on paths that have about 200 ps in the channel alone, because its wires are estimated over the whole die. The layout places one channel at a time, and the routed channel keeps the setup slack given under Layout.
+The worst path of the channel runs from a bank-queue head register to the age order of the scheduler. The group keeps only 17.1 ps, because its wires are estimated over the whole die. Its worst path runs inside the timing engine of one channel, from the rest timer of bank 3 to that of bank 4, and has at least 177.6 ps in the channel alone. The layout places one channel at a time, and the routed channel keeps the setup slack given under Layout.
 
 Datapath implementation
 -----------------------

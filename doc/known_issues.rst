@@ -14,9 +14,9 @@ Missed targets
      - make target
      - reason
    * - at most 20,000 cells per channel with every feature built in, macros excluded
-     - 29,594 cells
+     - 29,757 cells
      - ``make synth TOP=lbn_channel``
-     - Every unit but the ingress is over its budget line when synthesized alone: transaction queues 11,051 against 5,000, datapath 7,332 against 5,300, bank engine 5,453 against 4,000, maintenance 2,163 against 1,400, channel registers 1,371 against 1,200. The queues' entry flops alone need about 3,300 cells. The read buffer's two rows of 64x64 macros, which the layout needs, add a 512-bit row multiplexer to the datapath. Two area passes were made on each unit, and the savings not taken are listed in ``channel.rst``.
+     - Every unit but the ingress is over its budget line when synthesized alone: transaction queues 11,051 against 5,000, datapath 7,332 against 5,300, bank engine 5,467 against 4,000, maintenance 2,172 against 1,400, channel registers 1,371 against 1,200. The queues' entry flops alone need about 3,300 cells. The read buffer's two rows of 64x64 macros, which the layout needs, add a 512-bit row multiplexer to the datapath. Two area passes were made on each unit, and the savings not taken are listed in ``channel.rst``.
 
 Failing tests
 -------------

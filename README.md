@@ -76,9 +76,9 @@ Measured in this tree with refresh on at the default rate and the default timing
 | data-bus utilization, uniform random 128 B reads | at least 60% | 68.2% | `top_perf_gups` |
 | SPMV-like bytes per activate against full-window FR-FCFS | at least 95% | 99.8% | `top_perf_spmv` |
 | unloaded closed-bank read, first data beat after tRCD + RL | at most 10 cycles | 10 cycles (25 from the request) | `top_perf_latency` |
-| cells per channel, every feature built in, macros excluded | at most 20,000 | 29,594 (missed, see below) | `make synth TOP=lbn_channel` |
-| controller clock on ASAP7, slow corner, one channel, each of the five builds | 450 MHz | worst setup slack +127.3 ps (no ECC) to +226.1 ps, +218.3 ps in the default build | `make synth TOP=lbn_channel BUILD_NAME=<build>` |
-| controller clock on ASAP7, slow corner, whole group | 450 MHz | worst setup slack +12.9 ps (237,926 cells) | `make synth TOP=lbn_group` |
+| cells per channel, every feature built in, macros excluded | at most 20,000 | 29,757 (missed, see below) | `make synth TOP=lbn_channel` |
+| controller clock on ASAP7, slow corner, one channel, each of the five builds | 450 MHz | worst setup slack +177.6 ps (default build) to +282.3 ps (no guard) | `make synth TOP=lbn_channel BUILD_NAME=<build>` |
+| controller clock on ASAP7, slow corner, whole group | 450 MHz | worst setup slack +17.1 ps (238,430 cells) | `make synth TOP=lbn_group` |
 | line and branch coverage of the RTL over the test runs | at least 90% each | lines 97.7%, branches 99.9% | `make coverage` |
 | layout on ASAP7 at the slow and fast corners, channel and group-level units | every net routed, no router violation, no negative setup or hold slack | met by every unit, the channel (35,052 cells, 300 hold buffers) with setup slack +375.3 ps at WC and +640.7 ps at BC, hold slack +59.2 ps at WC and +18.3 ps at BC | `make pnr-layout` |
 
