@@ -179,7 +179,7 @@ coverage:
 
 # place and route of the channel and the group-level units, then the
 # equivalence of the routed netlists and the gate-level test
-PNR_TOPS ?= lbn_reset_sync lbn_apb_bridge lbn_grp_regs lbn_channel
+PNR_TOPS ?= lbn_reset_sync lbn_apb_bridge lbn_grp_regs lbn_grp_tset lbn_channel
 NUM_CORES ?= $(JOBS)
 PNR_OUT = $(BUILD)/pnr
 PNR_FINAL_FILES := 6_final.v 6_final.sdc 6_final.def 6_final.odb 6_final.gds 6_final.spef
