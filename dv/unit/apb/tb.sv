@@ -852,6 +852,11 @@ module tb;
       ack_delay[channel] = $urandom_range(1, 40);
     write_ok(addr_of("LBN_IRQ_STATUS"), addr_of("LBN_IRQ_TSET_DONE_MASK"));
 
+    // the code of the active set A is locked like its timings
+    apb_write(lbn_addr_tset(0, addr_of("LBN_TIM8")), 1, error);
+    check(error, "write to the code of the active set A not refused");
+    read_expect(lbn_addr_tset(0, addr_of("LBN_TIM8")), 0, '1, "code of set A after the refused write");
+
     // Set B takes the code of set A, so that both applies are updates, because no PHY stand-in
     // answers a frequency switch here.
     write_ok(lbn_addr_tset(1, addr_of("LBN_TIM8")), 0);
