@@ -395,41 +395,72 @@ The cycle bound is counted over cycles without ``mnt_txq_stop``, because a stop 
 
 For reads there is a bound at every bank count. While a read is eligible, a write is granted only on a write turn, and each such write raises the drain count, so at most ``drain_max`` writes follow one another before a read is granted. Each read grant is a pass or the grant of the entry itself. A read that stays eligible with fixed settings is granted within N = ``RQ_DEPTH`` (``drain_max`` + 1) cycles, which is 544 cycles at the reset settings. Writes have no such bound at more than two banks, because outside a drain the reads keep priority until the write count reaches ``wq_high_mark`` or the write queue is urgent (see the wait bound of the transaction queues).
 
-Proof runs
-~~~~~~~~~~
+Apply sequencer
+~~~~~~~~~~~~~~~
 
-``make formal`` runs every task of every ``.sby`` file under ``dv/formal/``, one after another, into ``build/formal/<job>_<task>/`` with the log beside it. The target fails unless every task ends in PASS, so a counterexample, an unknown result and a timeout (900 s in SymbiYosys) all fail it. The run times below were taken on the shared eight-core build machine at a load average of about 35, where the two unbounded proofs took 125 s and 183 s of process time.
+The apply sequencer of the group (``lbn_grp_tset`` with its two synchronizers) is proved against free channels, free PHYs and a clock source that keeps the rules of Clock source in the interface specification. The wrapper ``dv/formal/grp_tset/lbn_grp_tset_formal.sv`` stands in for the group registers. Each timing set is a 3-bit seed repeated over every field of ``timing_t`` with a free 5-bit code, and ``ACCEPT_MAX`` and ``LOCK_MAX`` take the values 0 to 3, so that the refusal and the late lock are reached within the cover depth. The sets and limits change only while no apply runs and never in the cycle of the apply, and an apply comes only while ``BUSY`` is low.
 
 .. list-table::
    :header-rows: 1
 
-   * - task
+   * - input
+     - rule
+   * - ``rst_n``
+     - low in the first cycle, free after it
+   * - ``chn_grp_tset_ack``, ``dfi_init_complete``
+     - free in every cycle, each bit on its own
+   * - ``clk_ack``
+     - low in the first cycle, rises only after the source has seen ``clk_req`` high with ``clk_ack`` low, and falls only after it has seen ``clk_req`` low
+   * - ``clk_freq``
+     - changes only from the cycle after the source took a request up to the cycle in which ``clk_ack`` rises
+
+The clock source is not reset with the group, so a change it took before a reset can still be acknowledged after it. The properties are those of ``rtl/chk/lbn_grp_tset_chk.sv``, which is bound to ``lbn_grp_tset`` in simulation, written as immediate assertions with the same names. The wrapper adds ``clk_req_after_raw_ack_low_a``, and the checker adds ``control_known_a``, ``load_one_cycle_a`` and ``switch_stable_a``. Eight cover statements reach a switch with its clock change, an update, a refusal, a late lock, a retry after a wrong code both after a reset and in a switch, and an acknowledge whose code is still settling.
+
+Proof runs
+~~~~~~~~~~
+
+``make formal`` runs every task of every ``.sby`` file under ``dv/formal/``, one after another, into ``build/formal/<job>_<task>/`` with the log beside it. The target fails unless every task ends in PASS, so a counterexample, an unknown result and a timeout all fail it. The timeout is set in each ``.sby`` file, at 900 s for the queues and 300 s for the apply sequencer. The run times below are wall-clock times of one ``make formal`` on the shared eight-core build machine at a load average of 10 to 15, where each run took at most 5 s less of process time. The whole target took about 8 minutes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
      - build
      - engine
      - result
      - time
-   * - ``prove_guard``
+   * - ``txq_prove_guard``
      - ``GUARD_EN`` = 1, settings free
      - ``abc pdr``
      - unbounded, every property except the drain run
-     - 342 s
-   * - ``prove_no_guard``
+     - 148 s
+   * - ``txq_prove_no_guard``
      - ``GUARD_EN`` = 0, settings free
      - ``abc pdr``
      - unbounded, as above without the guard properties
-     - 585 s
-   * - ``prove_drain``
+     - 126 s
+   * - ``txq_prove_drain``
      - ``GUARD_EN`` = 1, settings fixed after reset
      - ``smtbmc yices``, k-induction of depth 4
      - unbounded, ``write_run_a`` with three invariants of the drain counter
-     - 2 s
-   * - ``cover``
+     - 3 s
+   * - ``txq_cover``
      - ``GUARD_EN`` = 1, settings fixed after reset
      - ``smtbmc yices``, 24 cycles
      - all 28 cover statements reached
-     - 27 s
+     - 69 s
+   * - ``grp_tset_prove``
+     - sets of 3-bit seeds, limits 0 to 3
+     - ``abc pdr``
+     - unbounded, every property
+     - 101 s
+   * - ``grp_tset_cover``
+     - as above
+     - ``smtbmc yices``, 72 cycles
+     - all 8 cover statements reached
+     - 38 s
 
-The drain run is proved on its own by k-induction, because ``abc pdr`` did not decide it within ten minutes with free or with fixed settings. The cover statements show that the properties are exercised and that the environment rules leave the cases of interest reachable:
+The drain run is proved on its own by k-induction, because ``abc pdr`` did not decide it within ten minutes with free or with fixed settings. The cover statements of the queues show that the properties are exercised and that the environment rules leave the cases of interest reachable:
 
 * full read and write queues, pushes of both kinds and a cancelled grant
 * a miss push, and a hit push to a bank queue that is not empty
