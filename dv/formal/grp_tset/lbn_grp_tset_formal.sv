@@ -168,6 +168,8 @@ module lbn_grp_tset_formal
   freq_t                     dfi_frequency_past_q;
   logic                      dfi_return_q;
   logic                      req_past_q;
+  logic                      load_past_q;
+  logic                      switch_past_q;
   timing_t                   timing_past_q;
   logic    [ResetCountW-1:0] reset_cycles_q;
   logic    [    SettleW-1:0] settle_q;
@@ -201,6 +203,8 @@ module lbn_grp_tset_formal
       dfi_frequency_past_q <= FREQ_DEFAULT;
       dfi_return_q         <= 1'b0;
       req_past_q           <= 1'b0;
+      load_past_q          <= 1'b0;
+      switch_past_q        <= 1'b0;
       timing_past_q        <= TIMING_DEFAULT;
       reset_cycles_q       <= '0;
       settle_q             <= '0;
@@ -222,6 +226,8 @@ module lbn_grp_tset_formal
       dfi_frequency_past_q <= dfi_frequency;
       dfi_return_q         <= dfi_return;
       req_past_q           <= grp_chn_tset_req;
+      load_past_q          <= grp_chn_tset_load;
+      switch_past_q        <= grp_chn_tset_switch;
       timing_past_q        <= grp_chn_timing;
       if (reset_cycles_q != ResetCountW'(QuietCycles)) reset_cycles_q <= reset_cycles_q + 1'b1;
       if (init_start_change) settle_q <= SettleW'(1);
@@ -281,6 +287,9 @@ module lbn_grp_tset_formal
       init_start_in_switch_a : assert (!init_start || (grp_chn_tset_req && grp_chn_tset_switch));
       timing_changes_at_load_a : assert (grp_chn_timing == timing_past_q || grp_chn_tset_load);
       load_after_acks_a : assert (!grp_chn_tset_load || (grp_chn_tset_req && acks_seen_q));
+      load_one_cycle_a : assert (!(grp_chn_tset_load && load_past_q));
+      switch_stable_a :
+      assert (!(grp_chn_tset_req && req_past_q) || grp_chn_tset_switch == switch_past_q);
       request_while_busy_a : assert (!grp_chn_tset_req || busy);
     end
   end
