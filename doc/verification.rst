@@ -414,7 +414,7 @@ The apply sequencer of the group (``lbn_grp_tset`` with its two synchronizers) i
    * - ``clk_freq``
      - changes only from the cycle after the source took a request up to the cycle in which ``clk_ack`` rises
 
-The clock source is not reset with the group, so a change it took before a reset can still be acknowledged after it. The properties are those of ``rtl/chk/lbn_grp_tset_chk.sv``, which is bound to ``lbn_grp_tset`` in simulation, written as immediate assertions with the same names. The wrapper adds ``clk_req_after_raw_ack_low_a``, and the checker adds ``control_known_a``, ``load_one_cycle_a`` and ``switch_stable_a``. Eight cover statements reach a switch with its clock change, an update, a refusal, a late lock, a retry after a wrong code both after a reset and in a switch, and an acknowledge whose code is still settling.
+The clock source is not reset with the group, so a change it took before a reset can still be acknowledged after it. The properties are those of ``rtl/chk/lbn_grp_tset_chk.sv``, which is bound to ``lbn_grp_tset`` in simulation, written as immediate assertions with the same names. The wrapper adds ``clk_req_after_raw_ack_low_a`` and proves the second half of ``dfi_frequency_returns_first_a`` as ``init_start_falls_after_return_a``. Only ``control_known_a``, which checks for unknown values, is left to simulation. Eight cover statements reach a switch with its clock change, an update, a refusal, a late lock, a retry after a wrong code both after a reset and in a switch, and an acknowledge whose code is still settling.
 
 Proof runs
 ~~~~~~~~~~
