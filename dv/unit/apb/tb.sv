@@ -933,7 +933,14 @@ module tb;
   task automatic test_power();
     logic [31:0] status;
     int shift = addr_of("LBN_PSTATE_STATUS_TARGET_SHIFT");
+    int pd_ctrl = addr_of("LBN_PD_CTRL");
+    logic [31:0] pd_ctrl_before = written_or_reset(pd_ctrl);
     force_stand_ins();
+
+    // The random settings of earlier tests can leave sr_en set, and with it a channel in
+    // self-refresh meets an active request. Clear both enables so that only the states count.
+    write_ok(pd_ctrl, pd_ctrl_before & ~(addr_of("LBN_PD_CTRL_PD_EN_MASK") | addr_of(
+             "LBN_PD_CTRL_SR_EN_MASK")));
     for (int channel = 0; channel < NUM_CHANNELS; channel++) pwr_stand_in[channel] = PWR_ACTIVE;
     write_ok(addr_of("LBN_IRQ_STATUS"), addr_of("LBN_IRQ_PSTATE_DONE_MASK"));
 
@@ -993,6 +1000,7 @@ module tb;
     wait_clk(3);
     check(pwr_state == PWR_ACTIVE && pwr_ack, "active not reported");
     write_ok(addr_of("LBN_IRQ_STATUS"), addr_of("LBN_IRQ_PSTATE_DONE_MASK"));
+    write_ok(pd_ctrl, pd_ctrl_before);
     release_stand_ins();
   endtask
 
