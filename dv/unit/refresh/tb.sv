@@ -603,7 +603,7 @@ module tb;
   bit req_bank_free[NUM_BANKS];
   bit req_pull_ok[NUM_BANKS];
   bit prev_quiet;
-  bit prev_pay_clear;
+  bit [2:0] pay_clear_past;
   bit prev_ack_train;
   bit prev_ack_tset;
   bit prev_phymstr_req;
@@ -715,7 +715,10 @@ module tb;
 
     if (train_rise || tset_rise) begin
       if (!prev_quiet) fail("acknowledge before the channel was idle");
-      if (!prev_pay_clear) fail("acknowledge with refresh debt unpaid");
+      // A training acknowledge rises three cycles after the quiet point, and a tick may fall
+      // between the two, so the debt is checked at the quiet point.
+      if (train_rise && !pay_clear_past[2]) fail("acknowledge with refresh debt unpaid");
+      if (tset_rise && !pay_clear_past[0]) fail("acknowledge with refresh debt unpaid");
     end
     if (phymstr_ack && !prev_phymstr_req) fail("dfi_phymstr_ack without a request");
     if (tset_ack && !prev_tset_req) fail("chn_grp_tset_ack without a request");
@@ -929,7 +932,7 @@ module tb;
     check_mode_grants();
     update_models();
     prev_quiet = quiet_now;
-    prev_pay_clear = pay_clear_now;
+    pay_clear_past = {pay_clear_past[1:0], pay_clear_now};
   endfunction
 
   // tests change inputs just after the stand-in's own updates
@@ -1067,6 +1070,7 @@ module tb;
     init_done_seen = 1'b0;
     prev_reset_n = 1'b0;
     prev_quiet = 1'b0;
+    pay_clear_past = '0;
     prev_ack_train = 1'b0;
     prev_ack_tset = 1'b0;
     repeat (3) @(negedge clk);
