@@ -419,7 +419,7 @@ The clock source is not reset with the group, so a change it took before a reset
 Proof runs
 ~~~~~~~~~~
 
-``make formal`` runs every task of every ``.sby`` file under ``dv/formal/``, one after another, into ``build/formal/<job>_<task>/`` with the log beside it. The target fails unless every task ends in PASS, so a counterexample, an unknown result and a timeout all fail it. The timeout is set in each ``.sby`` file, at 900 s for the queues and 300 s for the apply sequencer. The run times below are wall-clock times of one ``make formal`` on the shared eight-core build machine at a load average of 10 to 15, where each run took at most 5 s less of process time. The whole target took about 8 minutes.
+``make formal`` runs every task of every ``.sby`` file under ``dv/formal/``, one after another, into ``build/formal/<job>_<task>/`` with the log beside it. The target fails unless every task ends in PASS, so a counterexample, an unknown result and a timeout all fail it. The timeout is set in each ``.sby`` file, at 900 s for the queues and 300 s for the apply sequencer. The run times below are wall-clock times on the shared eight-core build machine at a load average of 4 to 15. They change by a factor of two or more with the load. ``txq_prove_no_guard`` took 126 s in one run and 340 s (131 s of process time) in another, and a full ``make formal`` took 8 to 15 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -453,12 +453,12 @@ Proof runs
      - sets of 3-bit seeds, limits 0 to 3
      - ``abc pdr``
      - unbounded, every property
-     - 101 s
+     - 78 s
    * - ``grp_tset_cover``
      - as above
      - ``smtbmc yices``, 72 cycles
      - all 8 cover statements reached
-     - 38 s
+     - 44 s
 
 The drain run is proved on its own by k-induction, because ``abc pdr`` did not decide it within ten minutes with free or with fixed settings. The cover statements of the queues show that the properties are exercised and that the environment rules leave the cases of interest reachable:
 
