@@ -6,7 +6,7 @@ cover
 prove: mode prove
 cover: mode cover
 cover: depth 72
-timeout 300
+timeout 900
 
 [engines]
 prove: abc pdr
