@@ -282,13 +282,16 @@ LBN_TEST(freq_switch_active_freq) {
   ApplyRecord same_code = bench.run(looser_set(rng, bench.reset_set()), kCodeA);
   bench.check_update(same_code, "apply of set B with code 0");
 
-  // a switch, with writes refused while it runs
+  // a switch to the inactive set, with writes refused while it runs
+  const unsigned target = bench.active() ^ 1u;
+  const uint32_t target_base = LBN_TSET(target);
+  const uint32_t old_base = LBN_TSET(target ^ 1u);
   bench.start(set_b(bench.reset_set()), kCodeB);
   bool switch_seen = false;
-  const uint32_t refused[] = {LBN_TSET_A + LBN_TIM8, LBN_TSET_B + LBN_TIM8, LBN_TSET_A + LBN_TIM7, LBN_FREQ_CTRL,
+  const uint32_t refused[] = {old_base + LBN_TIM8, target_base + LBN_TIM8, old_base + LBN_TIM7, LBN_FREQ_CTRL,
                               LBN_TSET_CTRL};
   const uint32_t values[] = {kCodeB, kCodeA, LBN_TIM7_RESET, 0x10000080u,
-                             LBN_TSET_CTRL_APPLY_MASK | (0u << LBN_TSET_CTRL_SELECT_SHIFT)};
+                             LBN_TSET_CTRL_APPLY_MASK | ((target ^ 1u) << LBN_TSET_CTRL_SELECT_SHIFT)};
   int written_busy = 0;
   for (size_t i = 0; i < std::size(refused); ++i) {
     uint32_t before = bench.status();
@@ -309,19 +312,19 @@ LBN_TEST(freq_switch_active_freq) {
   }
   if (!switch_seen) h.error("TSET_STATUS.SWITCH never seen while the switch ran");
   ApplyRecord record = bench.finish();
-  bench.check_switch(record, kCodeB, nullptr, false, "switch to set B");
+  bench.check_switch(record, kCodeB, nullptr, false, "switch to the inactive set");
   expect_value(LBN_FREQ_CTRL, 0x10000100u, "FREQ_CTRL after the refused write");
-  expect_value(LBN_TSET_A + LBN_TIM8, 0, "TIM8 of set A after the refused write");
+  expect_value(old_base + LBN_TIM8, kCodeA, "TIM8 of the old set after the refused write");
 
-  // set B is active now
-  expect_refused(LBN_TSET_B + LBN_TIM8, kCodeA, "FREQ of the active set B");
-  expect_value(LBN_TSET_B + LBN_TIM8, kCodeB, "TIM8 of set B after the refused write");
-  check_reapply(env, bench, "apply of the active set B");
+  // the target set is active now
+  expect_refused(target_base + LBN_TIM8, kCodeA, "FREQ of the active set");
+  expect_value(target_base + LBN_TIM8, kCodeB, "TIM8 of the active set after the refused write");
+  check_reapply(env, bench, "apply of the active set after the switch");
 
   // FREQ of the inactive set takes a write
-  env.write_reg(LBN_TSET_A + LBN_TIM8, 3);
-  expect_value(LBN_TSET_A + LBN_TIM8, 3, "TIM8 of the inactive set A");
-  env.write_reg(LBN_TSET_A + LBN_TIM8, kCodeA);
+  env.write_reg(old_base + LBN_TIM8, 3);
+  expect_value(old_base + LBN_TIM8, 3, "TIM8 of the inactive set");
+  env.write_reg(old_base + LBN_TIM8, kCodeA);
 
   traffic.finish(traffic_limit(ops));
   env.finish();
