@@ -1566,7 +1566,7 @@ The four refresh and RFM requests are registered. Each is high in the cycle afte
    * - ``mnt_bke_rfm_req[b]``
      - the bank's activation count has reached ``rfm_threshold`` (RFM built in, ``rfm_en`` = 1, ``rfm_threshold`` > 0)
    * - ``mnt_bke_refab_req``
-     - two or more banks at debt >= ``ref_postpone_max``, or a quiesce paying debt with two or more banks owing, or the REFab owed after self-refresh exit
+     - two or more banks at debt >= ``ref_postpone_max``, or a quiesce paying debt with two or more banks owing and every bank queue empty, or the REFab owed after self-refresh exit
 
 The bank engine refreshes a bank on ``mnt_bke_ref_req`` as soon as its bank queue is empty, closing it first if it is open. So an idle bank pays at once, an idle channel pulls refreshes in down to the limit, and a busy bank refreshes at the early mark when it closes anyway because no hit waits for its row. Each round of eight ticks thus gets its refreshes in an order set by load, idle banks first. A bank with row hits always waiting postpones until it is urgent. ``mnt_bke_ref_urgent`` stops admissions and ACTs to the bank, lets its queued row hits finish and then closes and refreshes it. While ``mnt_bke_refab_req`` is high the bank engine issues no per-bank refresh, finishes the row hits of every bank, closes every bank (PREA) and issues REFab.
 
@@ -1603,7 +1603,7 @@ A PHY training request (``dfi_phymstr_req``), a timing-set update (``grp_chn_tse
    * - 2
      - lines already in the bank queues finish, ``mnt_bke_close_all`` closes every bank once its queue is empty
    * - 3
-     - every positive debt is paid, by REFab while two or more banks owe, then by REFpb
+     - every positive debt is paid, by REFpb while lines remain in the bank queues, then by REFab while two or more banks owe, then by REFpb. A REFab waits for the last line, because at ``TEMP_RATE_4X`` a tRFCab can span more than two ticks, and one REFab after another would keep a queued line from its ACT
    * - 4
      - when ``bke_mnt_idle`` is high, ``dp_mnt_busy`` is low and no bank owes a refresh, in the second cycle of the quiesce or later, a timing-set or self-refresh request is taken in the next cycle, and a training request is acknowledged three cycles later
 
@@ -2481,7 +2481,10 @@ on the DFI in cycle X,
 
 Each spacing can take one cycle more where the slot of its command falls that way.
 
-SWITCH_TIMES_MEASURED
+On idle channels, from the reset set A at code 0 (2,222 ps) to the set B of the frequency tests at
+code 1 (4,444 ps), with PHYs that accept in 6 cycles and lock in 24 and a clock source
+that stops the clock for 40 ns, a switch from A to B took 2,210 ns and the switch back 1,880 ns
+from the start of the ``APPLY`` write to the read that saw ``BUSY`` low (``top_freq_switch_perf``).
 
 The device receives no REF from the last one before SRE to the REFab after SRX, and it refreshes
 itself from SRE to SRX. The group sets no limit on the self-refresh span, because it waits for the

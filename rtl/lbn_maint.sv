@@ -95,6 +95,7 @@ module lbn_maint
   logic                      ref_pwr_owed;
   logic                      ref_pwr_need;
   logic      [NUM_BANKS-1:0] bank_load;
+  logic                      queues_empty;
 
   lbn_init_seq #(
       .ECC_EN(ECC_EN)
@@ -162,37 +163,39 @@ module lbn_maint
 
   // a bank is loaded while its bank queue or either transaction queue holds work for it
   assign bank_load = ~bke_mnt_bank_qempty | txq_bke_pend_hit | txq_bke_pend_miss;
+  assign queues_empty = &bke_mnt_bank_qempty;
 
   lbn_refresh #(
       .RFM_EN(RFM_EN)
   ) u_refresh (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .grp_chn_timing    (grp_chn_timing),
-      .grp_chn_cfg       (grp_chn_cfg),
-      .dfi_temp_rate     (dfi_temp_rate),
-      .ini_ref_run       (ini_mnt_mrw_done),
-      .pwr_ref_pay       (pwr_ref_pay),
-      .pwr_ref_freeze    (pwr_ref_freeze),
-      .pwr_ref_sr_exit   (pwr_ref_sr_exit),
-      .pwr_ref_restart   (pwr_ref_restart),
-      .pwr_ref_chan_idle (pwr_ref_chan_idle),
-      .mnt_ref_bank_load (bank_load),
-      .mnt_ref_bank_hit  (txq_bke_pend_hit),
-      .mnt_ref_bank_open (bke_mnt_bank_open),
-      .ref_pwr_owed      (ref_pwr_owed),
-      .ref_pwr_need      (ref_pwr_need),
-      .ref_bke_req       (mnt_bke_ref_req),
-      .ref_bke_urgent    (mnt_bke_ref_urgent),
-      .ref_bke_rfm_req   (mnt_bke_rfm_req),
-      .ref_bke_refab_req (mnt_bke_refab_req),
-      .bke_ref_refpb_done(bke_mnt_refpb_done),
-      .bke_ref_refpb_bank(bke_mnt_refpb_bank),
-      .bke_ref_refab_done(bke_mnt_refab_done),
-      .bke_ref_rfm_done  (bke_mnt_rfm_done),
-      .bke_ref_rfm_bank  (bke_mnt_rfm_bank),
-      .bke_ref_act       (bke_mnt_act),
-      .bke_ref_act_bank  (bke_mnt_act_bank)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .grp_chn_timing      (grp_chn_timing),
+      .grp_chn_cfg         (grp_chn_cfg),
+      .dfi_temp_rate       (dfi_temp_rate),
+      .ini_ref_run         (ini_mnt_mrw_done),
+      .pwr_ref_pay         (pwr_ref_pay),
+      .pwr_ref_freeze      (pwr_ref_freeze),
+      .pwr_ref_sr_exit     (pwr_ref_sr_exit),
+      .pwr_ref_restart     (pwr_ref_restart),
+      .pwr_ref_chan_idle   (pwr_ref_chan_idle),
+      .mnt_ref_bank_load   (bank_load),
+      .mnt_ref_bank_hit    (txq_bke_pend_hit),
+      .mnt_ref_bank_open   (bke_mnt_bank_open),
+      .mnt_ref_queues_empty(queues_empty),
+      .ref_pwr_owed        (ref_pwr_owed),
+      .ref_pwr_need        (ref_pwr_need),
+      .ref_bke_req         (mnt_bke_ref_req),
+      .ref_bke_urgent      (mnt_bke_ref_urgent),
+      .ref_bke_rfm_req     (mnt_bke_rfm_req),
+      .ref_bke_refab_req   (mnt_bke_refab_req),
+      .bke_ref_refpb_done  (bke_mnt_refpb_done),
+      .bke_ref_refpb_bank  (bke_mnt_refpb_bank),
+      .bke_ref_refab_done  (bke_mnt_refab_done),
+      .bke_ref_rfm_done    (bke_mnt_rfm_done),
+      .bke_ref_rfm_bank    (bke_mnt_rfm_bank),
+      .bke_ref_act         (bke_mnt_act),
+      .bke_ref_act_bank    (bke_mnt_act_bank)
   );
 
   // Command port. Mode-register writes of an update or a switch are presented

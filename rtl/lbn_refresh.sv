@@ -20,6 +20,7 @@ module lbn_refresh
     input  logic [NUM_BANKS-1:0] mnt_ref_bank_load,
     input  logic [NUM_BANKS-1:0] mnt_ref_bank_hit,
     input  logic [NUM_BANKS-1:0] mnt_ref_bank_open,
+    input  logic                 mnt_ref_queues_empty,
     output logic                 ref_pwr_owed,
     output logic                 ref_pwr_need,
 
@@ -373,7 +374,11 @@ module lbn_refresh
   // at once, pulled in if need be. That refresh is owed anyway, and a busy bank
   // left to postpone would collect activations until an RFMpb.
   assign urgent_wanted = per_bank ? (urgent | (act_high & above_floor)) : '0;
-  assign refab_per_bank = per_bank && (two_urgent || (pwr_ref_pay && two_owe));
+  // A quiesce pays with REFab only once every bank queue is empty. At 4X a
+  // tRFCab spans more than two ticks, so one REFab after another would keep
+  // the ACT of a queued line from ever being decided.
+  assign refab_per_bank = per_bank
+      && (two_urgent || (pwr_ref_pay && two_owe && mnt_ref_queues_empty));
   assign refab_all_bank = all_bank && ((|urgent) || (|(owes & early))
       || ((|owes) && (pwr_ref_pay || pwr_ref_chan_idle))
       || (pwr_ref_chan_idle && !(|mnt_ref_bank_load) && (&above_floor)));
