@@ -264,8 +264,9 @@ gls-reset: gls-netlist
 
 # The harness is built around the netlist in place of the RTL and without the bound checkers,
 # whose modules the netlist no longer has. PINNOTFOUND is off because the testbench top
-# passes the build parameters, which a netlist lacks.
-GLS_HARNESS_SOURCES = -Wno-PINNOTFOUND $(abspath $(GLS_MODELS) $(GLS_NETLIST_FILE)) \
+# passes the build parameters, which a netlist lacks. LBN_TB_NETLIST ties off the testbench's
+# view of the timing-set handshake, whose nets inside the group the netlist no longer has.
+GLS_HARNESS_SOURCES = -Wno-PINNOTFOUND +define+LBN_TB_NETLIST $(abspath $(GLS_MODELS) $(GLS_NETLIST_FILE)) \
 	$(abspath dv/harness/lbn_tb_top.sv) $$(HARNESS_CXX)
 
 gls-harness: gls-netlist

@@ -107,10 +107,17 @@ module lbn_tb_top
 `endif
 
   // The timing-set handshake has no port of the group, so it is taken from
-  // the boundary between the group and the channels.
+  // the boundary between the group and the channels. A flat netlist has no
+  // such nets, and its tests apply no timing set.
+`ifdef LBN_TB_NETLIST
+  assign tb_tset_load = 1'b0;
+  assign tb_tset_req  = 1'b0;
+  assign tb_tset_ack  = '0;
+`else
   assign tb_tset_load = u_group.grp_chn_tset_load;
   assign tb_tset_req  = u_group.grp_chn_tset_req;
   assign tb_tset_ack  = u_group.chn_grp_tset_ack;
+`endif
 
   lbn_group #(
       .ECC_EN(ECC_EN),
