@@ -370,7 +370,7 @@ Tests
    * - ``top_harness_selftest_apply``
      - a timing-set update through the harness, with its steps in order, the request falling one cycle after the load, no switch step, no clock change and no ``TIM8`` write
    * - ``top_harness_selftest_accept``
-     - ``ACCEPT_MAX`` of 40, with the PHY of ch3 first low in cycle r + 39, which must switch, that of ch5 first low in cycle r + 40, which the test expects to be refused, and that of ch6 accepting in the cycle of the refusal, which must relock at the old code ``lock_time`` after the fall before ``grp_chn_tset_req`` falls
+     - ``ACCEPT_MAX`` of 40, with the PHY of ch3 first low in cycle r + 40, which must switch, that of ch5 first low in cycle r + 41, which must be refused, and that of ch6 accepting in the cycle of the refusal, which must relock at the old code ``lock_time`` after the fall before ``grp_chn_tset_req`` falls
    * - ``top_harness_selftest_init_after``, ``_init_relock``
      - the harness self-test with PHYs that complete initialization only after the fall of ``dfi_init_start``, or relock at the fall with a lock time of 40 cycles
    * - ``top_device_selftest``
@@ -380,7 +380,7 @@ Tests
    * - ``top_freq_switch_temp4x_postpone``
      - row hits on every bank at ``TEMP_RATE_4X`` with pull-in off, until every bank is refreshed only at the postpone limit, then a switch down and one back up, with the refresh deadlines checked in real time across both clocks and no debt above the limit
    * - ``top_freq_switch_close_applies``
-     - nine applies under saturating traffic, switches and updates in turn, each started as soon as the one before has ended, so that every request comes less than tREFIpb after the acknowledges of the one before fell (``pclk`` of 2.5 ns)
+     - nine applies under saturating traffic, switches and updates in turn, each started as soon as the one before has ended, so that every request comes less than tREFIpb after the acknowledges of the one before fell (``pclk`` of 1 ns)
    * - ``top_freq_switch_refuse``
      - a switch refused by the PHY of each channel in turn, with traffic on the old set after each, then ``ACCEPT_MAX`` of 40 with the PHY of ch3 first low in cycle r + 40, which must switch, and that of ch5 first low in cycle r + 41, which must be refused
    * - ``top_freq_switch_lock_late``
@@ -427,25 +427,7 @@ The unit testbench ``dv/unit/tset_switch`` runs ``lbn_maint`` with a stand-in fo
 Proof of the apply sequencer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``dv/formal/grp_tset`` proves ``lbn_grp_tset`` alone with its synchronizers. The wrapper ``lbn_grp_tset_formal.sv`` stands in for the group registers. Each timing set is a 3-bit seed spread over every field, the codes are free, ``ACCEPT_MAX`` and ``LOCK_MAX`` take the values 0 to 3 (so the values below the settle time of three cycles are covered), and the sets and limits take writes only while no apply runs and never in the cycle of the apply. The eight channel acknowledges and the eight ``dfi_init_complete`` are free in every cycle. ``clk_ack`` and ``clk_freq`` follow a source that no group reset reaches. It takes a request only with its acknowledge low, changes the code only between taking a request and raising the acknowledge (the code may still change in the cycle the acknowledge rises), and lowers the acknowledge only after it has seen the request low. The first cycle is in reset, and the solver may reset the group at any later cycle.
-
-The wrapper holds 22 immediate assertions. Twenty are those of ``lbn_grp_tset_chk``, which leaves out only its checks of unknown values, of a one-cycle load pulse and of a stable ``grp_chn_tset_switch``. The other two need the raw acknowledge or the cycle after a return of ``dfi_frequency``. They require ``clk_req`` to rise only after a low ``clk_ack`` has been seen, and ``dfi_init_start`` to be low in the cycle after ``dfi_frequency`` returned. Among them, the clock request and the load come only after every channel acknowledged and every PHY accepted, a refusal comes only after a settled answer and returns ``dfi_frequency`` one cycle before ``dfi_init_start`` falls, the release waits for the lock, and ``grp_chn_clk_ready`` rises only after a matching acknowledge. Eight cover statements reach a switch with its clock request, a completed switch and update, a refusal, a late lock, a retry after a wrong code with the clock ready and after a reset, and an acknowledge taken a cycle late for its code.
-
-.. list-table::
-   :header-rows: 1
-
-   * - task
-     - engine
-     - result
-     - time
-   * - ``prove``
-     - ``abc pdr``, 300 s limit
-     - RESULT_PENDING
-     - RESULT_PENDING
-   * - ``cover``
-     - ``smtbmc yices``, 72 cycles
-     - RESULT_PENDING
-     - RESULT_PENDING
+``dv/formal/grp_tset`` proves ``lbn_grp_tset`` alone with its synchronizers (see Apply sequencer under Formal proofs).
 
 Model of the handshakes
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -460,13 +442,13 @@ Model of the handshakes
      - result
      - time
    * - ``lbn_freq_switch``
-     - RESULT_PENDING
-     - RESULT_PENDING
-     - RESULT_PENDING
+     - 362,846
+     - no error
+     - 11 s
    * - the ten variants
-     - RESULT_PENDING
-     - RESULT_PENDING
-     - RESULT_PENDING
+     - 1,163 to 419,909
+     - each reports its listed error with its rules in order
+     - 0 to 8 s each
 
 Results
 ~~~~~~~

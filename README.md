@@ -79,6 +79,9 @@ Measured in this tree with refresh on at the default rate and the default timing
 | cells per channel, every feature built in, macros excluded | at most 20,000 | 29,757 (missed, see below) | `make synth TOP=lbn_channel` |
 | controller clock on ASAP7, slow corner, one channel, each of the five builds | 450 MHz | worst setup slack +177.6 ps (default build) to +282.3 ps (no guard) | `make synth TOP=lbn_channel BUILD_NAME=<build>` |
 | controller clock on ASAP7, slow corner, whole group | 450 MHz | worst setup slack +17.1 ps (238,430 cells) | `make synth TOP=lbn_group` |
+| cells that frequency switching adds to a channel | at most 150 | 40 (29,753 before and 29,793 after, synthesized the same day; unchanged RTL varies by up to about 200 cells between runs) | `make synth TOP=lbn_channel` |
+| frequency switch from set A (code 0, 450 MHz) to set B (code 1, 225 MHz) and back, idle channels, APPLY write to BUSY low | no figure set | 2,210 ns and 1,880 ns | `top_freq_switch_perf` |
+| data-bus utilization, full-row streaming reads at set B after a switch | no figure set | 99.3% | `top_freq_switch_perf` |
 | line and branch coverage of the RTL over the test runs | at least 90% each | lines 97.7%, branches 99.9% | `make coverage` |
 | layout on ASAP7 at the slow and fast corners, channel and group-level units | every net routed, no router violation, no negative setup or hold slack | met by every unit, the channel (35,052 cells, 300 hold buffers) with setup slack +375.3 ps at WC and +640.7 ps at BC, hold slack +59.2 ps at WC and +18.3 ps at BC | `make pnr-layout` |
 
@@ -86,6 +89,6 @@ Synthesis aims at 0.9 of the clock period and reports against the full period (s
 
 The channel misses the 20,000-cell target by about half. Every unit but the ingress is over its budget line: the 64 queue entries need about 3,300 cells of flops for the state that the exact lookup and the scan read, the datapath carries eight encoders and eight decoders, and the read buffer's 64x64 macros add a 512-bit row multiplexer. Two area passes were made on each unit, and the savings not taken are listed in `doc/channel.rst`.
 
-Formal proofs of the transaction queues at four entries and two banks pass unbounded (`make formal`), both Murphi models of the ordering rules finish without error (`make model`), and the mutants of `dv/mutants/table.tsv` are killed, proved equivalent or waived with a reason (`make mutants`). `make pnr` passes from a clean build. It lays out the channel and the group-level units and checks every layout (results in `doc/channel.rst`), proves each routed netlist equal to its RTL (`make pnr-equiv`, the channel unit by unit through its synthesized netlist, 45 s in all), and runs the synthesized group from X through reset and the smoke test in the four-state simulator (`make gls`). On this tree it took 1,645 s at eight cores, with the test suite running beside it. The tool that runs each step is named in `tools/README.rst`.
+Formal proofs of the transaction queues at four entries and two banks and of the group's apply sequencer pass unbounded (`make formal`), the Murphi models of the ordering rules and of the frequency-switch handshakes finish without error and each earlier rule of the switch model gives its counterexample (`make model`), and the mutants of `dv/mutants/table.tsv` are killed, proved equivalent or waived with a reason (`make mutants`). `make pnr` passes from a clean build. It lays out the channel and the group-level units and checks every layout (results in `doc/channel.rst`), proves each routed netlist equal to its RTL (`make pnr-equiv`, the channel unit by unit through its synthesized netlist, 45 s in all), and runs the synthesized group from X through reset and the smoke test in the four-state simulator (`make gls`). On this tree it took 1,645 s at eight cores, with the test suite running beside it. The tool that runs each step is named in `tools/README.rst`.
 
 Known issues, missed targets and features not yet complete are listed in `doc/known_issues.rst`.
