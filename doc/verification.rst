@@ -380,7 +380,7 @@ Tests
    * - ``top_freq_switch_temp4x_postpone``
      - row hits on every bank at ``TEMP_RATE_4X`` with pull-in off, until every bank is refreshed only at the postpone limit, then a switch down and one back up, with the refresh deadlines checked in real time across both clocks and no debt above the limit
    * - ``top_freq_switch_close_applies``
-     - nine applies under saturating traffic, switches and updates in turn, each started as soon as the one before has ended, so that every request comes less than tREFIpb after the acknowledges of the one before fell (``pclk`` of 1 ns)
+     - nine applies under saturating traffic, switches and updates in turn, each started as soon as the one before has ended, with at least one switch and one update whose request comes less than tREFIpb after the acknowledges of the one before fell (``pclk`` of 1 ns)
    * - ``top_freq_switch_refuse``
      - a switch refused by the PHY of each channel in turn, with traffic on the old set after each, then ``ACCEPT_MAX`` of 40 with the PHY of ch3 first low in cycle r + 40, which must switch, and that of ch5 first low in cycle r + 41, which must be refused
    * - ``top_freq_switch_lock_late``

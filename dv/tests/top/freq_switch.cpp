@@ -183,10 +183,10 @@ LBN_TEST(freq_switch_temp4x_postpone) {
   if (debt > postpone) h.error("a bank owed more than the postpone limit");
 }
 
-// Applies that follow each other closer than tREFIpb under saturating
-// traffic, updates at the code in force and switches, each started as soon
-// as BUSY of the one before is seen low. The test runs with a fast pclk, so
-// that the set writes ahead of each APPLY take less than tREFIpb.
+// Applies that follow each other under saturating traffic, updates at the
+// code in force and switches, each started as soon as BUSY of the one before
+// is seen low. The test runs with a fast pclk, so that the set writes ahead
+// of an APPLY take less than tREFIpb where that interval is long enough.
 LBN_TEST(freq_switch_close_applies) {
   TopEnv env(h);
   FreqBench bench(env);
@@ -204,6 +204,8 @@ LBN_TEST(freq_switch_close_applies) {
   unsigned code = kCodeA;
   uint64_t previous_end = 0;
   int close = 0;
+  int close_switches = 0;
+  int close_updates = 0;
   int index = 0;
   for (unsigned next_code : codes) {
     bool is_switch = next_code != code;
@@ -218,7 +220,10 @@ LBN_TEST(freq_switch_close_applies) {
       uint64_t gap = record.steps.req_rise - previous_end;
       std::printf("%s: request %llu cycles after every acknowledge of the previous apply fell, tREFIpb is %d cycles\n",
                   what.c_str(), static_cast<unsigned long long>(gap), refi_cycles);
-      close += gap < static_cast<uint64_t>(refi_cycles);
+      bool near = gap < static_cast<uint64_t>(refi_cycles);
+      close += near;
+      close_switches += near && is_switch;
+      close_updates += near && !is_switch;
     }
     if (is_switch) {
       bench.check_switch(record, next_code, nullptr, false, what);
@@ -230,7 +235,12 @@ LBN_TEST(freq_switch_close_applies) {
   }
   int pairs = static_cast<int>(std::size(codes)) - 1;
   std::printf("freq_switch_close_applies: %d of %d applies closer than tREFIpb to the one before\n", close, pairs);
-  if (close != pairs) h.error("an apply was not closer than tREFIpb to the one before; raise the pclk frequency");
+  // Writing a whole set and TSET_CTRL takes about 110 cycles even at a 1 GHz
+  // pclk, which is longer than tREFIpb of the faster sets, so only some pairs
+  // can be close. At least one switch and one update must be.
+  if (close_switches == 0 || close_updates == 0) {
+    h.error("no switch or no update came closer than tREFIpb to the apply before; raise the pclk frequency");
+  }
   traffic.finish(traffic_limit(ops));
   env.finish();
 }
