@@ -1068,6 +1068,92 @@ The report lists every ``cov_*`` cover property of ``rtl/chk/`` (summed over ins
 
 The ordering points are seen from the ports and do not tell every internal outcome apart. A read that meets a partial write already granted to its bank queue counts as ``order_link``, and two writes to a line that both reach the device count as ``order_waw_dependency`` whether or not the second one held a dependency. The hazard checker's own cover statements count the decisions themselves.
 
+The harness also counts the events that meet a frequency switch, as ``switch_<step>_<event>``. ``dv/harness/switch_tracker.cpp`` follows every apply at the boundary between the group and the channels, whoever wrote ``TSET_CTRL``. Only an apply whose set has a frequency code other than the active one is a switch, and a core reset ends it. Each cycle of a switch lies in one of the steps below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - from
+     - to
+   * - ``quiesce``
+     - the rise of ``grp_chn_tset_req``
+     - the first ``chn_grp_tset_ack``
+   * - ``sr_ack``
+     - the first acknowledge
+     - ``dfi_init_start`` high on every channel
+   * - ``dfi``
+     - the rise of ``dfi_init_start``
+     - ``grp_chn_tset_load``
+   * - ``load``
+     - ``grp_chn_tset_load``
+     - the rise of ``clk_req``
+   * - ``clock``
+     - the rise of ``clk_req``
+     - ``dfi_init_start`` low on every channel
+   * - ``lock``
+     - the fall of ``dfi_init_start``
+     - ``dfi_init_complete`` high on every channel
+   * - ``release``
+     - every PHY locked
+     - every acknowledge and ``clk_ack`` low after the request fell
+
+A refused switch goes from ``dfi`` straight to ``lock``. Each test below lays its event on every step.
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - counted when
+     - test
+   * - ``core_reset``
+     - the core reset is asserted
+     - ``top_freq_switch_core_reset_early`` (``quiesce`` to ``load``), ``top_freq_switch_core_reset_late`` (``clock`` to ``release``)
+   * - ``apb_reset``
+     - the APB reset is asserted
+     - ``top_freq_switch_apb_reset``
+   * - ``training``
+     - a PHY raises ``dfi_phymstr_req``
+     - ``top_freq_switch_training``
+   * - ``power_request``
+     - ``pwr_req`` changes or ``PSTATE_REQ`` is written
+     - ``top_freq_switch_power_request``
+   * - ``second_apply``
+     - a write of ``TSET_CTRL`` with ``APPLY`` is answered PSLVERR
+     - ``top_freq_switch_second_apply``, which aims one write of each switch at ``load``
+   * - ``apply_in_init``
+     - a channel holds ``up_init_busy``, once in each step
+     - ``top_freq_switch_during_init``
+
+Every point of the first five events is required at every step, and ``apply_in_init`` at ``quiesce`` only. An apply written while the channels initialize raises ``grp_chn_tset_req``, but no channel acknowledges before its initialization has ended, and initialization follows only a core reset, which ends a running switch. The six ``apply_in_init`` points of the later steps therefore cannot be hit. They are reported and not listed.
+
+The checkers count the channel's part of a switch with the cover properties below, which are required too. Every switch of the frequency tests reaches ``cov_switch_restart``. A switch that completes reaches ``cov_switch_load``, and ``cov_switch_writes`` and ``cov_switch_write`` as well, because sets A and B of the tests differ in RL, WL and tWR. ``cov_switch_refused`` is reached by ``top_freq_switch_refuse``. ``cov_clock_late`` is reached at the power-up of every harness test, because the PHY model by default completes its initialization before ``dfi_init_start`` falls.
+
+.. list-table::
+   :header-rows: 1
+
+   * - point
+     - checker
+     - counted when
+   * - ``cov_switch_load``
+     - ``lbn_power_chk``
+     - the load comes while the channel is in the self-refresh of a switch
+   * - ``cov_switch_refused``
+     - ``lbn_power_chk``
+     - SRX of a switch that had no load
+   * - ``cov_switch_writes``
+     - ``lbn_power_chk``
+     - the mode-register writes after SRX of a switch are open (each cycle)
+   * - ``cov_switch_write``
+     - ``lbn_maint_chk``
+     - a mode-register write is taken while the channel acknowledges a switch
+   * - ``cov_switch_restart``
+     - ``lbn_refresh_chk``
+     - a refresh tick follows two cycles after the SRX of a switch
+   * - ``cov_clock_late``
+     - ``lbn_init_seq_chk``
+     - ``dfi_init_complete`` is high with ``dfi_init_start`` while ``grp_chn_clk_ready`` is low
+
 Results
 ~~~~~~~
 
