@@ -1068,7 +1068,7 @@ The report lists every ``cov_*`` cover property of ``rtl/chk/`` (summed over ins
 
 The ordering points are seen from the ports and do not tell every internal outcome apart. A read that meets a partial write already granted to its bank queue counts as ``order_link``, and two writes to a line that both reach the device count as ``order_waw_dependency`` whether or not the second one held a dependency. The hazard checker's own cover statements count the decisions themselves.
 
-The harness also counts the events that meet a frequency switch, as ``switch_<step>_<event>``. ``dv/harness/switch_tracker.cpp`` follows every apply at the boundary between the group and the channels, whoever wrote ``TSET_CTRL``. Only an apply whose set has a frequency code other than the active one is a switch, and a core reset ends it. Each cycle of a switch lies in one of the steps below.
+The harness also counts the events that meet a frequency switch, as ``switch_<step>_<event>``. The step is the one that the switch tracker reports (see Apply record and switch tracker). Only an apply whose set has a frequency code other than the active one is a switch, and a core reset ends it. Each cycle of a switch lies in one of the steps below.
 
 .. list-table::
    :header-rows: 1
