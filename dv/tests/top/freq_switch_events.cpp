@@ -230,6 +230,7 @@ LBN_TEST(freq_switch_events) {
                     Step::kRelease});
   if (!training) env.write_reg(LBN_IRQ_ENABLE, 0x0000FF0Cu | LBN_IRQ_PSTATE_DONE_MASK);
   int round = 0;
+  uint64_t load_lead = 0;
 
   for (Step step : steps) {
     std::string what = std::string(training ? "training" : "self-refresh request") + " at step " + step_name(step);
@@ -243,8 +244,18 @@ LBN_TEST(freq_switch_events) {
     hold.arm();
     uint64_t apply = h.cycle();
     bench.start(set_for_code(bench.reset_set(), code), code);
-    bench.wait_step(step, 40000);
-    h.step(into_step(step));
+    // The load step lasts one cycle, and an event made once the load has been
+    // seen falls into the clock step. The event is therefore made in the load
+    // cycle itself, as many cycles after every PHY accepted as the load came
+    // in the switch before.
+    bool aimed = step == Step::kLoad && load_lead;
+    if (aimed) {
+      bench.wait_step(Step::kAccepted, 40000);
+      h.step(load_lead - 1);
+    } else {
+      bench.wait_step(step, 40000);
+      h.step(into_step(step));
+    }
     uint64_t event = h.cycle();
     size_t results = h.phy(ch).training_results().size();
     if (training) {
@@ -255,6 +266,12 @@ LBN_TEST(freq_switch_events) {
     ApplyRecord record = bench.finish();
     hold.disarm();
     bench.check_switch(record, code, nullptr, false, what);
+    if (aimed && record.steps.load != event) {
+      h.error(what + ": the event was made in cycle " + std::to_string(event) + ", the load came in cycle " +
+              std::to_string(record.steps.load));
+    }
+    if (step == Step::kLoad && !aimed) h.error(what + ": no switch before it to time the load from");
+    if (record.steps.load && record.steps.all_accepted) load_lead = record.steps.load - record.steps.all_accepted;
     uint64_t end = FreqBench::channel_end(record, ch);
     uint64_t sre = entries.first_after(entries.sre[ch], apply);
 
