@@ -1120,10 +1120,12 @@ A refused switch goes from ``dfi`` straight to ``lock``. Each test below lays it
      - ``top_freq_switch_power_request``
    * - ``second_apply``
      - a write of ``TSET_CTRL`` with ``APPLY`` is answered PSLVERR
-     - ``top_freq_switch_second_apply``, which aims one write of each switch at ``load``
+     - ``top_freq_switch_second_apply``
    * - ``apply_in_init``
      - a channel holds ``up_init_busy``, once in each step
      - ``top_freq_switch_during_init``
+
+The ``load`` step lasts one cycle, and an event made once the load has been seen falls into ``clock``. ``top_freq_switch_training`` and ``top_freq_switch_power_request`` therefore make their event of that step in the load cycle itself, as many cycles after every PHY accepted as the load came in the switch before, and fail when the load comes in another cycle. ``top_freq_switch_second_apply`` aims one write of each switch at it.
 
 Every point of the first five events is required at every step, and ``apply_in_init`` at ``quiesce`` only. An apply written while the channels initialize raises ``grp_chn_tset_req``, but no channel acknowledges before its initialization has ended, and initialization follows only a core reset, which ends a running switch. The six ``apply_in_init`` points of the later steps therefore cannot be hit. They are reported and not listed.
 
