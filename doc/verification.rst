@@ -1179,6 +1179,8 @@ Results
 
 The points left open are the protocol-error log of ``lbn_chan_regs`` (no harness test sends a read on a busy tag, because the upstream driver picks only free tags), the carries into the upper halves of the 48-bit cycle and occupancy counters (2^32 cycles, or 2^32 queue entries summed), and the saturation of the idle count in ``lbn_power``. ``top_cov_long_idle`` was added after that run and covers the saturation in a run of its own, with 70,000 idle cycles and refresh off. With it 688 of the 690 branches are covered, and only the two counter carries stay open. Every harness point of the list was hit: the ordering points thousands of times, ``read_fault_line`` 12 times, ``self_refresh_entry`` 5 times, ``core_reset_alone`` 4 times and ``apb_reset_alone`` 3 times.
 
+One branch added with frequency switching cannot be reached while the clock source keeps its handshake. At the load of a switch, ``lbn_grp_tset`` sends its clock handshake to ``CLOCK_LOW`` instead of raising ``clk_req`` when ``clk_ack`` was seen high within the last three cycles. Every apply ends and the handshake after a reset closes only with ``clk_ack`` low, and the source raises it only for a request, so the load always finds it low. The branch shares its line with the condition of its arm, which is covered, so it is left open instead of excluded.
+
 Gate level and equivalence
 --------------------------
 
