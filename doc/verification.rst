@@ -1081,6 +1081,94 @@ The report lists every ``cov_*`` cover property of ``rtl/chk/`` (summed over ins
 
 The ordering points are seen from the ports and do not tell every internal outcome apart. A read that meets a partial write already granted to its bank queue counts as ``order_link``, and two writes to a line that both reach the device count as ``order_waw_dependency`` whether or not the second one held a dependency. The hazard checker's own cover statements count the decisions themselves.
 
+The harness also counts the events that meet a frequency switch, as ``switch_<step>_<event>``. The step is the one that the switch tracker reports (see Apply record and switch tracker). Only an apply whose set has a frequency code other than the active one is a switch, and a core reset ends it. Each cycle of a switch lies in one of the steps below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - from
+     - to
+   * - ``quiesce``
+     - the rise of ``grp_chn_tset_req``
+     - the first ``chn_grp_tset_ack``
+   * - ``sr_ack``
+     - the first acknowledge
+     - ``dfi_init_start`` high on every channel
+   * - ``dfi``
+     - the rise of ``dfi_init_start``
+     - ``grp_chn_tset_load``
+   * - ``load``
+     - ``grp_chn_tset_load``
+     - the rise of ``clk_req``
+   * - ``clock``
+     - the rise of ``clk_req``
+     - ``dfi_init_start`` low on every channel
+   * - ``lock``
+     - the fall of ``dfi_init_start``
+     - ``dfi_init_complete`` high on every channel
+   * - ``release``
+     - every PHY locked
+     - every acknowledge and ``clk_ack`` low after the request fell
+
+A refused switch goes from ``dfi`` straight to ``lock``. Each test below lays its event on every step.
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - counted when
+     - test
+   * - ``core_reset``
+     - the core reset is asserted
+     - ``top_freq_switch_core_reset_early`` (``quiesce`` to ``load``), ``top_freq_switch_core_reset_late`` (``clock`` to ``release``)
+   * - ``apb_reset``
+     - the APB reset is asserted
+     - ``top_freq_switch_apb_reset``
+   * - ``training``
+     - a PHY raises ``dfi_phymstr_req``
+     - ``top_freq_switch_training``
+   * - ``power_request``
+     - ``pwr_req`` changes or ``PSTATE_REQ`` is written
+     - ``top_freq_switch_power_request``
+   * - ``second_apply``
+     - a write of ``TSET_CTRL`` with ``APPLY`` is answered PSLVERR
+     - ``top_freq_switch_second_apply``
+   * - ``apply_in_init``
+     - a channel holds ``up_init_busy``, once in each step
+     - ``top_freq_switch_during_init``
+
+The ``load`` step lasts one cycle, and an event made once the load has been seen falls into ``clock``. ``top_freq_switch_training`` and ``top_freq_switch_power_request`` therefore make their event of that step in the load cycle itself, as many cycles after every PHY accepted as the load came in the switch before, and fail when the load comes in another cycle. ``top_freq_switch_second_apply`` aims one write of each switch at it.
+
+Every point of the first five events is required at every step, and ``apply_in_init`` at ``quiesce`` only. An apply written while the channels initialize raises ``grp_chn_tset_req``, but no channel acknowledges before its initialization has ended, and initialization follows only a core reset, which ends a running switch. The six ``apply_in_init`` points of the later steps therefore cannot be hit. They are reported and not listed.
+
+The checkers count the channel's part of a switch with the cover properties below, which are required too. Every switch of the frequency tests reaches ``cov_switch_restart``. A switch that completes reaches ``cov_switch_load``, and ``cov_switch_writes`` and ``cov_switch_write`` as well, because sets A and B of the tests differ in RL, WL and tWR. ``cov_switch_refused`` is reached by ``top_freq_switch_refuse``. ``cov_clock_late`` is reached at the power-up of every harness test, because the PHY model by default completes its initialization before ``dfi_init_start`` falls.
+
+.. list-table::
+   :header-rows: 1
+
+   * - point
+     - checker
+     - counted when
+   * - ``cov_switch_load``
+     - ``lbn_power_chk``
+     - the load comes while the channel is in the self-refresh of a switch
+   * - ``cov_switch_refused``
+     - ``lbn_power_chk``
+     - SRX of a switch that had no load
+   * - ``cov_switch_writes``
+     - ``lbn_power_chk``
+     - the mode-register writes after SRX of a switch are open (each cycle)
+   * - ``cov_switch_write``
+     - ``lbn_maint_chk``
+     - a mode-register write is taken while the channel acknowledges a switch
+   * - ``cov_switch_restart``
+     - ``lbn_refresh_chk``
+     - a refresh tick follows two cycles after the SRX of a switch
+   * - ``cov_clock_late``
+     - ``lbn_init_seq_chk``
+     - ``dfi_init_complete`` is high with ``dfi_init_start`` while ``grp_chn_clk_ready`` is low
+
 Results
 ~~~~~~~
 
@@ -1103,6 +1191,8 @@ Results
      - 687 of 690 (99.6%)
 
 The points left open are the protocol-error log of ``lbn_chan_regs`` (no harness test sends a read on a busy tag, because the upstream driver picks only free tags), the carries into the upper halves of the 48-bit cycle and occupancy counters (2^32 cycles, or 2^32 queue entries summed), and the saturation of the idle count in ``lbn_power``. ``top_cov_long_idle`` was added after that run and covers the saturation in a run of its own, with 70,000 idle cycles and refresh off. With it 688 of the 690 branches are covered, and only the two counter carries stay open. Every harness point of the list was hit: the ordering points thousands of times, ``read_fault_line`` 12 times, ``self_refresh_entry`` 5 times, ``core_reset_alone`` 4 times and ``apb_reset_alone`` 3 times.
+
+One branch added with frequency switching cannot be reached while the clock source keeps its handshake. At the load of a switch, ``lbn_grp_tset`` sends its clock handshake to ``CLOCK_LOW`` instead of raising ``clk_req`` when ``clk_ack`` was seen high within the last three cycles. Every apply ends and the handshake after a reset closes only with ``clk_ack`` low, and the source raises it only for a request, so the load always finds it low. The branch shares its line with the condition of its arm, which is covered, so it is left open instead of excluded.
 
 Gate level and equivalence
 --------------------------
