@@ -195,7 +195,7 @@ The transaction queues take the largest share. Their entry flops alone (bank, hi
 Layout
 ------
 
-``make pnr`` places and routes the channel whole and the units that sit beside the channels in the group (``lbn_reset_sync``, ``lbn_apb_bridge`` and ``lbn_grp_regs``) one by one. The apply sequencer ``lbn_grp_tset`` also sits beside the channels but is not laid out on its own. Synthesized alone it has 1,009 cells and +540.4 ps of worst setup slack (``make synth TOP=lbn_grp_tset``), and ``lbn_grp_regs`` has 2,881 cells and +495.8 ps (``make synth TOP=lbn_grp_regs``). The group itself, 238,430 cells after synthesis, is past the 40,000 cells that one layout run takes, so it is synthesized and timed whole by ``make synth TOP=lbn_group`` only. Each unit is synthesized from the default build with the block constraints (``syn/lbn.sdc``), and every unit is laid out from the one configuration in ``syn/pnr/config.mk``. Timing is checked after extraction at the slow corner (WC, SS cells at 0.63 V and 100 °C) and at the fast corner (BC, FF cells at 0.77 V and 25 °C), with clk at 2,222 ps and pclk at 10,000 ps.
+``make pnr`` places and routes the channel whole and the units that sit beside the channels in the group (``lbn_reset_sync``, ``lbn_apb_bridge``, ``lbn_grp_regs`` and the apply sequencer ``lbn_grp_tset``) one by one. Synthesized alone the apply sequencer has 1,009 cells and +540.4 ps of worst setup slack (``make synth TOP=lbn_grp_tset``), and ``lbn_grp_regs`` has 2,881 cells and +495.8 ps (``make synth TOP=lbn_grp_regs``). The group itself, 238,430 cells after synthesis, is past the 40,000 cells that one layout run takes, so it is synthesized and timed whole by ``make synth TOP=lbn_group`` only. Each unit is synthesized from the default build with the block constraints (``syn/lbn.sdc``), and every unit is laid out from the one configuration in ``syn/pnr/config.mk``. Timing is checked after extraction at the slow corner (WC, SS cells at 0.63 V and 100 °C) and at the fast corner (BC, FF cells at 0.77 V and 25 °C), with clk at 2,222 ps and pclk at 10,000 ps.
 
 The channel is laid out whole, with its six units (``lbn_ingress``, ``lbn_txn_queue``, ``lbn_bank_engine``, ``lbn_datapath``, ``lbn_maint`` and ``lbn_chan_regs``) kept as modules through synthesis and layout, so that the routed channel is proved equal to the RTL unit by unit (see ``verification.rst``). Synthesis keeps the ports of the RTL at these borders and optimizes nothing across them. The router keeps the modules, but its buffers may drive a unit's output from the parent and add ports to the unit. The units are listed in ``syn/synth.mk`` (``KEPT_UNITS_lbn_channel``).
 
@@ -224,12 +224,16 @@ Port delays are 30% of the period as maximum and 5% as minimum delay, at every i
      - 39.8 to 43.8
    * - ``lbn_grp_regs``
      - clk
-     - 84.4 to 102.3
-     - 48.6 to 60.5
+     - 87.5 to 100.5
+     - 48.0 to 57.8
+   * - ``lbn_grp_tset``
+     - clk
+     - 70.4 to 80.5
+     - 38.4 to 45.2
    * - ``lbn_channel``
      - clk
-     - 148.6 to 435.7
-     - 85.3 to 244.5
+     - 188.4 to 419.9
+     - 102.8 to 241.6
 
 The earliest arrivals of the channel are at its register-file macros, which the tree reaches before its first flip-flop, from which the ports are timed.
 
@@ -261,7 +265,7 @@ A unit passes when the router leaves no violation, every net of two or more pins
      - +31.7 / 0
      - 0
      - yes
-     - 1,195 s
+     - 58 s
    * - ``lbn_apb_bridge``
      - 753
      - 0
@@ -273,33 +277,45 @@ A unit passes when the router leaves no violation, every net of two or more pins
      - +28.9 / 0
      - 0
      - yes
-     - 65 s
+     - 57 s
    * - ``lbn_grp_regs``
-     - 4,443
+     - 4,089
      - 0
-     - 1,873.2 µm²
-     - 34.5%
-     - +585.7 / 0
-     - +76.4 / 0
-     - +743.1 / 0
+     - 1,537.0 µm²
+     - 36.2%
+     - +552.4 / 0
+     - +75.3 / 0
+     - +725.0 / 0
      - +35.1 / 0
      - 0
      - yes
-     - 63 s
-   * - ``lbn_channel``
-     - 35,052 and 29 macros
-     - 300
-     - 24,565.8 µm²
-     - 46.9%
-     - +375.3 / 0
-     - +59.2 / 0
-     - +640.7 / 0
-     - +18.3 / 0
+     - 77 s
+   * - ``lbn_grp_tset``
+     - 1,838
+     - 0
+     - 597.1 µm²
+     - 40.8%
+     - +526.3 / 0
+     - +60.8 / 0
+     - +713.8 / 0
+     - +27.5 / 0
      - 0
      - yes
-     - 148 s
+     - 64 s
+   * - ``lbn_channel``
+     - 34,640 and 29 macros
+     - 185
+     - 24,557.4 µm²
+     - 46.8%
+     - +380.3 / 0
+     - +66.2 / 0
+     - +674.7 / 0
+     - +23.7 / 0
+     - 0
+     - yes
+     - 159 s
 
-The figures come from a clean run of ``make pnr`` on this tree with ``NUM_CORES=8``, which passed in 1,645 s with its proofs (45 s) and gate-level run (113 s). The test suite ran on the same machine meanwhile, and the reset synchronizer's run time is mostly a wait for memory. An earlier clean run of the same flow on an idle machine took 614 s. Every unit passes.
+The figures come from a clean run of ``make pnr JOBS=5`` on this tree, with five cores for the router (``NUM_CORES``) and a test run sharing the machine. Every unit passes, and ``make pnr-layout`` took 436 s for the five units and their checks. The apply sequencer has 498 input and 243 output bits, and 740 of its 1,838 cells after layout are port buffers. These lift its utilization from the 30% that its core is sized for to 40.8%, and the 597.1 µm² core still takes every pin.
 
 Every RAM of the channel is tiled from ``fakeregfile_64x64``, the read buffer (``u_datapath.u_read_return.u_buffer_ram``) as two rows of eight. The platform abstract of ``fakeregfile_128x64`` draws its M4 supply rails to 0.048 µm from the pin edge, and 52 of its signal pins lie on the tracks of those rails and end 0.024 µm short of them, so the router cannot reach these pins without a spacing, end-of-line or short violation. A channel whose read buffer was built of eight of these macros had 1,523 router violations after layout, 1,519 of them at their pin edges. The ``fakeregfile_64x64`` abstract leaves 0.072 µm at the same place and routes clean.
 

@@ -23,6 +23,11 @@ Failing tests
 
 No test of ``dv/tests.list`` is known to fail.
 
+Failing checks
+--------------
+
+- ``make pnr`` fails at ``make gls``, whose harness cannot be built around the group netlist. The testbench top takes ``grp_chn_tset_load``, ``grp_chn_tset_req`` and ``chn_grp_tset_ack`` from inside ``u_group`` by hierarchical references, and the flat netlist has no nets of these names. The reset run from X passes on the same netlist, and with the three references tied low in a copy of the testbench top the netlist passed ``smoke``. The references need a form that the gate-level build can drop or replace.
+
 Weaknesses
 ----------
 
@@ -46,7 +51,7 @@ Weaknesses
 - At a load average of about 35 the unbounded proof of the queues without the guard (``make formal``, task ``prove_no_guard``) took 585 s of its 900 s limit, with 183 s of process time, so a busier machine can end it in a timeout.
 - The proof of ``lbn_apb_bridge`` runs with the control rule off, because the bridge has both clocks, so glitches and clock crossings are not checked there.
 - ``make gls`` runs the synthesized group of the default build only, and without the bound checkers, whose modules the netlist no longer has.
-- The ports of every laid-out unit are timed from the unit's earliest and latest flip-flop, which stands for a neighbour whose port registers are flip-flops behind a tree like the unit's own. The tree of the routed channel reaches its register-file macros up to 113 ps before its first flip-flop (``make pnr-layout``), so a port that a neighbour launched or captured at such a macro would be checked optimistically by up to that figure.
+- The ports of every laid-out unit are timed from the unit's earliest and latest flip-flop, which stands for a neighbour whose port registers are flip-flops behind a tree like the unit's own. The tree of the routed channel reaches its register-file macros up to 181.4 ps before its first flip-flop at WC and 111.6 ps at BC (``make pnr-layout``), so a port that a neighbour launched or captured at such a macro would be checked optimistically by up to that figure.
 - The routed modules of the channel's units are not proved on their own, because the router's buffers change their ports. The routed channel is proved equal to its synthesized netlist register by register, and that netlist unit by unit to the RTL (see the verification notes).
 - The testbench clock periods are rounded up to an even number of femtoseconds, so at code 0 the all-bank refresh interval of 3,510 DRAM clocks lasts 3.12 ps longer than the 3.9 µs of the device table. The real-time deadline check of the device model gains a whole cycle on the controller's ticks only after about 712 intervals (1.25 million cycles), and even then it can flag only a bank that sits at the postpone limit.
 - A late acknowledge of a same-code clock request that a core reset cut short can arrive while the group is idle. The group ignores it, but a clock request or the release of an update that meets it waits until it has fallen.

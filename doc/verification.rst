@@ -1130,7 +1130,7 @@ Every netlist that layout writes must be proved equal to the RTL of its top, and
 Equivalence of the routed netlists
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make pnr-equiv`` reads ``<top>/6_final.v`` from ``PNR_DIR`` (``build/pnr`` by default) for each unit of ``PNR_TOPS`` (``lbn_reset_sync``, ``lbn_apb_bridge``, ``lbn_grp_regs`` and ``lbn_channel``). Each unit is checked in two steps. The routed netlist is first compared with the netlist that synthesis wrote for layout (``<top>/synth/<top>.v`` in the same folder), register by register, so that a fault of layout is told apart from a proof that is hard. It is then proved equal to the unit's RTL of the default build, read from ``rtl/lbn.f``. That proof starts from the reset, runs in both directions and leaves registers free, so that synthesis may merge, copy or drop them, and the inner stages of the synthesis guide its search. Buffers, resized cells and clock-tree buffers need no setting, and the fill, tap and decap cells have no pins and are dropped. The macros are compared at their pins. When the synthesized netlist is missing, only the second step runs.
+``make pnr-equiv`` reads ``<top>/6_final.v`` from ``PNR_DIR`` (``build/pnr`` by default) for each unit of ``PNR_TOPS`` (``lbn_reset_sync``, ``lbn_apb_bridge``, ``lbn_grp_regs``, ``lbn_grp_tset`` and ``lbn_channel``). Each unit is checked in two steps. The routed netlist is first compared with the netlist that synthesis wrote for layout (``<top>/synth/<top>.v`` in the same folder), register by register, so that a fault of layout is told apart from a proof that is hard. It is then proved equal to the unit's RTL of the default build, read from ``rtl/lbn.f``. That proof starts from the reset, runs in both directions and leaves registers free, so that synthesis may merge, copy or drop them, and the inner stages of the synthesis guide its search. Buffers, resized cells and clock-tree buffers need no setting, and the fill, tap and decap cells have no pins and are dropped. The macros are compared at their pins. When the synthesized netlist is missing, only the second step runs.
 
 The channel is too large for the second step as one proof, which ended with no answer after 3,600 s on the flat netlist. Its direct submodules (``lbn_ingress``, ``lbn_txn_queue``, ``lbn_bank_engine``, ``lbn_datapath``, ``lbn_maint`` and ``lbn_chan_regs``) are therefore kept as modules with the ports of the RTL through synthesis and layout. The second step then proves each of these modules of the synthesized netlist equal to its RTL, and the channel top of the synthesized netlist, with the six units as black boxes compared at their pins, equal to the RTL of the top with the same black boxes. The routed netlist keeps the six modules too, but the buffers of layout move some drivers across their borders and add ports, so the routed modules are tied to the RTL through the first step only. For the channel the synthesized netlist is required.
 
@@ -1142,30 +1142,30 @@ The channel is too large for the second step as one proof, which ended with no a
      - time
    * - routed channel against its synthesized netlist
      - strict, 29 macros at their pins
-     - 7 s
+     - 6 s
    * - ``lbn_ingress`` against RTL
      - twoway from reset
      - 1 s
    * - ``lbn_txn_queue`` against RTL
-     - twoway from reset
-     - 7 s
+     - twoway from reset, 1 macro at its pins
+     - 8 s
    * - ``lbn_bank_engine`` against RTL
      - twoway from reset
-     - 6 s
+     - 5 s
    * - ``lbn_datapath`` against RTL
      - twoway from reset, 28 macros at their pins
-     - 28 s
+     - 47 s
    * - ``lbn_maint`` against RTL
      - twoway from reset
      - 1 s
    * - ``lbn_chan_regs`` against RTL
      - twoway from reset
-     - 1 s
+     - 2 s
    * - channel top, six units as black boxes, against RTL
      - twoway from reset
      - 1 s
 
-Every step ended in a proof, and the whole of ``make pnr-equiv`` for the four units took 69 s in a clean run of ``make pnr``. Under a load average of about 40 the same steps took up to 86 s each (``lbn_datapath``), and ``make pnr-equiv`` 1,267 s, most of it outside eqcheck in the ten runs that write a reference from the RTL.
+Every step ended in a proof, and the whole of ``make pnr-equiv`` for the five units took 87 s in a clean run of ``make pnr``. Under a load average of about 40 the same steps took up to 86 s each (``lbn_datapath``), and ``make pnr-equiv`` 1,267 s, most of it outside eqcheck in the ten runs that write a reference from the RTL.
 
 A unit passes only when both steps end in a proof. A missing netlist, a refused input, a difference and a run that ends undecided or past ``EQUIV_BUDGET_S`` (3,600 s) all fail the target. ``lbn_apb_bridge`` has both clocks, so its proof does not look for glitches on clocks and resets, and the crossings rest on the synchronizers. Where the reference holds an unknown value (a constant ``'x``, or a read past the end of an array), any value of the netlist is taken there.
 
@@ -1183,7 +1183,9 @@ Gate-level simulation
      - known
    * - ``up_req_ready``, ``up_wdata_ready``, ``up_rdata_valid``, ``up_wrsp_valid``, ``up_rd_credit``, ``up_wr_credit``, ``up_init_busy``
      - in every cycle
-   * - ``dfi_wrdata_en``, ``dfi_rddata_en``, ``dfi_reset_n``, ``dfi_init_start``, ``dfi_phymstr_ack``
+   * - ``dfi_wrdata_en``, ``dfi_rddata_en``, ``dfi_reset_n``, ``dfi_init_start``, ``dfi_phymstr_ack``, ``dfi_frequency``
+     - in every cycle
+   * - ``clk_req``, ``clk_req_freq``
      - in every cycle
    * - ``pready``, ``pslverr``, ``irq``, ``pwr_state``, ``pwr_ack``
      - in every cycle
@@ -1194,12 +1196,14 @@ Gate-level simulation
    * - ``up_rdata``, ``up_wrsp_tag``
      - while their valid is high
 
+The testbench also serves the clock-source handshake. It raises ``clk_ack`` two cycles after ``clk_req`` rises and lowers it two cycles after ``clk_req`` falls, and it takes ``clk_req_freq`` as ``clk_freq``. The run fails unless the group makes exactly one clock request after the reset and ``clk_req`` is low at the end.
+
 The top-level test ``GLS_TEST`` (``smoke`` by default) then runs in the C++ harness, built by the four-state simulator around the group netlist in place of the RTL. The bound checkers are left out because their modules no longer exist in the netlist. Only the default build is run, because the netlist has no build parameters. Each run passes only when it prints its ``PASS`` line.
 
 Results
 ~~~~~~~
 
-The figures below were measured on the shared eight-core build machine with two threads for each proof, on the routed netlists written by the layout step of ``make pnr``.
+The figures below come from a clean run of ``make pnr JOBS=5`` on the shared eight-core build machine, with two threads for each proof, on the routed netlists written by its layout step. The cells of a routed netlist are counted without fill and tap cells, as in the layout results of ``channel.rst``.
 
 .. list-table::
    :header-rows: 1
@@ -1211,31 +1215,35 @@ The figures below were measured on the shared eight-core build machine with two 
    * - ``make pnr-equiv``
      - ``lbn_reset_sync``, routed, 10 cells
      - equal to its synthesis and to the RTL
-     - 2 s
+     - 1 s, then 1 s
    * - ``make pnr-equiv``
-     - ``lbn_apb_bridge``, routed, 754 cells
+     - ``lbn_apb_bridge``, routed, 753 cells
      - equal to its synthesis and to the RTL
-     - 3 s
+     - 1 s, then 2 s
    * - ``make pnr-equiv``
-     - ``lbn_grp_regs``, routed, 4,232 cells
+     - ``lbn_grp_regs``, routed, 4,089 cells
      - equal to its synthesis and to the RTL
-     - 6 s
+     - 1 s, then 3 s
    * - ``make pnr-equiv``
-     - ``lbn_channel``, routed, 44,609 cells and 21 macros
-     - equal to its synthesis, against the RTL no answer (fails)
-     - 5 s, then 3,243 s
+     - ``lbn_grp_tset``, routed, 1,838 cells
+     - equal to its synthesis and to the RTL
+     - 1 s, then 1 s
+   * - ``make pnr-equiv``
+     - ``lbn_channel``, routed, 34,640 cells and 29 macros
+     - equal to its synthesis, and unit by unit to the RTL
+     - 6 s, then 65 s
    * - ``make gls``
-     - ``lbn_group``, synthesized, 238,425 cells and 232 macros
-     - reset from X passed, 219,949 checks over 3,000 cycles with 2,792 row commands, 22,296 column commands and 11,120 write beats, none unknown
-     - 20 s
+     - ``lbn_group``, synthesized, 238,430 cells and 232 macros
+     - reset from X passed, 228,988 checks over 3,016 cycles with 2,792 row commands, 21,864 column commands, 10,904 write beats and one clock request, none unknown
+     - about 17 s, after about 125 s of synthesis
    * - ``make gls``
      - the same netlist
-     - ``smoke`` passed, 2,831 cycles
-     - 1 s, after a harness build of 2 to 3 minutes
+     - ``smoke`` not built (fails)
+     - 5 s
 
-The proof of the routed channel against its RTL found no relation between the registers of the two designs and ended without an answer, so ``make pnr-equiv`` fails on ``lbn_channel``. The same ended the same way on the synthesized channel netlist in four further settings of up to 30 minutes each. The routed channel is equal to its synthesized netlist register by register, so layout changed no function, and the open step is the proof of synthesis on the flat channel. Each unit of the channel synthesized alone (``lbn_ingress``, ``lbn_txn_queue``, ``lbn_bank_engine``, ``lbn_maint``, ``lbn_datapath`` and ``lbn_chan_regs``) was proved equal to its RTL in 3 s to 85 s with the same job.
+The reference written for ``lbn_grp_tset`` holds a constant ``'x`` in the multiplexer that loads ``dfi_freq_q``, so its proof against the RTL takes any value of the netlist there, as the proofs of ``lbn_apb_bridge``, ``lbn_datapath`` and ``lbn_chan_regs`` do.
 
-``make gls`` took 252 s in all with one thread, synthesis of the group included, and used 1.8 GB.
+``make gls`` fails in ``gls-harness``, because the testbench top reads ``grp_chn_tset_load``, ``grp_chn_tset_req`` and ``chn_grp_tset_ack`` inside ``u_group`` by hierarchical references, and the flat group netlist has no nets of these names. The four-state simulator stops the harness build at these three references. In a copy of the testbench top with the three tied low, the same netlist passed ``smoke`` in 2,878 cycles, with 91 s for the harness build and run (``make -f dv/harness/harness.mk harness-run HARNESS_SIM=fourstate`` with the sources of ``gls-harness``). ``make pnr`` took 663 s in all and failed at ``make gls`` (140 s), after ``make pnr-layout`` (436 s) and ``make pnr-equiv`` (87 s) had passed.
 
 Both checks were shown to fail on planted faults. An OR3 cell put in place of an AND3 in the routed ``lbn_apb_bridge`` was found unequal at ``pready``, both against the synthesized netlist and against the RTL. Tying off the reset of one state flop of the initialization sequencer of channel 0 in the group netlist gave 53,870 unknown outputs, the first in cycle 20, and ``dv/gls/reset_tb.sv`` failed.
 

@@ -80,12 +80,12 @@ Measured in this tree with refresh on at the default rate and the default timing
 | controller clock on ASAP7, slow corner, one channel, each of the five builds | 450 MHz | worst setup slack +177.6 ps (default build) to +282.3 ps (no guard) | `make synth TOP=lbn_channel BUILD_NAME=<build>` |
 | controller clock on ASAP7, slow corner, whole group | 450 MHz | worst setup slack +17.1 ps (238,430 cells) | `make synth TOP=lbn_group` |
 | line and branch coverage of the RTL over the test runs | at least 90% each | lines 97.7%, branches 99.9% | `make coverage` |
-| layout on ASAP7 at the slow and fast corners, channel and group-level units | every net routed, no router violation, no negative setup or hold slack | met by every unit, the channel (35,052 cells, 300 hold buffers) with setup slack +375.3 ps at WC and +640.7 ps at BC, hold slack +59.2 ps at WC and +18.3 ps at BC | `make pnr-layout` |
+| layout on ASAP7 at the slow and fast corners, channel and group-level units | every net routed, no router violation, no negative setup or hold slack | met by every unit, the apply sequencer included, the channel (34,640 cells, 185 hold buffers) with setup slack +380.3 ps at WC and +674.7 ps at BC, hold slack +66.2 ps at WC and +23.7 ps at BC | `make pnr-layout` |
 
 Synthesis aims at 0.9 of the clock period and reports against the full period (see `tools/synth.tcl` and the synthesis timing section of `doc/channel.rst`).
 
 The channel misses the 20,000-cell target by about half. Every unit but the ingress is over its budget line: the 64 queue entries need about 3,300 cells of flops for the state that the exact lookup and the scan read, the datapath carries eight encoders and eight decoders, and the read buffer's 64x64 macros add a 512-bit row multiplexer. Two area passes were made on each unit, and the savings not taken are listed in `doc/channel.rst`.
 
-Formal proofs of the transaction queues at four entries and two banks pass unbounded (`make formal`), both Murphi models of the ordering rules finish without error (`make model`), and the mutants of `dv/mutants/table.tsv` are killed, proved equivalent or waived with a reason (`make mutants`). `make pnr` passes from a clean build. It lays out the channel and the group-level units and checks every layout (results in `doc/channel.rst`), proves each routed netlist equal to its RTL (`make pnr-equiv`, the channel unit by unit through its synthesized netlist, 45 s in all), and runs the synthesized group from X through reset and the smoke test in the four-state simulator (`make gls`). On this tree it took 1,645 s at eight cores, with the test suite running beside it. The tool that runs each step is named in `tools/README.rst`.
+Formal proofs of the transaction queues at four entries and two banks pass unbounded (`make formal`), both Murphi models of the ordering rules finish without error (`make model`), and the mutants of `dv/mutants/table.tsv` are killed, proved equivalent or waived with a reason (`make mutants`). `make pnr` lays out the channel and the group-level units and checks every layout (results in `doc/channel.rst`), proves each routed netlist equal to its RTL (`make pnr-equiv`, the channel unit by unit through its synthesized netlist), and runs the synthesized group from X through reset and the smoke test in the four-state simulator (`make gls`). From a clean build on this tree, at five cores with a test run beside it, it took 663 s and failed at `make gls`. The layout and its checks passed in 436 s (`make pnr-layout`) and the five proofs in 87 s (`make pnr-equiv`). The group netlist passed the reset run, but the smoke test's harness cannot be built around it (`make gls`, 140 s with the synthesis of the group, see `doc/known_issues.rst`). The tool that runs each step is named in `tools/README.rst`.
 
 Known issues, missed targets and features not yet complete are listed in `doc/known_issues.rst`.
