@@ -167,7 +167,7 @@ The channel must fit in 20,000 standard cells after synthesis with every feature
      - 278 flops (eight 5-bit debts, eight 8-bit activation counts, 13-bit interval counter, 25 request flops, idle and residency timers, fill address, three kept 8-bit mode-register values and their 3-bit write mask), eight saturating subtractors and 16 threshold compares (about 550), debt steps and compares (about 300), interval scaling (about 150), three 8-bit mode-register compares (about 50), power and init state machines (about 450)
      - 1,400
      - 2,060
-     - 2,172
+     - 2,189
    * - datapath (codec, buffers' control, read return, scrubber, DFI data)
      - recounted without the DFI registers and the zero gating: eight encoders (about 740) and eight decoders with correction (about 2,760), write-buffer write-port mux (576), read-buffer write mux for the copies (576), mask and poison write registers (160), issued-read and completion FIFO control, window checks, announcements of arriving beats, drain and read-enable schedules and scrubber (about 1,400)
      - 5,300
@@ -182,9 +182,9 @@ The channel must fit in 20,000 standard cells after synthesis with every feature
      -
      - 20,000
      - 25,420
-     - 29,757
+     - 29,777
 
-Frequency switching and the other changes since release 1.0 add 163 cells to the default build (29,757 against 29,594, both by ``make synth TOP=lbn_channel``), which is within the spread of about 200 cells that synthesis shows from run to run on unchanged RTL. The channel's part of the switch lies in ``lbn_maint``, which has 2,172 cells against 2,163 (``make synth TOP=lbn_maint``). The bank engine, whose timing engine now forms the PREA timing check, has 5,467 against 5,453 (``make synth TOP=lbn_bank_engine``).
+Frequency switching and the other changes since release 1.0 add 183 cells to the default build (29,777 against 29,594, both by ``make synth TOP=lbn_channel``), which is within the spread of about 200 cells that synthesis shows from run to run on unchanged RTL. The channel's part of the switch lies in ``lbn_maint``, which has 2,189 cells against 2,163 (``make synth TOP=lbn_maint``). The bank engine, whose timing engine now forms the PREA timing check, has 5,467 against 5,453 (``make synth TOP=lbn_bank_engine``).
 
 The maintenance and register rows are recounted at two cells per flop. Both units stay over their lines of 1,400 and 1,200 cells. The registers hold 294 counter flops (588 cells) at the widths that the specification needs, and the activation and debt counters of the eight banks alone take about 1,000 cells.
 
@@ -195,7 +195,7 @@ The transaction queues take the largest share. Their entry flops alone (bank, hi
 Layout
 ------
 
-``make pnr`` places and routes the channel whole and the units that sit beside the channels in the group (``lbn_reset_sync``, ``lbn_apb_bridge``, ``lbn_grp_regs`` and the apply sequencer ``lbn_grp_tset``) one by one. Synthesized alone the apply sequencer has 1,009 cells and +540.4 ps of worst setup slack (``make synth TOP=lbn_grp_tset``), and ``lbn_grp_regs`` has 2,881 cells and +495.8 ps (``make synth TOP=lbn_grp_regs``). The group itself, 238,430 cells after synthesis, is past the 40,000 cells that one layout run takes, so it is synthesized and timed whole by ``make synth TOP=lbn_group`` only. Each unit is synthesized from the default build with the block constraints (``syn/lbn.sdc``), and every unit is laid out from the one configuration in ``syn/pnr/config.mk``. Timing is checked after extraction at the slow corner (WC, SS cells at 0.63 V and 100 °C) and at the fast corner (BC, FF cells at 0.77 V and 25 °C), with clk at 2,222 ps and pclk at 10,000 ps.
+``make pnr`` places and routes the channel whole and the units that sit beside the channels in the group (``lbn_reset_sync``, ``lbn_apb_bridge``, ``lbn_grp_regs`` and the apply sequencer ``lbn_grp_tset``) one by one. Synthesized alone the apply sequencer has 1,009 cells and +540.4 ps of worst setup slack (``make synth TOP=lbn_grp_tset``), and ``lbn_grp_regs`` has 2,881 cells and +495.8 ps (``make synth TOP=lbn_grp_regs``). The group itself, 238,377 cells after synthesis, is past the 40,000 cells that one layout run takes, so it is synthesized and timed whole by ``make synth TOP=lbn_group`` only. Each unit is synthesized from the default build with the block constraints (``syn/lbn.sdc``), and every unit is laid out from the one configuration in ``syn/pnr/config.mk``. Timing is checked after extraction at the slow corner (WC, SS cells at 0.63 V and 100 °C) and at the fast corner (BC, FF cells at 0.77 V and 25 °C), with clk at 2,222 ps and pclk at 10,000 ps.
 
 The channel is laid out whole, with its six units (``lbn_ingress``, ``lbn_txn_queue``, ``lbn_bank_engine``, ``lbn_datapath``, ``lbn_maint`` and ``lbn_chan_regs``) kept as modules through synthesis and layout, so that the routed channel is proved equal to the RTL unit by unit (see ``verification.rst``). Synthesis keeps the ports of the RTL at these borders and optimizes nothing across them. The router keeps the modules, but its buffers may drive a unit's output from the parent and add ports to the unit. The units are listed in ``syn/synth.mk`` (``KEPT_UNITS_lbn_channel``).
 
@@ -232,8 +232,8 @@ Port delays are 30% of the period as maximum and 5% as minimum delay, at every i
      - 38.4 to 45.2
    * - ``lbn_channel``
      - clk
-     - 188.4 to 419.9
-     - 102.8 to 241.6
+     - 231.3 to 505.5
+     - 122.0 to 269.6
 
 The earliest arrivals of the channel are at its register-file macros, which the tree reaches before its first flip-flop, from which the ports are timed.
 
@@ -265,7 +265,7 @@ A unit passes when the router leaves no violation, every net of two or more pins
      - +31.7 / 0
      - 0
      - yes
-     - 58 s
+     - 46 s
    * - ``lbn_apb_bridge``
      - 753
      - 0
@@ -277,7 +277,7 @@ A unit passes when the router leaves no violation, every net of two or more pins
      - +28.9 / 0
      - 0
      - yes
-     - 57 s
+     - 52 s
    * - ``lbn_grp_regs``
      - 4,089
      - 0
@@ -289,7 +289,7 @@ A unit passes when the router leaves no violation, every net of two or more pins
      - +35.1 / 0
      - 0
      - yes
-     - 77 s
+     - 60 s
    * - ``lbn_grp_tset``
      - 1,838
      - 0
@@ -301,21 +301,21 @@ A unit passes when the router leaves no violation, every net of two or more pins
      - +27.5 / 0
      - 0
      - yes
-     - 64 s
+     - 57 s
    * - ``lbn_channel``
-     - 34,640 and 29 macros
-     - 185
+     - 34,658 and 29 macros
+     - 307
      - 24,557.4 µm²
      - 46.8%
-     - +380.3 / 0
-     - +66.2 / 0
-     - +674.7 / 0
-     - +23.7 / 0
+     - +358.3 / 0
+     - +62.0 / 0
+     - +665.2 / 0
+     - +17.9 / 0
      - 0
      - yes
-     - 159 s
+     - 173 s
 
-The figures come from a clean run of ``make pnr JOBS=5`` on this tree, with five cores for the router (``NUM_CORES``) and a test run sharing the machine. Every unit passes, and ``make pnr-layout`` took 436 s for the five units and their checks. The apply sequencer has 498 input and 243 output bits, and 740 of its 1,838 cells after layout are port buffers. These lift its utilization from the 30% that its core is sized for to 40.8%, and the 597.1 µm² core still takes every pin.
+The figures come from a clean run of ``make pnr JOBS=4`` on this tree, with four cores for the router (``NUM_CORES``) and a test run sharing the machine. Every unit passes, and ``make pnr-layout`` took 407 s for the five units and their checks. The apply sequencer has 498 input and 243 output bits, and 740 of its 1,838 cells after layout are port buffers. These lift its utilization from the 30% that its core is sized for to 40.8%, and the 597.1 µm² core still takes every pin.
 
 Every RAM of the channel is tiled from ``fakeregfile_64x64``, the read buffer (``u_datapath.u_read_return.u_buffer_ram``) as two rows of eight. The platform abstract of ``fakeregfile_128x64`` draws its M4 supply rails to 0.048 µm from the pin edge, and 52 of its signal pins lie on the tracks of those rails and end 0.024 µm short of them, so the router cannot reach these pins without a spacing, end-of-line or short violation. A channel whose read buffer was built of eight of these macros had 1,523 router violations after layout, 1,519 of them at their pin edges. The ``fakeregfile_64x64`` abstract leaves 0.072 µm at the same place and routes clean.
 
@@ -420,25 +420,25 @@ Synthesis aims at 0.9 of the period and every report times the full 2,222 ps. At
      - cells
      - worst setup slack
    * - ``default``
-     - 29,757
-     - +177.6 ps
+     - 29,777
+     - +214.1 ps
    * - ``no_ecc``
-     - 25,195
-     - +190.8 ps
+     - 25,153
+     - +181.7 ps
    * - ``no_guard``
-     - 28,455
-     - +282.3 ps
+     - 28,370
+     - +240.0 ps
    * - ``no_rfm``
-     - 29,061
-     - +229.6 ps
+     - 29,067
+     - +237.1 ps
    * - ``no_counters``
-     - 28,865
-     - +218.2 ps
+     - 28,853
+     - +238.3 ps
    * - group (``make synth TOP=lbn_group``)
-     - 238,430
-     - +17.1 ps
+     - 238,377
+     - -34.6 ps
 
-The worst path of the channel runs from a bank-queue head register to the age order of the scheduler. The group keeps only 17.1 ps, because its wires are estimated over the whole die. Its worst path runs inside the timing engine of one channel, from the rest timer of bank 3 to that of bank 4, and has at least 177.6 ps in the channel alone. The layout places one channel at a time, and the routed channel keeps the setup slack given under Layout.
+The worst path of the channel runs inside the timing engine, from the rest timer of bank 3 to a counter of the four-activate window. The group misses the clock by 34.6 ps, because its wires are estimated over the whole die (see ``known_issues.rst``). Its worst path runs inside the timing engine of one channel, from the rest timer of bank 2 to that of bank 0, and has at least 214.1 ps in the channel alone. The layout places one channel at a time, and the routed channel keeps the setup slack given under Layout.
 
 Datapath implementation
 -----------------------

@@ -14,19 +14,18 @@ Missed targets
      - make target
      - reason
    * - at most 20,000 cells per channel with every feature built in, macros excluded
-     - 29,757 cells
+     - 29,777 cells
      - ``make synth TOP=lbn_channel``
-     - Every unit but the ingress is over its budget line when synthesized alone: transaction queues 11,051 against 5,000, datapath 7,332 against 5,300, bank engine 5,467 against 4,000, maintenance 2,172 against 1,400, channel registers 1,371 against 1,200. The queues' entry flops alone need about 3,300 cells. The read buffer's two rows of 64x64 macros, which the layout needs, add a 512-bit row multiplexer to the datapath. Two area passes were made on each unit, and the savings not taken are listed in ``channel.rst``.
+     - Every unit but the ingress is over its budget line when synthesized alone: transaction queues 11,051 against 5,000, datapath 7,332 against 5,300, bank engine 5,467 against 4,000, maintenance 2,189 against 1,400, channel registers 1,371 against 1,200. The queues' entry flops alone need about 3,300 cells. The read buffer's two rows of 64x64 macros, which the layout needs, add a 512-bit row multiplexer to the datapath. Two area passes were made on each unit, and the savings not taken are listed in ``channel.rst``.
+   * - controller clock of 450 MHz on ASAP7 at the slow corner, whole group
+     - worst setup slack -34.6 ps
+     - ``make synth TOP=lbn_group``
+     - The worst path runs inside the timing engine of one channel, from the rest timer of bank 2 to that of bank 0. Synthesis estimates the group's wires over the whole die, eight channels wide, and the channel synthesized alone keeps at least +214.1 ps on the same logic (``make synth TOP=lbn_channel``). The timing engine has not changed since the group met the clock with +17.1 ps, and the RTL differs from that tree only in ``lbn_maint`` and ``lbn_refresh``. The layout places one channel at a time, and the routed channel meets the clock with +358.3 ps at WC (``make pnr-layout``).
 
 Failing tests
 -------------
 
 No test of ``dv/tests.list`` is known to fail.
-
-Failing checks
---------------
-
-- ``make pnr`` fails at ``make gls``, whose harness cannot be built around the group netlist. The testbench top takes ``grp_chn_tset_load``, ``grp_chn_tset_req`` and ``chn_grp_tset_ack`` from inside ``u_group`` by hierarchical references, and the flat netlist has no nets of these names. The reset run from X passes on the same netlist, and with the three references tied low in a copy of the testbench top the netlist passed ``smoke``. The references need a form that the gate-level build can drop or replace.
 
 Weaknesses
 ----------
@@ -51,8 +50,8 @@ Weaknesses
 - The ordering cover points of the harness are taken at the ports, so ``order_link`` and ``order_waw_dependency`` also count cases that the queues decide otherwise (see the verification notes).
 - At a load average of about 35 the unbounded proof of the queues without the guard (``make formal``, task ``prove_no_guard``) took 585 s of its 900 s limit, with 183 s of process time, so a busier machine can end it in a timeout.
 - The proof of ``lbn_apb_bridge`` runs with the control rule off, because the bridge has both clocks, so glitches and clock crossings are not checked there.
-- ``make gls`` runs the synthesized group of the default build only, and without the bound checkers, whose modules the netlist no longer has.
-- The ports of every laid-out unit are timed from the unit's earliest and latest flip-flop, which stands for a neighbour whose port registers are flip-flops behind a tree like the unit's own. The tree of the routed channel reaches its register-file macros up to 181.4 ps before its first flip-flop at WC and 111.6 ps at BC (``make pnr-layout``), so a port that a neighbour launched or captured at such a macro would be checked optimistically by up to that figure.
+- ``make gls`` runs the synthesized group of the default build only, and without the bound checkers, whose modules the netlist no longer has. Its harness ties off the view of the timing-set handshake, so a gate-level test applies no timing set.
+- The ports of every laid-out unit are timed from the unit's earliest and latest flip-flop, which stands for a neighbour whose port registers are flip-flops behind a tree like the unit's own. The tree of the routed channel reaches its register-file macros up to 216.3 ps before its first flip-flop at WC and 116.6 ps at BC (``make pnr-layout``), so a port that a neighbour launched or captured at such a macro would be checked optimistically by up to that figure.
 - The routed modules of the channel's units are not proved on their own, because the router's buffers change their ports. The routed channel is proved equal to its synthesized netlist register by register, and that netlist unit by unit to the RTL (see the verification notes).
 - The testbench clock periods are rounded up to an even number of femtoseconds, so at code 0 the all-bank refresh interval of 3,510 DRAM clocks lasts 3.12 ps longer than the 3.9 µs of the device table. The real-time deadline check of the device model gains a whole cycle on the controller's ticks only after about 712 intervals (1.25 million cycles), and even then it can flag only a bank that sits at the postpone limit.
 - A late acknowledge of a same-code clock request that a core reset cut short can arrive while the group is idle. The group ignores it, but a clock request or the release of an update that meets it waits until it has fallen.

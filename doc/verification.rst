@@ -1214,30 +1214,30 @@ The channel is too large for the second step as one proof, which ended with no a
      - time
    * - routed channel against its synthesized netlist
      - strict, 29 macros at their pins
-     - 6 s
+     - 7 s
    * - ``lbn_ingress`` against RTL
      - twoway from reset
-     - 1 s
+     - 2 s
    * - ``lbn_txn_queue`` against RTL
      - twoway from reset, 1 macro at its pins
      - 8 s
    * - ``lbn_bank_engine`` against RTL
      - twoway from reset
-     - 5 s
+     - 6 s
    * - ``lbn_datapath`` against RTL
      - twoway from reset, 28 macros at their pins
-     - 47 s
+     - 45 s
    * - ``lbn_maint`` against RTL
      - twoway from reset
-     - 1 s
+     - 2 s
    * - ``lbn_chan_regs`` against RTL
      - twoway from reset
      - 2 s
    * - channel top, six units as black boxes, against RTL
      - twoway from reset
-     - 1 s
+     - 2 s
 
-Every step ended in a proof, and the whole of ``make pnr-equiv`` for the five units took 87 s in a clean run of ``make pnr``. Under a load average of about 40 the same steps took up to 86 s each (``lbn_datapath``), and ``make pnr-equiv`` 1,267 s, most of it outside eqcheck in the ten runs that write a reference from the RTL.
+Every step ended in a proof, and the whole of ``make pnr-equiv`` for the five units took 93 s in a clean run of ``make pnr``. Under a load average of about 40 the same steps took up to 86 s each (``lbn_datapath``), and ``make pnr-equiv`` 1,267 s, most of it outside eqcheck in the ten runs that write a reference from the RTL.
 
 A unit passes only when both steps end in a proof. A missing netlist, a refused input, a difference and a run that ends undecided or past ``EQUIV_BUDGET_S`` (3,600 s) all fail the target. ``lbn_apb_bridge`` has both clocks, so its proof does not look for glitches on clocks and resets, and the crossings rest on the synchronizers. Where the reference holds an unknown value (a constant ``'x``, or a read past the end of an array), any value of the netlist is taken there.
 
@@ -1270,12 +1270,12 @@ Gate-level simulation
 
 The testbench also serves the clock-source handshake. It raises ``clk_ack`` two cycles after ``clk_req`` rises and lowers it two cycles after ``clk_req`` falls, and it takes ``clk_req_freq`` as ``clk_freq``. The run fails unless the group makes exactly one clock request after the reset and ``clk_req`` is low at the end.
 
-The top-level test ``GLS_TEST`` (``smoke`` by default) then runs in the C++ harness, built by the four-state simulator around the group netlist in place of the RTL. The bound checkers are left out because their modules no longer exist in the netlist. Only the default build is run, because the netlist has no build parameters. Each run passes only when it prints its ``PASS`` line.
+The top-level test ``GLS_TEST`` (``smoke`` by default) then runs in the C++ harness, built by the four-state simulator around the group netlist in place of the RTL. The bound checkers are left out because their modules no longer exist in the netlist. The harness is built with ``LBN_TB_NETLIST`` defined, which ties off the testbench top's view of the timing-set handshake (``grp_chn_tset_load``, ``grp_chn_tset_req`` and ``chn_grp_tset_ack``), because the flat netlist has no nets inside the group. A gate-level test must therefore apply no timing set. Only the default build is run, because the netlist has no build parameters. Each run passes only when it prints its ``PASS`` line.
 
 Results
 ~~~~~~~
 
-The figures below come from a clean run of ``make pnr JOBS=5`` on the shared eight-core build machine, with two threads for each proof, on the routed netlists written by its layout step. The cells of a routed netlist are counted without fill and tap cells, as in the layout results of ``channel.rst``.
+The figures below come from a clean run of ``make pnr JOBS=4`` on the shared eight-core build machine, with two threads for each proof, on the routed netlists written by its layout step. The cells of a routed netlist are counted without fill and tap cells, as in the layout results of ``channel.rst``.
 
 .. list-table::
    :header-rows: 1
@@ -1287,35 +1287,35 @@ The figures below come from a clean run of ``make pnr JOBS=5`` on the shared eig
    * - ``make pnr-equiv``
      - ``lbn_reset_sync``, routed, 10 cells
      - equal to its synthesis and to the RTL
-     - 1 s, then 1 s
+     - 2 s, then 1 s
    * - ``make pnr-equiv``
      - ``lbn_apb_bridge``, routed, 753 cells
      - equal to its synthesis and to the RTL
-     - 1 s, then 2 s
+     - under 1 s, then 1 s
    * - ``make pnr-equiv``
      - ``lbn_grp_regs``, routed, 4,089 cells
      - equal to its synthesis and to the RTL
-     - 1 s, then 3 s
+     - 2 s, then 4 s
    * - ``make pnr-equiv``
      - ``lbn_grp_tset``, routed, 1,838 cells
      - equal to its synthesis and to the RTL
-     - 1 s, then 1 s
+     - 1 s, then 2 s
    * - ``make pnr-equiv``
-     - ``lbn_channel``, routed, 34,640 cells and 29 macros
+     - ``lbn_channel``, routed, 34,658 cells and 29 macros
      - equal to its synthesis, and unit by unit to the RTL
-     - 6 s, then 65 s
+     - 7 s, then 67 s
    * - ``make gls``
-     - ``lbn_group``, synthesized, 238,430 cells and 232 macros
+     - ``lbn_group``, synthesized, 238,377 cells and 232 macros
      - reset from X passed, 228,988 checks over 3,016 cycles with 2,792 row commands, 21,864 column commands, 10,904 write beats and one clock request, none unknown
-     - about 17 s, after about 125 s of synthesis
+     - about 18 s, after about 141 s of synthesis
    * - ``make gls``
      - the same netlist
-     - ``smoke`` not built (fails)
-     - 5 s
+     - ``smoke`` passed in 2,878 cycles
+     - about 114 s for the harness build and run
 
 The reference written for ``lbn_grp_tset`` holds a constant ``'x`` in the multiplexer that loads ``dfi_freq_q``, so its proof against the RTL takes any value of the netlist there, as the proofs of ``lbn_apb_bridge``, ``lbn_datapath`` and ``lbn_chan_regs`` do.
 
-``make gls`` fails in ``gls-harness``, because the testbench top reads ``grp_chn_tset_load``, ``grp_chn_tset_req`` and ``chn_grp_tset_ack`` inside ``u_group`` by hierarchical references, and the flat group netlist has no nets of these names. The four-state simulator stops the harness build at these three references. In a copy of the testbench top with the three tied low, the same netlist passed ``smoke`` in 2,878 cycles, with 91 s for the harness build and run (``make -f dv/harness/harness.mk harness-run HARNESS_SIM=fourstate`` with the sources of ``gls-harness``). ``make pnr`` took 663 s in all and failed at ``make gls`` (140 s), after ``make pnr-layout`` (436 s) and ``make pnr-equiv`` (87 s) had passed.
+``make pnr`` took 772 s in all and passed, with 407 s for ``make pnr-layout``, 93 s for ``make pnr-equiv`` and 272 s for ``make gls``.
 
 Both checks were shown to fail on planted faults. An OR3 cell put in place of an AND3 in the routed ``lbn_apb_bridge`` was found unequal at ``pready``, both against the synthesized netlist and against the RTL. Tying off the reset of one state flop of the initialization sequencer of channel 0 in the group netlist gave 53,870 unknown outputs, the first in cycle 20, and ``dv/gls/reset_tb.sv`` failed.
 
