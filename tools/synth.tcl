@@ -55,8 +55,11 @@ read_sdc $::env(SYNTH_SDC)
 # left to layout, so that report_checks and worst_slack time them.
 # The build aims at 0.9 of the period and the reports time the full period. At an aim of 1 the
 # tool spends all time to spare on area against its own layout estimate, which left the reported
-# paths of the group, whose wires are estimated from its whole die, up to 300 ps short.
-set_layout_estimate -figures {pin_trees 4 aim 0.9}
+# paths of the group, whose wires are estimated from its whole die, up to 300 ps short. The group
+# aims at 0.85, because at 0.9 its worst path inside a channel moved by some 50 ps from one small
+# change of the RTL to the next and fell 34.6 ps short.
+set aim [expr {$top eq "lbn_group" ? 0.85 : 0.9}]
+set_layout_estimate -figures [list pin_trees 4 aim $aim]
 
 synthesize -stages $out/stages
 write_netlist $out/$top.v
