@@ -434,11 +434,11 @@ Synthesis aims at 0.9 of the period and every report times the full 2,222 ps. At
    * - ``no_counters``
      - 28,853
      - +238.3 ps
-   * - group (``make synth TOP=lbn_group``)
-     - 238,377
-     - -34.6 ps
+   * - group (``make synth TOP=lbn_group``), aim 0.85
+     - 239,919
+     - +165.8 ps
 
-The worst path of the channel runs inside the timing engine, from the rest timer of bank 3 to a counter of the four-activate window. The group misses the clock by 34.6 ps, because its wires are estimated over the whole die (see ``known_issues.rst``). Its worst path runs inside the timing engine of one channel, from the rest timer of bank 2 to that of bank 0, and has at least 214.1 ps in the channel alone. The layout places one channel at a time, and the routed channel keeps the setup slack given under Layout.
+The worst path of the channel runs inside the timing engine, from the rest timer of bank 3 to a counter of the four-activate window. The group is synthesized at an aim of 0.85 of the period. At 0.9 it missed the clock by 34.6 ps on a path inside the timing engine of one channel, from the rest timer of bank 2 to that of bank 0, which has at least 214.1 ps in the channel alone, because its wires are estimated over the whole die. At 0.85 its worst path runs from the grant register of the transaction queues to the rest timer of bank 0 in one channel, with 1,542 cells more. The layout places one channel at a time, and the routed channel keeps the setup slack given under Layout.
 
 Datapath implementation
 -----------------------

@@ -17,10 +17,6 @@ Missed targets
      - 29,777 cells
      - ``make synth TOP=lbn_channel``
      - Every unit but the ingress is over its budget line when synthesized alone: transaction queues 11,051 against 5,000, datapath 7,332 against 5,300, bank engine 5,467 against 4,000, maintenance 2,189 against 1,400, channel registers 1,371 against 1,200. The queues' entry flops alone need about 3,300 cells. The read buffer's two rows of 64x64 macros, which the layout needs, add a 512-bit row multiplexer to the datapath. Two area passes were made on each unit, and the savings not taken are listed in ``channel.rst``.
-   * - controller clock of 450 MHz on ASAP7 at the slow corner, whole group
-     - worst setup slack -34.6 ps
-     - ``make synth TOP=lbn_group``
-     - The worst path runs inside the timing engine of one channel, from the rest timer of bank 2 to that of bank 0. Synthesis estimates the group's wires over the whole die, eight channels wide, and the channel synthesized alone keeps at least +214.1 ps on the same logic (``make synth TOP=lbn_channel``). The timing engine has not changed since the group met the clock with +17.1 ps, and the RTL differs from that tree only in ``lbn_maint`` and ``lbn_refresh``. The layout places one channel at a time, and the routed channel meets the clock with +358.3 ps at WC (``make pnr-layout``).
 
 Failing tests
 -------------

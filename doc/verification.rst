@@ -1305,7 +1305,7 @@ The figures below come from a clean run of ``make pnr JOBS=4`` on the shared eig
      - equal to its synthesis, and unit by unit to the RTL
      - 7 s, then 67 s
    * - ``make gls``
-     - ``lbn_group``, synthesized, 238,377 cells and 232 macros
+     - ``lbn_group``, synthesized, 239,919 cells and 232 macros
      - reset from X passed, 228,988 checks over 3,016 cycles with 2,792 row commands, 21,864 column commands, 10,904 write beats and one clock request, none unknown
      - about 18 s, after about 141 s of synthesis
    * - ``make gls``
@@ -1315,7 +1315,7 @@ The figures below come from a clean run of ``make pnr JOBS=4`` on the shared eig
 
 The reference written for ``lbn_grp_tset`` holds a constant ``'x`` in the multiplexer that loads ``dfi_freq_q``, so its proof against the RTL takes any value of the netlist there, as the proofs of ``lbn_apb_bridge``, ``lbn_datapath`` and ``lbn_chan_regs`` do.
 
-``make pnr`` took 772 s in all and passed, with 407 s for ``make pnr-layout``, 93 s for ``make pnr-equiv`` and 272 s for ``make gls``.
+``make pnr`` took 772 s in all and passed, with 407 s for ``make pnr-layout``, 93 s for ``make pnr-equiv`` and 272 s for ``make gls``. After the group's synthesis aim was set to 0.85, ``make gls`` was run again on the new group netlist and passed in 339 s, with the same reset results and ``smoke`` in 2,878 cycles.
 
 Both checks were shown to fail on planted faults. An OR3 cell put in place of an AND3 in the routed ``lbn_apb_bridge`` was found unequal at ``pready``, both against the synthesized netlist and against the RTL. Tying off the reset of one state flop of the initialization sequencer of channel 0 in the group netlist gave 53,870 unknown outputs, the first in cycle 20, and ``dv/gls/reset_tb.sv`` failed.
 

@@ -2,7 +2,7 @@
 
 Leoben-MC is an eight-channel DRAM memory-controller group for fine-grained 3D-stacked DRAM, written in SystemVerilog. Each channel drives one DRAM channel of 32 DQ plus ECC, eight banks and 512 B rows at 28.8 GB/s through a DFI-style PHY interface at a 1:2 clock ratio. The channel follows the minimally sorting controller of *PARE: A Power and Area-Efficient Memory Controller for High-Bandwidth DRAM* (sections V and VI): 32-entry read and write queues whose entries hold only the bank ID and status bits, a round-robin scan that advances on a grant, eight two-entry bank queues and a row-hit guard decided exactly at the push into a bank queue.
 
-This is release 1.1 of the block, which adds frequency switching to release 1.0. Every feature below is built in, the measured results were taken on this tree, and the two missed targets are given with their figures and reasons. The known-issues list (`doc/known_issues.rst`) holds no data corruption, hang or failing test, and every item on it has its reason.
+This is release 1.1 of the block, which adds frequency switching to release 1.0. Every feature below is built in, the measured results were taken on this tree, and the one missed target is given with its figure and reason. The known-issues list (`doc/known_issues.rst`) holds no data corruption, hang or failing test, and every item on it has its reason.
 
 ```
             APB (pclk)                     pwr_req, pwr_state, irq     clk_req, clk_ack
@@ -78,7 +78,7 @@ Measured in this tree with refresh on at the default rate and the default timing
 | unloaded closed-bank read, first data beat after tRCD + RL | at most 10 cycles | 10 cycles (25 from the request) | `top_perf_latency` |
 | cells per channel, every feature built in, macros excluded | at most 20,000 | 29,777 (missed, see below) | `make synth TOP=lbn_channel` |
 | controller clock on ASAP7, slow corner, one channel, each of the five builds | 450 MHz | worst setup slack +181.7 ps (no ECC) to +240.0 ps (no guard), +214.1 ps in the default build | `make synth TOP=lbn_channel BUILD_NAME=<build>` |
-| controller clock on ASAP7, slow corner, whole group | 450 MHz | worst setup slack -34.6 ps (238,377 cells, missed, see below) | `make synth TOP=lbn_group` |
+| controller clock on ASAP7, slow corner, whole group | 450 MHz | worst setup slack +165.8 ps (239,919 cells) | `make synth TOP=lbn_group` |
 | cells that frequency switching adds to a channel | at most 150 | 40 (29,753 before and 29,793 after, synthesized the same day; unchanged RTL varies by up to about 200 cells between runs) | `make synth TOP=lbn_channel` |
 | frequency switch from set A (code 0, 450 MHz) to set B (code 1, 225 MHz) and back, idle channels, APPLY write to BUSY low | no figure set | 2,210 ns and 1,880 ns | `top_freq_switch_perf` |
 | data-bus utilization, full-row streaming reads at set B after a switch | no figure set | 99.3% | `top_freq_switch_perf` |
@@ -89,8 +89,8 @@ Synthesis aims at 0.9 of the clock period and reports against the full period (s
 
 The channel misses the 20,000-cell target by about half. Every unit but the ingress is over its budget line: the 64 queue entries need about 3,300 cells of flops for the state that the exact lookup and the scan read, the datapath carries eight encoders and eight decoders, and the read buffer's 64x64 macros add a 512-bit row multiplexer. Two area passes were made on each unit, and the savings not taken are listed in `doc/channel.rst`.
 
-The whole group misses 450 MHz in synthesis by 34.6 ps (`make synth TOP=lbn_group`). Its worst path runs inside the timing engine of one channel, from the rest timer of bank 2 to that of bank 0, and the channel synthesized alone keeps at least +214.1 ps on it (`make synth TOP=lbn_channel`), because synthesis estimates the group's wires over the whole die. The layout places one channel at a time, and the routed channel meets the clock at both corners (`make pnr-layout`).
+Synthesis of the whole group aims at 0.85 of the period, because its wires are estimated over the whole die and at 0.9 its worst path, inside the timing engine of one channel, moved by some 50 ps between small changes of the RTL and fell 34.6 ps short. At 0.85 it meets the clock with +165.8 ps for 1,542 cells more.
 
-Formal proofs of the transaction queues at four entries and two banks and of the group's apply sequencer pass unbounded (`make formal`), the Murphi models of the ordering rules and of the frequency-switch handshakes finish without error and each earlier rule of the switch model gives its counterexample (`make model`), and the mutants of `dv/mutants/table.tsv` are killed, proved equivalent or waived with a reason (`make mutants`). `make pnr` lays out the channel and the group-level units and checks every layout (results in `doc/channel.rst`), proves each routed netlist equal to its RTL (`make pnr-equiv`, the channel unit by unit through its synthesized netlist), and runs the synthesized group from X through reset and the smoke test in the four-state simulator (`make gls`). From a clean build on this tree, at four cores with a test run beside it, `make pnr` passed in 772 s, of which the layout and its checks took 407 s (`make pnr-layout`), the five proofs 93 s (`make pnr-equiv`) and the gate-level runs with the synthesis of the group 272 s (`make gls`). The tool that runs each step is named in `tools/README.rst`.
+Formal proofs of the transaction queues at four entries and two banks and of the group's apply sequencer pass unbounded (`make formal`), the Murphi models of the ordering rules and of the frequency-switch handshakes finish without error and each earlier rule of the switch model gives its counterexample (`make model`), and the mutants of `dv/mutants/table.tsv` are killed, proved equivalent or waived with a reason (`make mutants`). `make pnr` lays out the channel and the group-level units and checks every layout (results in `doc/channel.rst`), proves each routed netlist equal to its RTL (`make pnr-equiv`, the channel unit by unit through its synthesized netlist), and runs the synthesized group from X through reset and the smoke test in the four-state simulator (`make gls`). From a clean build on this tree, at four cores with a test run beside it, `make pnr` passed in 772 s, of which the layout and its checks took 407 s (`make pnr-layout`), the five proofs 93 s (`make pnr-equiv`) and the gate-level runs with the synthesis of the group 272 s (`make gls`). `make gls` passed again in 339 s on the group synthesized at its present aim of 0.85. The tool that runs each step is named in `tools/README.rst`.
 
 Known issues, missed targets and features not yet complete are listed in `doc/known_issues.rst`.
