@@ -101,7 +101,16 @@ LBN_TEST(rand_maint) {
       break;
     }
     h.step(1 + rng() % (2 * event_gap));
-    if (traffic_done()) continue;
+    if (traffic_done()) {
+      // The patrol keeps a read in flight on some channel most of the time,
+      // so the channels would be seen idle only by chance. It stops with the
+      // traffic.
+      if (h.cfg().scrub_en) {
+        h.cfg().scrub_en = 0;
+        env.write_ctrl();
+      }
+      continue;
+    }
 
     // +events is a mask of the kinds: 1 training, 2 apply, 4 power request
     unsigned kind = static_cast<unsigned>(rng() % 4);
