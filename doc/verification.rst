@@ -459,11 +459,11 @@ Results
    * - tests
      - result
    * - ``make test TESTS='top_freq_*'``
-     - RESULT_PENDING
+     - all 16 passed in a full run of ``make test`` on this tree, which passed 245 of 246 tests. The one failure, ``top_scrub_admission_training``, was a test that waited for idle channels while the patrol scrubber ran, and it now stops the scrubber with its traffic
    * - ``top_harness_selftest_*``, ``top_device_selftest``
-     - RESULT_PENDING
+     - all passed in the same run
    * - ``tset_switch_*``
-     - RESULT_PENDING
+     - all three passed in the same run
 
 Formal proofs
 -------------
@@ -1172,7 +1172,7 @@ The checkers count the channel's part of a switch with the cover properties belo
 Results
 ~~~~~~~
 
-``make coverage`` on a clean clone after ``make test``, with every test of ``dv/tests.list`` but ``top_cov_long_idle``, gave the figures below. A point is a Verilator block or branch, merged over the default, no-ECC and no-guard builds of the harness and over the unit testbenches. The six exclusions are the default arms of two state machines and of four register-index decoders, which no index or state can reach. Every file not listed is at 100% in both.
+On this release ``make coverage`` over every test of ``dv/tests.list`` gave lines 97.9% (683 of 698 points) and branches 99.9% (817 of 818), with seven points excluded, and every line and branch of ``lbn_grp_tset``, ``lbn_power``, ``lbn_refresh``, ``lbn_init_seq`` and ``lbn_grp_regs`` covered. The per-file table below is from release 1.0. There ``make coverage`` on a clean clone after ``make test``, with every test of ``dv/tests.list`` but ``top_cov_long_idle``, gave the figures below. A point is a Verilator block or branch, merged over the default, no-ECC and no-guard builds of the harness and over the unit testbenches. The six exclusions are the default arms of two state machines and of four register-index decoders, which no index or state can reach. Every file not listed is at 100% in both.
 
 .. list-table::
    :header-rows: 1

@@ -82,7 +82,7 @@ Measured in this tree with refresh on at the default rate and the default timing
 | cells that frequency switching adds to a channel | at most 150 | 40 (29,753 before and 29,793 after, synthesized the same day; unchanged RTL varies by up to about 200 cells between runs) | `make synth TOP=lbn_channel` |
 | frequency switch from set A (code 0, 450 MHz) to set B (code 1, 225 MHz) and back, idle channels, APPLY write to BUSY low | no figure set | 2,210 ns and 1,880 ns | `top_freq_switch_perf` |
 | data-bus utilization, full-row streaming reads at set B after a switch | no figure set | 99.3% | `top_freq_switch_perf` |
-| line and branch coverage of the RTL over the test runs | at least 90% each | lines 97.7%, branches 99.9% | `make coverage` |
+| line and branch coverage of the RTL over the test runs | at least 90% each | lines 97.9%, branches 99.9% | `make coverage` |
 | layout on ASAP7 at the slow and fast corners, channel and group-level units | every net routed, no router violation, no negative setup or hold slack | met by every unit, the apply sequencer included, the channel (34,658 cells, 307 hold buffers) with setup slack +358.3 ps at WC and +665.2 ps at BC, hold slack +62.0 ps at WC and +17.9 ps at BC | `make pnr-layout` |
 
 Synthesis aims at 0.9 of the clock period and reports against the full period (see `tools/synth.tcl` and the synthesis timing section of `doc/channel.rst`).
