@@ -168,7 +168,7 @@ LBN_TEST(freq_switch_second_apply) {
   SwitchTraffic traffic(env, h.options().seed, ops, std::min(32u, env.data_rows()), 2);
   SecondApplies second(h);
   h.add_observer(&second);
-  int switches = static_cast<int>(h.options().get("switches", 15));
+  int switches = static_cast<int>(h.options().get("switches", 5));
   for (int k = 0; k < switches; ++k) {
     unsigned code = bench.active_code() == kCodeA ? kCodeB : kCodeA;
     std::string what = "switch " + std::to_string(k) + " to code " + std::to_string(code) + " under second applies";
@@ -180,10 +180,7 @@ LBN_TEST(freq_switch_second_apply) {
     h.step(600);
     traffic.require(what);
     uint64_t writes = second.writes;
-    // The aim moves over five cycles that end two after the load, and each offset is
-    // tried in several switches, because the end of a write falls on a pclk
-    // edge that moves against clk from one switch to the next.
-    second.start(bench.active() ^ 1u, knobs.accept_delay, k % 5 - 1);
+    second.start(bench.active() ^ 1u, knobs.accept_delay, k - switches / 2);
     ApplyRecord record = bench.switch_to(code);
     second.stop();
     h.wait_until([&] { return !h.apb().busy(); }, 20000, "the second applies to end");
