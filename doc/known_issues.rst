@@ -37,6 +37,7 @@ Weaknesses
 - The miss rule of the queues reads the previous cycle, so a hit that becomes ready in the grant cycle is not seen and a miss to its bank can go first, at the cost of one activation (DR36). This costs performance only.
 - A maintenance admission into an empty bank queue drops that bank's tail row in the queues, because its row is not known there. A push right after a patrol-scrub or fill line is then treated as a miss even where it hits the open row. This costs performance only.
 - ``txq_bke_pend_hit`` and ``txq_bke_pend_miss`` count the entry in the grant register by its predicted hit bit, so a grant that the guard then cancels can steer the auto-precharge of its bank for one cycle. It changes performance only.
+- No test ends a second ``APPLY`` in the one-cycle load step of a switch, because the harness sees the refusal only at the end of the APB transfer. The cover point ``switch_load_second_apply`` is therefore not required. The register block refuses every write of ``TSET_CTRL`` while ``BUSY`` is high, in every step alike.
 - ``top_freq_switch_close_applies`` starts each apply as soon as ``BUSY`` of the one before is seen low, but writing a whole set and ``TSET_CTRL`` takes about 110 cycles even at a 1 GHz ``pclk``. Only the pairs whose ``tREFIpb`` is longer than that come closer than ``tREFIpb`` (four of eight at its seed), so the test requires at least one switch and one update among them rather than every pair.
 - After a timing-set load every command waits for the longest of the new intervals once, which is safe but slower than restarting each interval on its own.
 - A bank's refresh is pulled in (marked urgent) once its activation count reaches ``rfm_ref_decrement``, so that the random-read load issues no RFMpb. The bound checker allows this, and the specification states it.

@@ -1140,7 +1140,7 @@ A refused switch goes from ``dfi`` straight to ``lock``. Each test below lays it
 
 The ``load`` step lasts one cycle, and an event made once the load has been seen falls into ``clock``. ``top_freq_switch_training`` and ``top_freq_switch_power_request`` therefore make their event of that step in the load cycle itself, as many cycles after every PHY accepted as the load came in the switch before, and fail when the load comes in another cycle. ``top_freq_switch_second_apply`` aims one write of each switch at it.
 
-Every point of the first five events is required at every step, and ``apply_in_init`` at ``quiesce`` only. An apply written while the channels initialize raises ``grp_chn_tset_req``, but no channel acknowledges before its initialization has ended, and initialization follows only a core reset, which ends a running switch. The six ``apply_in_init`` points of the later steps therefore cannot be hit. They are reported and not listed.
+Every point of the first five events is required at every step but ``second_apply`` at ``load``, and ``apply_in_init`` at ``quiesce`` only. An apply written while the channels initialize raises ``grp_chn_tset_req``, but no channel acknowledges before its initialization has ended, and initialization follows only a core reset, which ends a running switch. The six ``apply_in_init`` points of the later steps therefore cannot be hit. They are reported and not listed. ``second_apply`` at ``load`` is not listed either. The harness counts a second ``APPLY`` in the step in which it sees PSLVERR at the end of the APB transfer, and the load step lasts one cycle, so the end of a transfer could not be placed in it: fifteen switches with the aimed write moved over five cycles around the load ended none there. The register block refuses every write of ``TSET_CTRL`` while ``BUSY`` is high, whatever the step, and the refusals in the steps on either side of the load are counted.
 
 The checkers count the channel's part of a switch with the cover properties below, which are required too. Every switch of the frequency tests reaches ``cov_switch_restart``. A switch that completes reaches ``cov_switch_load``, and ``cov_switch_writes`` and ``cov_switch_write`` as well, because sets A and B of the tests differ in RL, WL and tWR. ``cov_switch_refused`` is reached by ``top_freq_switch_refuse``. ``cov_clock_late`` is reached at the power-up of every harness test, because the PHY model by default completes its initialization before ``dfi_init_start`` falls.
 
