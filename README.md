@@ -52,7 +52,7 @@ This is release 1.1 of the block, which adds frequency switching to release 1.0.
 | `include/` | `lbn_regs.h`, the C register header |
 | `doc/` | `interface.rst` (the specification), `channel.rst` (microarchitecture), `verification.rst`, `design_review.rst`, `known_issues.rst` |
 | `dv/` | unit testbenches (`dv/unit/`), the C++ harness and models (`dv/harness/`, `dv/model/`), top-level tests (`dv/tests/`), formal proofs (`dv/formal/`), mutants (`dv/mutants/`) |
-| `model/` | Murphi models of the ordering rules |
+| `model/` | Murphi models of the ordering rules and of the frequency-switch handshakes |
 | `syn/` | constraints, platform settings and the layout's scripts |
 | `tools/` | the tool include, synthesis script and the notes on which tool runs each step (`tools/README.rst`) |
 
