@@ -1433,4 +1433,4 @@ Continuous integration
    * - ``make coverage`` after ``make test``
      - 14 s
 
-These were measured on the shared eight-core machine under the load of other jobs, with two jobs for the target. On this release the whole of ``.ci/run`` on a clean clone took 3,626 s with eight jobs and no other load: the seven harness builds ended about 34 minutes after the start, ``make test`` passed all 246 tests, ``make coverage`` gave 0 problems, every task of ``make formal`` passed and ``make mutants`` ran its 34 rows in 340 s (31 killed, 2 equivalent, 1 waived). With eight jobs the four harness builds run side by side from the start while the unit testbenches use the other workers, so ``make test`` is bound by the longest harness build and the harness tests behind it.
+These were measured on the shared eight-core machine under the load of other jobs, with two jobs for the target. On this release the whole of ``.ci/run`` on a clean clone took 3,626 s with eight jobs, with two short test runs beside it at the start: the seven harness builds ended about 34 minutes after the start, ``make test`` passed all 246 tests, ``make coverage`` gave 0 problems, every task of ``make formal`` passed and ``make mutants`` ran its 34 rows in 340 s (31 killed, 2 equivalent, 1 waived). With eight jobs the four harness builds run side by side from the start while the unit testbenches use the other workers, so ``make test`` is bound by the longest harness build and the harness tests behind it.
