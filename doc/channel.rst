@@ -535,6 +535,14 @@ Lines
 
 A line is four column commands with atom columns 4 c + 0 to 4 c + 3 in four consecutive slots, starting in p0 or p1. Lines never interleave. A new line starts in a free column slot of a cycle: p0 when no atom of the previous line is left, p1 when one is left. The line of the oldest ready head is started, by the order in which the heads reached the front of their queues, in p0 when it meets its timing there. A line is ready when its bank is open on its row and its first command meets its timing in that slot, so the rest of the line meets it as well. A head line starts its RD or WR phase as its kind gives, and an RMW line's write phase waits for ``dp_bke_rmw_done_valid`` with its bank. The line leaves its queue when it starts, except for the read phase of an RMW, which stays at the head.
 
+A head waits when its bank is open on its row and it asks for its line (a read phase only while ``dp_bke_rd_block`` is low). A read head is not ready until tWTR after the last write, and a write head not until the read-to-write turnaround after the last read, so the oldest-ready rule alone would hold a read head for as long as write lines to other banks keep starting, and the reverse. Each direction therefore has a turnaround count:
+
+* A write line that starts while an older read head waits adds one to the write count, which saturates at 31. The write count is cleared when the oldest waiting read head starts its line.
+* Once the write count has reached ``grp_chn_cfg.turn_max``, a write head does not start while an older read head waits. A ``turn_max`` of 0 acts as 1.
+* Read lines count, and are held, against waiting write heads in the same way.
+
+A head older than every waiting head of the other direction is never held, so the oldest waiting head always has its turn. The count is updated in the cycle after a line start from flags registered at the start, which is early enough because no line starts in the cycle after another.
+
 In the cycle that carries the first column command of a line, ``bke_dp_rd_start_valid`` with ``bke_dp_rd_start`` is high for every read phase (``TXN_READ``, the read phase of ``TXN_RMW``, ``TXN_SCRUB``), and ``bke_dp_wr_start_valid`` with ``bke_dp_wr_start_line`` and ``bke_dp_wr_start_zero`` is high for every write phase (``TXN_WRITE``, the write phase of ``TXN_RMW``, ``TXN_FILL``). ``bke_dp_rd_start`` carries the kind and line address, the tag and link of a read, and the write-buffer line of an RMW. The fields a kind does not use are 0, and so is the line of a fill. ``bke_dp_rd_start.start_p1`` is 1 when the line's first RD is in slot p1 and 0 when it is in p0. ``dp_bke_rd_block`` stops new read phases in the cycle it rises.
 
 Auto-precharge
@@ -555,7 +563,7 @@ Each cycle the scheduler fills the two row slots and the column bus.
 * Maintenance first: a command-port command, then PREA or REFab, then REFpb or RFMpb of a bank whose refresh is urgent, then of any bank. It takes the first slot in which it meets its timing.
 * Then one ACT, of the oldest head that meets its timing in either slot, placed in p0 if it can go there and in p1 otherwise. At most one ACT goes per cycle. No ACT goes in a cycle with a maintenance command.
 * Then one PRE in a slot left free. A command-port command, PREA or REFab takes the row bus alone.
-* One line start when the column bus is free, of the oldest ready head, in p0 if it can go there.
+* One line start when the column bus is free, of the oldest ready head that the turnaround count does not hold, in p0 if it can go there.
 
 The ACT of a bank that is closed and empty can come straight from the pushed line in the push cycle when no queued head is ready for an ACT, so an unloaded read pushed in cycle t has its ACT in slot p0 of cycle t + 1 on the bus, and its first RD tRCD (read) later. With the request handshake in cycle 0 and the push in cycle 3, the ACT is on the bus in cycle 4. The push valid settles late in the cycle, so the precharge pick is made both with and without the bypassed ACT, and the push request selects one of them.
 

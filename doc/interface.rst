@@ -1381,7 +1381,7 @@ Each queue divides time into epochs. When no old entry of the queue is waiting, 
 Wait bound
 ~~~~~~~~~~
 
-The bound counts from the cycle in which an entry is waiting until it is pushed. The queues are assumed to be neither stopped nor in a quiesce window. Let :math:`T` be the longest time a line holds the head of its bank queue. With the default timing, one per-bank refresh (126 cycles), one RFM (90), a row cycle and an RMW round trip bound it by :math:`T = 300` cycles.
+The bound counts from the cycle in which an entry is waiting until it is pushed. The queues are assumed to be neither stopped nor in a quiesce window. Let :math:`T` be the longest time a line holds the head of its bank queue. A head line whose bank is open on its row waits for lines of the other direction only a limited time. Once ``turn_max`` lines of one direction (at least one) have started while an older head of the other direction waited at its open row, no further line of that direction starts until the oldest such head has started, unless the line's own head is older still. A head therefore waits for at most ``turn_max`` lines of the other direction (two cycles each) and one turnaround (8 cycles from write to read and 6 from read to write at the default timing) once it is the oldest head of its direction at its open row, and for the heads of its own direction that are older than it. With the default timing, one per-bank refresh (126 cycles), one RFM (90), a row cycle, an RMW round trip, ``turn_max`` lines of the other direction and one turnaround bound it by :math:`T = 330` cycles at the default ``turn_max`` of 8.
 
 A cancelled push costs its entry one grant. An entry granted on a false hit is cancelled once and then waits as a miss, whose grant goes into an empty bank queue and is pushed unless a maintenance admission entered that bank queue in the grant cycle or the cycle before it. Its hit bit is set again only when its bank's tail row changes to a row of the same signature, which takes a miss pushed to the bank, so an entry loses at most one grant to a false hit for each miss pushed to its bank, and one to each admission. A write loses one more grant to each write that coalesces into it in its grant cycle, and each such write holds the ingress until its data is written.
 
@@ -1397,7 +1397,7 @@ cycles of the last one. This allows for one drain, one streak of hits, two lines
 
    W = 2\,(A + N G) + 1 .
 
-At the default values :math:`G = 23 \times 300 = 6900`, :math:`N G = 220800` and :math:`W = 442625` cycles (0.98 ms). A read that depends on a write waits at most the write's bound before it starts waiting, so its total bound is :math:`2W`. The time a write spends fill-pending depends on the upstream write data and is not included, and neither are maintenance admissions, which the patrol scrubber issues once per ``scrub_interval``.
+At the default values :math:`G = 23 \times 330 = 7590`, :math:`N G = 242880` and :math:`W = 486785` cycles (1.08 ms). A read that depends on a write waits at most the write's bound before it starts waiting, so its total bound is :math:`2W`. The time a write spends fill-pending depends on the upstream write data and is not included, and neither are maintenance admissions, which the patrol scrubber issues once per ``scrub_interval``.
 
 Build options
 ~~~~~~~~~~~~~
@@ -2192,7 +2192,7 @@ offset  register           access  reset       content
 0x000   ``ID``             RO      0x0001080F  build options, channel count, version
 0x010   ``REF_CTRL``       RW      0x00002883  refresh settings
 0x014   ``RFM_CTRL``       RW      0x00506001  refresh-management settings
-0x018   ``SCHED_CTRL``     RW      0x00100410  page policy and scheduling limits
+0x018   ``SCHED_CTRL``     RW      0x08100410  page policy and scheduling limits
 0x01C   ``WQ_CTRL``        RW      0x02000818  write-queue drain settings
 0x020   ``PD_CTRL``        RW      0x00400001  power-down and self-refresh enables
 0x024   ``SR_IDLE``        RW      0x00002000  self-refresh idle time
@@ -2249,6 +2249,7 @@ register        bits   field                reset  meaning
 ``SCHED_CTRL``  7:0    ``PAGE_IDLE_CLOSE``  16     idle cycles before an open row is closed
 ``SCHED_CTRL``  11:8   ``STREAK_MAX``       4      row hits admitted while a miss waits
 ``SCHED_CTRL``  21:16  ``DRAIN_MAX``        16     writes per drain while reads wait
+``SCHED_CTRL``  28:24  ``TURN_MAX``         8      lines started past a head of the other direction
 ``WQ_CTRL``     5:0    ``HIGH_MARK``        24     write-queue level that starts a drain
 ``WQ_CTRL``     13:8   ``LOW_MARK``         8      write-queue level that ends a drain
 ``WQ_CTRL``     25:16  ``AGE_MAX``          512    cycles before the oldest write forces a drain

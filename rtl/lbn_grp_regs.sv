@@ -174,6 +174,7 @@ module lbn_grp_regs
         value[7:0]   = cfg.page_idle_close;
         value[11:8]  = cfg.streak_max;
         value[21:16] = cfg.drain_max;
+        value[28:24] = cfg.turn_max;
       end
       WqCtrlWord: begin
         value[5:0]   = cfg.wq_high_mark;
@@ -217,6 +218,7 @@ module lbn_grp_regs
         next.page_idle_close = value[7:0];
         next.streak_max      = value[11:8];
         next.drain_max       = value[21:16];
+        next.turn_max        = value[28:24];
       end
       WqCtrlWord: begin
         next.wq_high_mark = value[5:0];

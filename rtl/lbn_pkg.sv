@@ -224,6 +224,7 @@ package lbn_pkg;
     logic [9:0]  wq_age_max;
     logic [5:0]  drain_max;
     logic [3:0]  streak_max;
+    logic [4:0]  turn_max;
     logic        pd_en;
     logic [9:0]  pd_idle;
     logic        sr_en;
@@ -248,6 +249,7 @@ package lbn_pkg;
       wq_age_max: 10'd512,
       drain_max: 6'd16,
       streak_max: 4'd4,
+      turn_max: 5'd8,
       pd_en: 1'b1,
       pd_idle: 10'd64,
       sr_en: 1'b0,

@@ -84,8 +84,8 @@ const std::array<FieldDesc, 26>& timing_fields() {
   return fields;
 }
 
-const std::array<FieldDesc, 21>& ctrl_fields() {
-  static const std::array<FieldDesc, 21> fields = {{
+const std::array<FieldDesc, 22>& ctrl_fields() {
+  static const std::array<FieldDesc, 22> fields = {{
       {"ref_en", 1, nullptr, &CtrlCfg::ref_en},
       {"ref_pb_en", 1, nullptr, &CtrlCfg::ref_pb_en},
       {"ref_postpone_max", 4, nullptr, &CtrlCfg::ref_postpone_max},
@@ -100,6 +100,7 @@ const std::array<FieldDesc, 21>& ctrl_fields() {
       {"wq_age_max", 10, nullptr, &CtrlCfg::wq_age_max},
       {"drain_max", 6, nullptr, &CtrlCfg::drain_max},
       {"streak_max", 4, nullptr, &CtrlCfg::streak_max},
+      {"turn_max", 5, nullptr, &CtrlCfg::turn_max},
       {"pd_en", 1, nullptr, &CtrlCfg::pd_en},
       {"pd_idle", 10, nullptr, &CtrlCfg::pd_idle},
       {"sr_en", 1, nullptr, &CtrlCfg::sr_en},

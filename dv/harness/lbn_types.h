@@ -143,7 +143,7 @@ struct Timing {
 struct CtrlCfg {
   int ref_en, ref_pb_en, ref_postpone_max, ref_pullin_max, ref_early_debt, rfm_en, rfm_threshold,
       rfm_ref_decrement, page_idle_close, wq_high_mark, wq_low_mark, wq_age_max, drain_max, streak_max,
-      pd_en, pd_idle, sr_en, sr_idle, scrub_en, scrub_interval, rd_timeout;
+      turn_max, pd_en, pd_idle, sr_en, sr_idle, scrub_en, scrub_interval, rd_timeout;
 };
 
 struct FieldDesc {
@@ -154,7 +154,7 @@ struct FieldDesc {
 };
 
 const std::array<FieldDesc, 26>& timing_fields();
-const std::array<FieldDesc, 21>& ctrl_fields();
+const std::array<FieldDesc, 22>& ctrl_fields();
 unsigned timing_width();
 unsigned ctrl_width();
 

@@ -66,7 +66,8 @@ inline std::vector<std::pair<uint32_t, uint32_t>> ctrl_writes(const CtrlCfg& c) 
                          LBN_FIELD(c.rfm_ref_decrement, LBN_RFM_CTRL_REF_DECREMENT)},
       {LBN_SCHED_CTRL, LBN_FIELD(c.page_idle_close, LBN_SCHED_CTRL_PAGE_IDLE_CLOSE) |
                            LBN_FIELD(c.streak_max, LBN_SCHED_CTRL_STREAK_MAX) |
-                           LBN_FIELD(c.drain_max, LBN_SCHED_CTRL_DRAIN_MAX)},
+                           LBN_FIELD(c.drain_max, LBN_SCHED_CTRL_DRAIN_MAX) |
+                           LBN_FIELD(c.turn_max, LBN_SCHED_CTRL_TURN_MAX)},
       {LBN_WQ_CTRL, LBN_FIELD(c.wq_high_mark, LBN_WQ_CTRL_HIGH_MARK) | LBN_FIELD(c.wq_low_mark, LBN_WQ_CTRL_LOW_MARK) |
                         LBN_FIELD(c.wq_age_max, LBN_WQ_CTRL_AGE_MAX)},
       {LBN_PD_CTRL, LBN_FIELD(c.pd_en, LBN_PD_CTRL_PD_EN) | LBN_FIELD(c.sr_en, LBN_PD_CTRL_SR_EN) |
