@@ -1620,7 +1620,7 @@ The PHY must drop ``dfi_phymstr_req`` so that ``dfi_phymstr_ack`` is high for at
 
     W = (``ref_postpone_max`` - 2) x 8 x tREFIpb_eff at ``TEMP_RATE_4X``
 
-DRAM clocks, which is 5,232 tCK or 2,616 cycles at the defaults. The limit follows from the refresh debt. At the acknowledge no bank owes a refresh. A bank's ticks fall 8 x tREFIpb_eff apart, and the first may fall in the first cycle of the window, so a window of W brings a bank at most 1 + floor(W / (8 x tREFIpb_eff)) = ``ref_postpone_max`` - 1 ticks. No bank is therefore urgent when the window ends, and each has at least a full round of 8 x tREFIpb_eff (436 cycles at 4X) before it could reach its deadline, which leaves room for several urgent banks and the traffic that resumes with them. A pending refresh that reaches its deadline during a window is a violation, which is why the window is bounded. The limit is taken at the highest rate because the PHY cannot know the rate in advance. A PHY whose channel acknowledges a timing-set update must also accept the longer wait for its own acknowledge given under Timing-set update. In all-bank mode the same derivation gives (``ref_postpone_max`` - 2) x tREFI_eff = 5,262 tCK at 4X, so W covers both modes.
+DRAM clocks, which is 5,232 tCK or 2,616 cycles at the defaults. The limit follows from the refresh debt. No bank owes a refresh at the quiet point, three cycles before the acknowledge, but a tick that falls in those three cycles can still be owed at the acknowledge. A bank's ticks fall 8 x tREFIpb_eff apart, which the ``T_RFC_AB`` rules of Timing keep above three cycles, so at the acknowledge a bank owes at most one refresh. A bank that owes none may take its first tick in the first cycle of the window, so a window of W brings it at most 1 + floor(W / (8 x tREFIpb_eff)) = ``ref_postpone_max`` - 1 ticks. A bank that owes one took that tick at most three cycles before the window, so the window brings it at most floor(W / (8 x tREFIpb_eff)) = ``ref_postpone_max`` - 2 more. No bank therefore owes more than ``ref_postpone_max`` - 1 or is urgent when the window ends. A bank that owes nothing at the acknowledge has at least a full round of 8 x tREFIpb_eff (436 cycles at 4X) after the window before it could reach its deadline, and a bank that owed the tick has that round less up to three cycles (433 cycles at 4X). This leaves room for several urgent banks and the traffic that resumes with them. A pending refresh that reaches its deadline during a window is a violation, which is why the window is bounded. The limit is taken at the highest rate because the PHY cannot know the rate in advance. A PHY whose channel acknowledges a timing-set update must also accept the longer wait for its own acknowledge given under Timing-set update. In all-bank mode the same derivation gives (``ref_postpone_max`` - 2) x tREFI_eff = 5,262 tCK at 4X, so W covers both modes.
 
 Timing-set update
 ^^^^^^^^^^^^^^^^^
