@@ -445,29 +445,25 @@ Datapath implementation
 
 No 512-bit register sits between the DFI and the buffer RAMs. The channel constraints (``syn/lbn.sdc``) give every port 30% of the 2,222 ps period outside the block, which leaves 1,555 ps inside it for a path that starts or ends at a port. Read data is decoded straight from ``dfi_rddata`` and ``dfi_rddata_ecc`` into the read buffer, or into the write-data RAM for an RMW merge. The write-data RAM output (218 ps clock to output) drives ``dfi_wrdata`` directly and ``dfi_wrdata_ecc`` through the encoders. The drain reads the RAM one cycle later than it did with the write register, so the PHY sees the same ``dfi_t_wrdata``, ``dfi_t_rddata_en`` and read timing as before.
 
-The longest path of each direction was timed on the netlist of ``make synth TOP=lbn_datapath`` at the slow corner.
+The paths below were timed on the netlist of ``make synth TOP=lbn_datapath`` at the slow corner. The first is the longest from ``dfi_rddata``.
 
 .. list-table::
    :header-rows: 1
 
    * - path
-     - arrival
-     - required
      - slack
-   * - ``dfi_rddata`` (input delay 667 ps), decoder, data bit into the write-data RAM
-     - 1,977 ps
-     - 2,172 ps
-     - +195 ps
+   * - ``dfi_rddata`` (input delay 667 ps), decoder, double-error flag of the read capture
+     - +381 ps
+   * - ``dfi_rddata``, decoder, data bit into the write-data RAM
+     - +582 ps
    * - write-data RAM output, encoder, ``dfi_wrdata_ecc`` (output delay 667 ps)
-     - 743 ps
-     - 1,555 ps
-     - +813 ps
+     - +840 ps
 
-Both margins hold only while the neighbours of the block keep to the 30% share, which the channel and group constraints apply to every datapath port. A PHY interface that takes more of the cycle needs the DFI read register back first, because the read direction has the smaller margin.
+These margins hold only while the neighbours of the block keep to the 30% share, which the channel and group constraints apply to every datapath port. A PHY interface that takes more of the cycle needs the DFI read register back first, because the read direction has the smaller margin.
 
 The merge mask and the write-port reservation are announced a cycle ahead of a beat, so ``dp_ing_wr_ready`` and the write-port select come from a flop and not from ``dfi_rddata_valid``. The reservation needs the FIFO entry behind the issued-read FIFO output, which ``lbn_ram_fifo`` shows from its RAM read register.
 
-In the channel, the ingress line compare drives ``ing_dp_wr_merge`` and ``ing_dp_wr_line``. The merge flag used to reach the mask and poison write pins in the same cycle, which made it the worst path of ``make synth TOP=lbn_channel`` (-342.8 ps once the DFI registers were gone). The poison bits now sit in a macro of their own, and both they and the mask words are written a cycle later from about 80 flops. The line still reaches the write-data RAM address in the cycle of the beat, with +186 ps of slack on the netlist of ``make synth TOP=lbn_channel``, and the channel's worst paths (-55.0 ps) lie inside the ingress.
+In the channel, the ingress line compare drives ``ing_dp_wr_merge`` and ``ing_dp_wr_line``. The merge flag used to reach the mask and poison write pins in the same cycle, which made it the worst path of ``make synth TOP=lbn_channel`` (-342.8 ps once the DFI registers were gone). The poison bits now sit in a macro of their own, and both they and the mask words are written a cycle later from about 80 flops. The line still reaches the write-data RAM address in the cycle of the beat, from the ingress lookup address, with +693 ps of slack on the netlist of ``make synth TOP=lbn_channel``. The worst path of that netlist (+214.1 ps) runs inside the timing engine (see Synthesis timing).
 
 Fill lines are read from line 31 instead of gating the 576 lanes to zero. The clear after reset selects neither source of the write-port mux, whose AND-OR form then writes zeros without extra gates.
 
@@ -479,11 +475,11 @@ Fill lines are read from line 31 instead of gating the 576 lanes to zero. The cl
      - macros
      - worst setup slack
    * - default (``make synth TOP=lbn_datapath``)
-     - 6,517
-     - 20
-     - +14.8 ps
+     - 7,332
+     - 28
+     - +151.9 ps
 
-The worst path runs from the cycle counter through the arrival checks to the issued-read FIFO pop. The datapath stays 1,217 cells over its line of 5,300. The read-buffer write mux and the write-port mux are not shared, because their second sources differ (the write-data RAM output for copies and the upstream beat for the write port), so one 512-bit mux cannot serve both RAMs. Neither can be narrowed, because copies and merges write any byte of the beat.
+The worst path runs from the cycle counter of the read capture through the arrival checks to the count of the issued-read FIFO. The datapath stays 2,032 cells over its line of 5,300. The read-buffer write mux and the write-port mux are not shared, because their second sources differ (the write-data RAM output for copies and the upstream beat for the write port), so one 512-bit mux cannot serve both RAMs. Neither can be narrowed, because copies and merges write any byte of the beat.
 
 Bank engine, scheduler and timing engine
 ----------------------------------------
