@@ -184,7 +184,45 @@ The channel must fit in 20,000 standard cells after synthesis with every feature
      - 25,420
      - 29,777
 
-Frequency switching and the other changes since release 1.0 add 183 cells to the default build (29,777 against 29,594, both by ``make synth TOP=lbn_channel``), which is within the spread of about 200 cells that synthesis shows from run to run on unchanged RTL. The channel's part of the switch lies in ``lbn_maint``, which has 2,189 cells against 2,163 (``make synth TOP=lbn_maint``). The bank engine, whose timing engine now forms the PREA timing check, has 5,467 against 5,453 (``make synth TOP=lbn_bank_engine``).
+Frequency switching and the other changes since release 1.0 (commit 2a5a99d) add 239 cells to the default build, against the 150 cells allowed for the switch (see ``known_issues.rst``). The channel's part of the switch lies in ``lbn_maint`` and the three units inside it, and the bank engine's timing engine now forms the PREA timing check. The table gives each of them synthesized alone on both trees (``make synth TOP=<unit>``). A second run on each tree gave the same counts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - release 1.0
+     - this release
+     - change
+   * - ``lbn_power``
+     - 267
+     - 288
+     - +21
+   * - ``lbn_refresh``
+     - 1,362
+     - 1,377
+     - +15
+   * - ``lbn_init_seq``
+     - 479
+     - 490
+     - +11
+   * - ``lbn_maint`` (the three above included)
+     - 2,167
+     - 2,189
+     - +22
+   * - ``lbn_bank_engine``
+     - 5,453
+     - 5,467
+     - +14
+   * - ``lbn_channel``
+     - 29,538
+     - 29,777
+     - +239
+   * - ``lbn_channel`` with kept units (``KEEP_UNITS=1``)
+     - 30,042
+     - 29,817
+     - -225
+
+The units alone account for 36 of the 239 cells. The rest comes from the flat synthesis of the channel, which optimizes across the unit borders and reaches a different result for the whole once any unit changes. At release 1.0 the flat channel came out 193 cells below the sum of its six units synthesized alone (29,731), and in this release it is 10 cells above that sum (29,767). With the units kept as modules the channel is 225 cells smaller than at release 1.0, and the transaction queues alone, whose RTL did not change, have 237 fewer cells there.
 
 The maintenance and register rows are recounted at two cells per flop. Both units stay over their lines of 1,400 and 1,200 cells. The registers hold 294 counter flops (588 cells) at the widths that the specification needs, and the activation and debt counters of the eight banks alone take about 1,000 cells.
 
@@ -411,7 +449,7 @@ Synthesis timing
 
 The clock is met by structure rather than by the synthesis settings alone. The queue scan admits grants from the bank state and per-bank summaries of the previous cycle, which the queues register themselves, so no bank-engine input and no summary reaches the grant in the same cycle. The guard at the push still reads the emptiness of its own cycle and stays exact. The lookup compares only the entries as registered at the start of the cycle, and a request that finds a write in its push cycle is held for that cycle, so the push decision no longer reaches the ingress decision. The ingress drives the lookup from its own copy of the address, which synthesis must not merge with the request register. The refresh interval counter forms every value it can load from flops, and the late run and tick conditions only choose among them.
 
-Synthesis aims at 0.9 of the period and every report times the full 2,222 ps. At an aim of 1 the synthesis tool spends any time to spare on area until its own layout estimate is just met, while the reported paths count wires from the die area. That left the group, whose die is eight channels wide, up to 300 ps short on paths that the channel alone met, and it moved the worst path between units from one version of the RTL to the next. In release 1.0 the channel came out smaller at 0.9 than it had been at 1 (29,594 cells against 29,634 before these changes).
+Synthesis aims at 0.9 of the period and every report times the full 2,222 ps. At an aim of 1 the synthesis tool spends any time to spare on area until its own layout estimate is just met, while the reported paths count wires from the die area. That left the group, whose die is eight channels wide, up to 300 ps short on paths that the channel alone met, and it moved the worst path between units from one version of the RTL to the next. On the release 1.0 tree the channel has 29,538 cells at 0.9 and 29,483 at an aim of 1, where its worst path falls 40.4 ps short (``make synth TOP=lbn_channel`` with the aim of the synthesis script set to 1).
 
 .. list-table:: Channel builds (``make synth TOP=lbn_channel BUILD_NAME=<build>``) and the group
    :header-rows: 1

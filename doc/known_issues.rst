@@ -17,6 +17,10 @@ Missed targets
      - 29,777 cells
      - ``make synth TOP=lbn_channel``
      - Every unit but the ingress is over its budget line when synthesized alone: transaction queues 11,051 against 5,000, datapath 7,332 against 5,300, bank engine 5,467 against 4,000, maintenance 2,189 against 1,400, channel registers 1,371 against 1,200. The queues' entry flops alone need about 3,300 cells. The read buffer's two rows of 64x64 macros, which the layout needs, add a 512-bit row multiplexer to the datapath. Two area passes were made on each unit, and the savings not taken are listed in ``channel.rst``.
+   * - at most 150 cells added to a channel by frequency switching
+     - 239 cells (29,538 at release 1.0, 29,777 in this release)
+     - ``make synth TOP=lbn_channel``, ``make synth TOP=<unit>``
+     - Synthesized alone, ``lbn_maint``, which holds the channel's part of the switch, grew by 22 cells (``lbn_power`` +21, ``lbn_refresh`` +15 and ``lbn_init_seq`` +11 on their own), and ``lbn_bank_engine`` by 14 for the PREA timing check. The other 203 cells are in no unit's own growth. They come from the flat synthesis of the channel, which came out 193 cells below the sum of its units synthesized alone at release 1.0 and 10 cells above it in this release. With the units kept (``KEEP_UNITS=1``) the channel has 225 cells fewer than at release 1.0. A second run on each tree gave the same counts. The figures are in ``channel.rst``.
 
 Failing tests
 -------------

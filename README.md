@@ -2,7 +2,7 @@
 
 Leoben-MC is an eight-channel DRAM memory-controller group for fine-grained 3D-stacked DRAM, written in SystemVerilog. Each channel drives one DRAM channel of 32 DQ plus ECC, eight banks and 512 B rows at 28.8 GB/s through a DFI-style PHY interface at a 1:2 clock ratio. The channel follows the minimally sorting controller of *PARE: A Power and Area-Efficient Memory Controller for High-Bandwidth DRAM* (sections V and VI): 32-entry read and write queues whose entries hold only the bank ID and status bits, a round-robin scan that advances on a grant, eight two-entry bank queues and a row-hit guard decided exactly at the push into a bank queue.
 
-This is release 1.1 of the block, which adds frequency switching to release 1.0. Every feature below is built in, the measured results were taken on this tree, and the one missed target is given with its figure and reason. The known-issues list (`doc/known_issues.rst`) holds no data corruption, hang or failing test, and every item on it has its reason.
+This is release 1.1 of the block, which adds frequency switching to release 1.0. Every feature below is built in, the measured results were taken on this tree, and the two missed targets are given with their figures and reasons. The known-issues list (`doc/known_issues.rst`) holds no data corruption, hang or failing test, and every item on it has its reason.
 
 ```
             APB (pclk)                     pwr_req, pwr_state, irq     clk_req, clk_ack
@@ -79,7 +79,7 @@ Measured in this tree with refresh on at the default rate and the default timing
 | cells per channel, every feature built in, macros excluded | at most 20,000 | 29,777 (missed, see below) | `make synth TOP=lbn_channel` |
 | controller clock on ASAP7, slow corner, one channel, each of the five builds | 450 MHz | worst setup slack +181.7 ps (no ECC) to +240.0 ps (no guard), +214.1 ps in the default build | `make synth TOP=lbn_channel BUILD_NAME=<build>` |
 | controller clock on ASAP7, slow corner, whole group | 450 MHz | worst setup slack +165.8 ps (239,919 cells) | `make synth TOP=lbn_group` |
-| cells that frequency switching adds to a channel | at most 150 | 40 (29,753 before and 29,793 after, synthesized the same day; unchanged RTL varies by up to about 200 cells between runs) | `make synth TOP=lbn_channel` |
+| cells that frequency switching adds to a channel | at most 150 | 239 (missed, see below), from 29,538 at release 1.0 to 29,777, with `lbn_maint` +22 and `lbn_bank_engine` +14 synthesized alone | `make synth TOP=lbn_channel`, `make synth TOP=<unit>` |
 | frequency switch from set A (code 0, 450 MHz) to set B (code 1, 225 MHz) and back, idle channels, APPLY write to BUSY low | no figure set | 2,210 ns and 1,880 ns | `top_freq_switch_perf` |
 | data-bus utilization, full-row streaming reads at set B after a switch | no figure set | 99.3% | `top_freq_switch_perf` |
 | line and branch coverage of the RTL over the test runs | at least 90% each | lines 97.9%, branches 99.9% | `make coverage` |
@@ -88,6 +88,8 @@ Measured in this tree with refresh on at the default rate and the default timing
 Synthesis aims at 0.9 of the clock period and reports against the full period (see `tools/synth.tcl` and the synthesis timing section of `doc/channel.rst`).
 
 The channel misses the 20,000-cell target by about half. Every unit but the ingress is over its budget line: the 64 queue entries need about 3,300 cells of flops for the state that the exact lookup and the scan read, the datapath carries eight encoders and eight decoders, and the read buffer's 64x64 macros add a 512-bit row multiplexer. Two area passes were made on each unit, and the savings not taken are listed in `doc/channel.rst`.
+
+Frequency switching misses its allowance of 150 cells. Synthesized alone, `lbn_maint`, which holds the channel's part of the switch, grew by 22 cells since release 1.0, and the bank engine by 14 for its PREA timing check. The other 203 cells come from the flat synthesis of the channel, which came out 193 cells below the sum of its units synthesized alone at release 1.0 and 10 cells above it in this release. A second run on each tree gave the same counts. The figures of each unit are in `doc/channel.rst`.
 
 Synthesis of the whole group aims at 0.85 of the period, because its wires are estimated over the whole die and at 0.9 its worst path, inside the timing engine of one channel, moved by some 50 ps between small changes of the RTL and fell 34.6 ps short. At 0.85 it meets the clock with +165.8 ps for 1,542 cells more.
 
