@@ -1142,7 +1142,7 @@ The ``load`` step lasts one cycle, and an event made once the load has been seen
 
 Every point of the first five events is required at every step but ``second_apply`` at ``load``, and ``apply_in_init`` at ``quiesce`` only. An apply written while the channels initialize raises ``grp_chn_tset_req``, but no channel acknowledges before its initialization has ended, and initialization follows only a core reset, which ends a running switch. The six ``apply_in_init`` points of the later steps therefore cannot be hit. They are reported and not listed. ``second_apply`` at ``load`` is not listed either. The harness counts a second ``APPLY`` in the step in which it sees PSLVERR at the end of the APB transfer, and the load step lasts one cycle, so the end of a transfer could not be placed in it: fifteen switches with the aimed write moved over five cycles around the load ended none there. The register block refuses every write of ``TSET_CTRL`` while ``BUSY`` is high, whatever the step, and the refusals in the steps on either side of the load are counted.
 
-The checkers count the channel's part of a switch with the cover properties below, which are required too. Every switch of the frequency tests reaches ``cov_switch_restart``. A switch that completes reaches ``cov_switch_load``, and ``cov_switch_writes`` and ``cov_switch_write`` as well, because sets A and B of the tests differ in RL, WL and tWR. ``cov_switch_refused`` is reached by ``top_freq_switch_refuse``. ``cov_clock_late`` is reached at the power-up of every harness test, because the PHY model by default completes its initialization before ``dfi_init_start`` falls.
+The checkers count the channel's part of a switch and that of the group's apply sequencer with the cover properties below, which are required too. Every switch of the frequency tests reaches ``cov_switch_restart``. A switch that completes reaches ``cov_switch_load``, and ``cov_switch_writes`` and ``cov_switch_write`` as well, because sets A and B of the tests differ in RL, WL and tWR. ``cov_switch_refused`` is reached by ``top_freq_switch_refuse``. ``cov_clock_late`` is reached at the power-up of every harness test, because the PHY model by default completes its initialization before ``dfi_init_start`` falls.
 
 .. list-table::
    :header-rows: 1
@@ -1168,6 +1168,17 @@ The checkers count the channel's part of a switch with the cover properties belo
    * - ``cov_clock_late``
      - ``lbn_init_seq_chk``
      - ``dfi_init_complete`` is high with ``dfi_init_start`` while ``grp_chn_clk_ready`` is low
+   * - ``cov_switch_clock_request``
+     - ``lbn_grp_tset_chk``
+     - ``clk_req`` rises while ``grp_chn_clk_ready`` is high
+   * - ``cov_switch_dfi_refused``
+     - ``lbn_grp_tset_chk``
+     - ``dfi_init_start`` falls before every PHY has accepted
+   * - ``cov_post_reset_clock_retry``
+     - ``lbn_grp_tset_chk``
+     - ``clk_ack`` is seen with a code other than the requested one while ``grp_chn_clk_ready`` is low
+
+In the group, every switch that all PHYs accept reaches ``cov_switch_clock_request``. ``cov_switch_dfi_refused`` is reached by ``top_freq_switch_refuse`` and by the refused switches of ``top_freq_switch_random_1`` and ``top_freq_switch_random_2``. ``cov_post_reset_clock_retry`` is reached by ``top_freq_switch_core_reset_late``, whose core reset in the clock step leaves the clock source finishing the change it had taken, so the handshake after the reset sees the old code and asks again. The fourth point of ``lbn_grp_tset_chk``, ``cov_switch_clock_retry``, is the same case while ``grp_chn_clk_ready`` is high. It is reported but not required, because ``grp_chn_clk_ready`` rises only after a matching acknowledge has fallen, and a source that keeps the handshake answers every later request with its own code. The proof of the apply sequencer reaches it only with a stand-in source that may acknowledge with a code it was not asked for.
 
 Results
 ~~~~~~~

@@ -185,16 +185,16 @@ module lbn_grp_tset_chk
   assert property (grp_chn_tset_req |-> gts_grg_busy);
 
   // coverage
-  switch_clock_c :
+  cov_switch_clock_request :
   cover property ($rose(gts_clk_req) && grp_chn_clk_ready);
 
-  switch_clock_retry_c :
+  cov_switch_clock_retry :
   cover property (gts_clk_req && ack_sync && freq_sync != gts_clk_req_freq && grp_chn_clk_ready);
 
-  post_reset_clock_retry_c :
+  cov_post_reset_clock_retry :
   cover property (gts_clk_req && ack_sync && freq_sync != gts_clk_req_freq && !grp_chn_clk_ready);
 
-  refused_c :
+  cov_switch_dfi_refused :
   cover property ($fell(gts_dfi_init_start) && !accepted_q);
 
 endmodule
