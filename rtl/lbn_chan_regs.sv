@@ -210,6 +210,7 @@ module lbn_chan_regs
     // counter indices, the occupancy counter last
     localparam int unsigned NumCounters = 9;
     localparam int unsigned IndexW = 4;
+    localparam int unsigned ServiceSlots = 2 ** IndexW;
     localparam int unsigned CycleIndex = 7;
     localparam int unsigned OccIndex = 8;
     localparam int unsigned LowW = 4;
@@ -227,24 +228,25 @@ module lbn_chan_regs
       logic [OccW-1:0] occ;
     } count_evt_t;
 
-    count_evt_t                              evt_q;
-    logic                                    enable_q;
-    logic                                    clear_q;
-    logic                                    step;
-    logic       [   OccIndex-1:0]            event_bits;
-    logic       [   OccIndex-1:0][ LowW-1:0] low_q;
-    logic       [    OccLowW-1:0]            occ_low_q;
-    logic       [      OccLowW:0]            occ_low_sum;
-    logic       [NumCounters-1:0]            wrap;
-    logic       [NumCounters-1:0]            pending_q;
-    logic       [NumCounters-1:0][HighW-1:0] high_q;
-    logic       [     IndexW-1:0]            service_q;
-    logic                                    read_cycle_q;
-    logic       [     IndexW-1:0]            service_next;
-    logic       [NumCounters-1:0]            shared_select_q;
-    logic       [      HighW-1:0]            shared_sum;
-    logic                                    serve;
-    logic       [NumCounters-1:0]            high_load;
+    count_evt_t                               evt_q;
+    logic                                     enable_q;
+    logic                                     clear_q;
+    logic                                     step;
+    logic       [    OccIndex-1:0]            event_bits;
+    logic       [    OccIndex-1:0][ LowW-1:0] low_q;
+    logic       [     OccLowW-1:0]            occ_low_q;
+    logic       [       OccLowW:0]            occ_low_sum;
+    logic       [ NumCounters-1:0]            wrap;
+    logic       [ NumCounters-1:0]            pending_q;
+    logic       [ServiceSlots-1:0]            pending_slots;
+    logic       [ NumCounters-1:0][HighW-1:0] high_q;
+    logic       [      IndexW-1:0]            service_q;
+    logic                                     read_cycle_q;
+    logic       [      IndexW-1:0]            service_next;
+    logic       [ NumCounters-1:0]            shared_select_q;
+    logic       [       HighW-1:0]            shared_sum;
+    logic                                     serve;
+    logic       [ NumCounters-1:0]            high_load;
 
     assign step = enable_q && !clear_q;
 
@@ -366,7 +368,11 @@ module lbn_chan_regs
     end
 
     assign shared_pending = |(shared_select_q & pending_q);
-    assign serve = !read_cycle_q && service_q < IndexW'(NumCounters) && pending_q[service_q];
+
+    // The copy covers every code of the service pointer, so the read stays in range. Codes past
+    // the last counter read zero.
+    assign pending_slots = ServiceSlots'(pending_q);
+    assign serve = !read_cycle_q && pending_slots[service_q];
     assign shared_sum = shared_high + HighW'(read_cycle_q ? shared_pending : 1'b1);
 
     for (genvar index = 0; index < NumCounters; index++) begin : gen_high
