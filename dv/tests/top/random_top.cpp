@@ -1,6 +1,7 @@
 #include <algorithm>
 #include <cstdio>
 #include <memory>
+#include <random>
 #include <vector>
 
 #include "counters.h"
@@ -82,9 +83,26 @@ class BusyWatch : public Observer {
   }
 };
 
-uint32_t sched_value(int idle_close) {
+// TURN_MAX of each SCHED_CTRL write: both ends of the field first, then from the seed
+class TurnMaxSource {
+ public:
+  explicit TurnMaxSource(uint64_t seed) : rng_(seed) {}
+
+  uint32_t next() {
+    uint32_t value = written_ == 0 ? 0u : written_ == 1 ? 31u : static_cast<uint32_t>(rng_() % 32);
+    ++written_;
+    return value;
+  }
+
+ private:
+  std::mt19937_64 rng_;
+  int written_ = 0;
+};
+
+uint32_t sched_value(int idle_close, uint32_t turn_max) {
   return (static_cast<uint32_t>(idle_close) << LBN_SCHED_CTRL_PAGE_IDLE_CLOSE_SHIFT) |
-         (4u << LBN_SCHED_CTRL_STREAK_MAX_SHIFT) | (16u << LBN_SCHED_CTRL_DRAIN_MAX_SHIFT);
+         (4u << LBN_SCHED_CTRL_STREAK_MAX_SHIFT) | (16u << LBN_SCHED_CTRL_DRAIN_MAX_SHIFT) |
+         ((turn_max << LBN_SCHED_CTRL_TURN_MAX_SHIFT) & LBN_SCHED_CTRL_TURN_MAX_MASK);
 }
 
 }  // namespace
@@ -205,10 +223,11 @@ LBN_TEST(rand_core_reset) {
   Traffic traffic;
   start_traffic(env, traffic, ops);
   std::mt19937_64 rng(h.options().seed * 4241 + 9);
+  TurnMaxSource turn_max(h.options().seed * 389 + 7);
 
   for (int round = 0; round < resets; ++round) {
     h.step(600 + rng() % 1500);
-    for (int i = 0; i < 3; ++i) env.write_reg(LBN_SCHED_CTRL, sched_value(12 + 4 * i + round));
+    for (int i = 0; i < 3; ++i) env.write_reg(LBN_SCHED_CTRL, sched_value(12 + 4 * i + round, turn_max.next()));
 
     // Nothing may be taken or presented while the core is in reset or
     // initializing. Readies are checked rather than forcing a request, because
@@ -292,12 +311,16 @@ LBN_TEST(rand_apb_reset) {
   Traffic traffic;
   start_traffic(env, traffic, ops);
   std::mt19937_64 rng(h.options().seed * 7001 + 5);
+  TurnMaxSource turn_max(h.options().seed * 389 + 11);
 
   for (int round = 0; round < resets; ++round) {
     h.step(400 + rng() % 800);
-    for (int i = 0; i < 3; ++i) env.write_reg(LBN_SCHED_CTRL, sched_value(10 + 2 * i + 8 * round));
-    uint32_t settled = sched_value(14 + 8 * round);
-    uint32_t in_flight = sched_value(40 + round);
+    uint32_t settled = 0;
+    for (int i = 0; i < 3; ++i) {
+      settled = sched_value(10 + 2 * i + 8 * round, turn_max.next());
+      env.write_reg(LBN_SCHED_CTRL, settled);
+    }
+    uint32_t in_flight = sched_value(40 + round, turn_max.next());
 
     // reset in the middle of a write
     auto abandoned = h.apb().write(LBN_SCHED_CTRL, in_flight);
@@ -305,7 +328,7 @@ LBN_TEST(rand_apb_reset) {
     h.set_apb_reset(true);
     h.wait_pclk(2 + rng() % 4);
     h.set_apb_reset(false);
-    uint32_t first_value = sched_value(60 + round);
+    uint32_t first_value = sched_value(60 + round, turn_max.next());
     auto first_read = h.apb().read(LBN_SCHED_CTRL);
     auto first_write = h.apb().write(LBN_SCHED_CTRL, first_value);
     h.wait_until([&] { return first_write->done; }, 20000, "APB access after the APB reset");
