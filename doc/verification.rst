@@ -274,6 +274,102 @@ The two faults below are deliberate test bugs. Each was applied to a copy of the
      - ``top_queue_scrub_meets_miss``
      - fail on ``miss_push_empty_a``, and without it on the test's own check that the patrol line ended in a plain RD followed by a PRE while the miss waited
 
+Read-write turnaround at the top level
+--------------------------------------
+
+The bank engine starts the line of the oldest ready head. A read head is not ready until tWTR after the last write line, and a write head not until the read-to-write turnaround after the last read line, so a stream of one direction to seven banks can hold a head of the other direction on the eighth bank for as long as the stream lasts. ``SCHED_CTRL.TURN_MAX`` limits the lines of one direction that start while an older head of the other direction waits at its open row (see Lines in the channel microarchitecture).
+
+The tests in ``dv/tests/top/turnaround.cpp`` run a stream on banks 0 to 6 of every channel and send a lone request to bank 7 at a gap of 150 to 400 cycles, drawn from the seed and counted from the end of the request before. Each channel places 32 lone requests after 600 cycles of stream. Refresh runs at the default rate, and the slice is always ready. A lone request is therefore the only request of its direction in its channel, and its bank queue is empty when it is pushed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stream on banks 0 to 6
+     - lone request on bank 7
+   * - ``top_turn_read_in_writes``
+     - full writes, one every two cycles with both beats at the request, each row written whole and the banks in turn
+     - a read of a line written with data of its own before the stream, timed from the request handshake to the first data beat
+   * - ``top_turn_read_in_writes_random_rows``
+     - the same writes, each to a new random row of its bank, so that every write misses
+     - as above
+   * - ``top_turn_write_in_reads``
+     - reads of the filled rows whenever the slice holds a read credit, each row read whole and the banks in turn
+     - a full write, timed from the request handshake to its first WR on the DFI
+   * - ``top_turn_read_in_writes_limit0``, ``_limit31``
+     - as ``top_turn_read_in_writes``, with ``TURN_MAX`` written as 0 and as 31 (``+cfg_turn_max``)
+     - as ``top_turn_read_in_writes``
+
+Every lone request must complete within the bound below. A read must return the data written to its line, and every lone write is read back after the stream and must return its data. A stream of whole rows must keep the column bus at least 85 % busy with its own lines from the first lone request to the last, so that the lone requests meet the load they are meant for. ``TURN_MAX`` must read back as written. A lone request still waiting after 20,000 cycles stops the stream of its channel, which then places no further request, and the test fails.
+
+The bound is the wait bound of the transaction queues (see Wait bound in the interface specification) for a request that is alone in its queue and whose bank queue is empty. The head time T is 330 cycles at the default ``TURN_MAX`` of 8 and changes by two cycles with each step of ``TURN_MAX``, which acts as 1 when it is 0. The closed-bank latency counts tRCD once more, although T already holds a row cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - term
+     - lone read (cycles)
+     - lone write (cycles)
+   * - pipeline from the request handshake to the push
+     - 5, the unloaded 3 and 2 for a write in stage 1 that waits for its second beat
+     - 4, the unloaded 3 and 1 for the second beat
+   * - wait for the grant
+     - ``drain_max`` + 1, the writes of one drain granted while the read is eligible
+     - ``wq_age_max`` + 2, because reads stay eligible and the write is granted in the drain that its age starts
+   * - at the head of the bank queue
+     - T
+     - T
+   * - from the line start
+     - tRCD + RL + 10, the unloaded closed-bank latency to the first data beat
+     - 1, to the WR on the DFI
+   * - total at the reset settings
+     - 377 (363 at ``TURN_MAX`` 0, 423 at 31)
+     - 849
+
+The tests were run on a tree in which ``TURN_MAX`` is written and read back but not yet used by the bank engine. All five fail there and are listed in ``dv/known_fail.list`` until the limit is built. The figures below come from ``scripts/run_tests --jobs 3`` with the Verilator harness on the shared build machine, which took 117 s for the five tests once the harness was built.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - requests above the bound
+     - longest wait (cycles)
+     - bound (cycles)
+     - stream share of the column bus
+     - simulated cycles, run time
+   * - ``top_turn_read_in_writes``
+     - 110 of 256
+     - 4,648
+     - 377
+     - 94.7 % to 95.9 %
+     - 67,294 in 60 s
+   * - ``top_turn_read_in_writes_random_rows``
+     - 13 of 256
+     - 1,941
+     - 377
+     - 49.7 % to 50.0 %
+     - 22,335 in 16 s
+   * - ``top_turn_write_in_reads``
+     - 129 of 256
+     - 4,366
+     - 849
+     - 97.0 % to 97.8 %
+     - 65,411 in 59 s
+   * - ``top_turn_read_in_writes_limit0``
+     - 106 of 256
+     - 4,389
+     - 363
+     - 94.2 % to 95.9 %
+     - 66,947 in 55 s
+   * - ``top_turn_read_in_writes_limit31``
+     - 98 of 256
+     - 4,395
+     - 423
+     - 93.2 % to 96.0 %
+     - 65,863 in 58 s
+
+Without the limit a lone request waits until refresh management stops the stream. A bank of a stream of whole rows takes one ACT for every four lines, once in 56 cycles, so its activation count reaches ``rfm_ref_decrement`` (80) after about 4,500 cycles, and the urgent refreshes that follow hold the ACTs of the stream banks for long enough to let the lone line start (see Refresh management in the interface specification). With a new row for every write the count rises about twice as fast, and the stream leaves gaps on its own, so fewer reads wait and none waits as long.
+
 Frequency switches
 ------------------
 
