@@ -25,7 +25,7 @@ Missed targets
 Failing tests
 -------------
 
-No test of ``dv/tests.list`` is known to fail.
+The five ``top_turn_*`` tests fail. A lone read among full-rate writes to the other banks of its channel, or a lone write among full-rate reads, waits at its bank head for up to about 4,650 cycles against a bound of 363 to 849, because the line start lacks its turnaround limit. They are listed in ``dv/known_fail.list`` until the limit is built.
 
 Weaknesses
 ----------

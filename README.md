@@ -2,7 +2,7 @@
 
 Leoben-MC is an eight-channel DRAM memory-controller group for fine-grained 3D-stacked DRAM, written in SystemVerilog. Each channel drives one DRAM channel of 32 DQ plus ECC, eight banks and 512 B rows at 28.8 GB/s through a DFI-style PHY interface at a 1:2 clock ratio. The channel follows the minimally sorting controller of *PARE: A Power and Area-Efficient Memory Controller for High-Bandwidth DRAM* (sections V and VI): 32-entry read and write queues whose entries hold only the bank ID and status bits, a round-robin scan that advances on a grant, eight two-entry bank queues and a row-hit guard decided exactly at the push into a bank queue.
 
-This is release 1.1 of the block, which adds frequency switching to release 1.0. Every feature below is built in, the measured results were taken on this tree, and the two missed targets are given with their figures and reasons. The known-issues list (`doc/known_issues.rst`) holds no data corruption, hang or failing test, and every item on it has its reason.
+This is release 1.1 of the block, which adds frequency switching to release 1.0. Every feature below is built in, the measured results were taken on this tree, and the two missed targets are given with their figures and reasons. The known-issues list (`doc/known_issues.rst`) holds no data corruption, and every item on it has its reason. It holds one hang: a lone read among full-rate writes, or a lone write among full-rate reads, can wait at its bank head for thousands of cycles, and the five `top_turn_*` tests that show it are listed as failing until the line start has its turnaround limit.
 
 ```
             APB (pclk)                     pwr_req, pwr_state, irq     clk_req, clk_ack
