@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan of the channel was reviewed before any RTL by reviewers who had no part in it and were given only the requirements and the plan. They worked concrete cases through it and reported faults shown with a failing case. A second round on the revised plan added the R rows, a review of the queue and area redesign added DR16 to DR19, a review of the rule that the first read line after reset or a recovery returns alone added DR20 to DR25, a review of the mode-register writes at a timing-set update added DR26 to DR32, a review of the queue admission from the previous cycle's bank state and of the lookup against registered entries added DR33 to DR37, a review of frequency switching added DR38 to DR42, and the Murphi models of the ordering rules added the M rows. Each row gives the failing case, its severity, the fix taken and the test or run that covers it.
+The plan of the channel was reviewed before any RTL by reviewers who had no part in it and were given only the requirements and the plan. They worked concrete cases through it and reported faults shown with a failing case. A second round on the revised plan added the R rows, a review of the queue and area redesign added DR16 to DR19, a review of the rule that the first read line after reset or a recovery returns alone added DR20 to DR25, a review of the mode-register writes at a timing-set update added DR26 to DR32, a review of the queue admission from the previous cycle's bank state and of the lookup against registered entries added DR33 to DR37, a review of frequency switching added DR38 to DR42, a check of the built bank engine, made in the review of the planned QoS classes whose own findings are numbered DR43 to DR47, added DR48, and the Murphi models of the ordering rules added the M rows. Each row gives the failing case, its severity, the fix taken and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -262,3 +262,8 @@ The plan of the channel was reviewed before any RTL by reviewers who had no part
      - moderate
      - The compare uses the group's copy of the active code, and a write to the active set, its ``FREQ`` included, is refused.
      - ``top_freq_switch_active_freq``, ``top_cov_registers``
+   * - DR48
+     - The column pick starts the oldest ready head, and a read head is not ready until tWTR after the last write line. A read pushed to one bank while the slice streams writes to the other seven at one line per two cycles, the column-bus rate, is never ready while the writes last, and in read mode the queues grant writes whenever no read is eligible, so nothing ends the stream. A write head behind a read stream waits in the same way. The time at the bank head in the wait bound left this out.
+     - serious (hang)
+     - Once ``turn_max`` lines of one direction have started while an older head of the other direction waited at its open row, no line of that direction younger than such a head starts until the oldest of them has started. ``turn_max`` is a field of ``SCHED_CTRL`` (0 acts as 1). The time at the bank head in the wait bound adds ``turn_max`` lines and one turnaround.
+     - ``top_turn_read_in_writes``, ``top_turn_read_in_writes_random_rows``, ``top_turn_write_in_reads``, ``top_turn_read_in_writes_limit0``, ``top_turn_read_in_writes_limit31`` (each failed before the limit was built), ``lbn_cmd_sched_chk`` (turnaround bound) in every test
