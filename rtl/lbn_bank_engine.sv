@@ -323,6 +323,7 @@ module lbn_bank_engine
       .eng_sch_col_lcol     (col_lcol),
       .eng_sch_idle_hold    (idle_hold),
       .eng_sch_idle_close   (grp_chn_cfg.page_idle_close),
+      .eng_sch_turn_max     (grp_chn_cfg.turn_max),
       .eng_sch_hold         (mnt_bke_hold),
       .eng_sch_act_stop     (act_stop),
       .eng_sch_rd_block     (dp_bke_rd_block),

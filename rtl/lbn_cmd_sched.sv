@@ -1,6 +1,8 @@
 module lbn_cmd_sched
   import lbn_pkg::*;
-(
+#(
+    localparam int unsigned TurnWidth = 5
+) (
     input logic clk,
     input logic rst_n,
 
@@ -27,6 +29,7 @@ module lbn_cmd_sched
     input lcol_t [NUM_BANKS-1:0] eng_sch_col_lcol,
     input logic  [NUM_BANKS-1:0] eng_sch_idle_hold,
     input logic  [          7:0] eng_sch_idle_close,
+    input logic  [TurnWidth-1:0] eng_sch_turn_max,
 
     // late stops, applied to the picks
     input logic                 eng_sch_hold,
@@ -395,6 +398,35 @@ module lbn_cmd_sched
   assign sre_grant   = cmd_go && mnt_bke_cmd.op == ROW_SRE;
   assign srx_grant   = cmd_go && mnt_bke_cmd.op == ROW_SRX;
 
+  // Turnaround hold. A line that would take its direction's count past the
+  // limit is held, so the counts need no saturation.
+  typedef logic [TurnWidth-1:0] turn_t;
+
+  logic [NUM_BANKS-1:0] wait_read;
+  logic [NUM_BANKS-1:0] wait_write;
+  logic [NUM_BANKS-1:0] older_read;
+  logic [NUM_BANKS-1:0] older_write;
+  logic write_at_limit_q;
+  logic read_at_limit_q;
+  logic [NUM_BANKS-1:0] turn_hold;
+
+  always_comb begin
+    wait_read  = eng_sch_col_req & ~eng_sch_col_write;
+    wait_write = eng_sch_col_req & eng_sch_col_write;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      older_read[bank]  = 1'b0;
+      older_write[bank] = 1'b0;
+      for (int other = 0; other < NUM_BANKS; other++) begin
+        if (other != bank && is_older(older_q, other, bank)) begin
+          older_read[bank]  = older_read[bank] || wait_read[other];
+          older_write[bank] = older_write[bank] || wait_write[other];
+        end
+      end
+    end
+    turn_hold = (eng_sch_col_write & older_read & {NUM_BANKS{write_at_limit_q}})
+        | (~eng_sch_col_write & older_write & {NUM_BANKS{read_at_limit_q}});
+  end
+
   // line start: oldest ready head, in p0 if it can go there
   logic [1:0] col_free;
   logic [NUM_BANKS-1:0] line_cand0;
@@ -408,9 +440,9 @@ module lbn_cmd_sched
     col_free[0] = col_left_q == 2'd0;
     col_free[1] = col_left_q <= 2'd1;
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      line_cand0[bank] = eng_sch_col_req[bank] && col_free[0]
+      line_cand0[bank] = eng_sch_col_req[bank] && col_free[0] && !turn_hold[bank]
           && (eng_sch_col_write[bank] ? wr_ok[bank][0] : rd_ok[bank][0]);
-      line_cand1[bank] = eng_sch_col_req[bank] && col_free[1]
+      line_cand1[bank] = eng_sch_col_req[bank] && col_free[1] && !turn_hold[bank]
           && (eng_sch_col_write[bank] ? wr_ok[bank][1] : rd_ok[bank][1]);
     end
     line_pick_valid = |line_cand1;
@@ -515,6 +547,62 @@ module lbn_cmd_sched
     end else begin
       col_new_q <= line_valid;
       col_ap_q  <= ap_flag;
+    end
+  end
+
+  // Turnaround counts, updated in the cycle after a line start from flags
+  // that load every cycle. No line starts in that cycle, so the counts are
+  // current for the next start. The limit flags are registered to keep the
+  // setting off the line pick, so a new turn_max applies one cycle late.
+  logic  start_older_read_q;
+  logic  start_older_write_q;
+  turn_t turn_limit;
+  turn_t write_count_q;
+  turn_t read_count_q;
+  turn_t write_count_next;
+  turn_t read_count_next;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_older_read_q  <= 1'b0;
+      start_older_write_q <= 1'b0;
+    end else begin
+      start_older_read_q  <= |(line_pick & older_read);
+      start_older_write_q <= |(line_pick & older_write);
+    end
+  end
+
+  always_comb begin
+    turn_limit = (eng_sch_turn_max == '0) ? turn_t'(1) : eng_sch_turn_max;
+    write_count_next = write_count_q;
+    read_count_next = read_count_q;
+    if (col_new_q && col_write_q) begin
+      if (start_older_read_q) write_count_next = write_count_q + turn_t'(1);
+      if (!start_older_write_q) read_count_next = '0;
+    end
+    if (col_new_q && !col_write_q) begin
+      if (start_older_write_q) read_count_next = read_count_q + turn_t'(1);
+      if (!start_older_read_q) write_count_next = '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_count_q <= '0;
+      read_count_q  <= '0;
+    end else if (col_new_q) begin
+      write_count_q <= write_count_next;
+      read_count_q  <= read_count_next;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_at_limit_q <= 1'b0;
+      read_at_limit_q  <= 1'b0;
+    end else begin
+      write_at_limit_q <= write_count_next >= turn_limit;
+      read_at_limit_q  <= read_count_next >= turn_limit;
     end
   end
 

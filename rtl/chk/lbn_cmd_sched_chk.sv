@@ -1,43 +1,50 @@
 module lbn_cmd_sched_chk
   import lbn_pkg::*;
 (
-    input logic                     clk,
-    input logic                     rst_n,
-    input row_cmd_t                 dfi_row_cmd_p0,
-    input row_cmd_t                 dfi_row_cmd_p1,
-    input col_cmd_t                 dfi_col_cmd_p0,
-    input col_cmd_t                 dfi_col_cmd_p1,
-    input logic                     mnt_bke_cmd_valid,
-    input logic                     bke_mnt_cmd_ready,
-    input mnt_cmd_t                 mnt_bke_cmd,
-    input logic                     cmd_go,
-    input logic                     maint_go,
-    input logic                     maint_slot,
-    input logic                     maint_exclusive,
-    input logic                     act_go,
-    input logic                     act_slot,
-    input logic     [NUM_BANKS-1:0] act_grant,
-    input logic                     pre_go,
-    input logic                     pre_slot,
-    input logic     [NUM_BANKS-1:0] pre_grant,
-    input logic     [NUM_BANKS-1:0] ref_grant,
-    input logic                     line_valid,
-    input logic                     line_slot,
-    input logic     [NUM_BANKS-1:0] line_grant,
-    input logic     [          1:0] col_left_q,
-    input logic                     line_write,
-    input logic                     col_write_q,
-    input logic     [NUM_BANKS-1:0] ap_grant,
-    input logic                     prea_grant,
-    input logic                     refab_grant,
-    input logic     [NUM_BANKS-1:0] refpb_grant,
-    input logic     [NUM_BANKS-1:0] rfm_grant,
-    input logic     [NUM_BANKS-1:0] eng_sch_ref_urgent,
-    input logic     [NUM_BANKS-1:0] act_cand1,
-    input logic                     faw_ok,
-    input logic                     rrd_ok,
-    input logic                     rrefd_ok,
-    input logic                     any_ok
+    input logic                          clk,
+    input logic                          rst_n,
+    input row_cmd_t                      dfi_row_cmd_p0,
+    input row_cmd_t                      dfi_row_cmd_p1,
+    input col_cmd_t                      dfi_col_cmd_p0,
+    input col_cmd_t                      dfi_col_cmd_p1,
+    input logic                          mnt_bke_cmd_valid,
+    input logic                          bke_mnt_cmd_ready,
+    input mnt_cmd_t                      mnt_bke_cmd,
+    input logic                          cmd_go,
+    input logic                          maint_go,
+    input logic                          maint_slot,
+    input logic                          maint_exclusive,
+    input logic                          act_go,
+    input logic                          act_slot,
+    input logic     [NUM_BANKS-1:0]      act_grant,
+    input logic                          pre_go,
+    input logic                          pre_slot,
+    input logic     [NUM_BANKS-1:0]      pre_grant,
+    input logic     [NUM_BANKS-1:0]      ref_grant,
+    input logic                          line_valid,
+    input logic                          line_slot,
+    input logic     [NUM_BANKS-1:0]      line_grant,
+    input logic     [          1:0]      col_left_q,
+    input logic                          line_write,
+    input logic                          col_write_q,
+    input logic     [NUM_BANKS-1:0]      ap_grant,
+    input logic                          prea_grant,
+    input logic                          refab_grant,
+    input logic     [NUM_BANKS-1:0]      refpb_grant,
+    input logic     [NUM_BANKS-1:0]      rfm_grant,
+    input logic     [NUM_BANKS-1:0]      eng_sch_ref_urgent,
+    input logic     [NUM_BANKS-1:0]      act_cand1,
+    input logic                          faw_ok,
+    input logic                          rrd_ok,
+    input logic                          rrefd_ok,
+    input logic                          any_ok,
+    input logic     [NUM_BANKS-1:0]      eng_sch_head_load,
+    input logic     [NUM_BANKS-1:0]      eng_sch_col_req,
+    input logic     [NUM_BANKS-1:0]      eng_sch_col_write,
+    input logic     [          4:0]      eng_sch_turn_max,
+    input logic     [NUM_BANKS-1:0]      line_pick,
+    input logic     [NUM_BANKS-1:0][1:0] rd_ok,
+    input logic     [NUM_BANKS-1:0][1:0] wr_ok
 );
 
   logic maint_used;
@@ -154,6 +161,103 @@ module lbn_cmd_sched_chk
   self_refresh_single_entry_a :
   assert property (device_sr_q |-> !sre_on_bus);
 
+  // Wait bound of the turnaround counts. Heads are ordered by the cycle in
+  // which they were loaded, and by bank in one cycle. A waiting head that is
+  // the oldest waiting head of its direction counts the lines of the other
+  // direction that start past it, and its count restarts when it or an older
+  // head of its direction starts.
+  logic [31:0] cycle_q;
+  logic [NUM_BANKS-1:0][31:0] head_cycle_q;
+  logic [NUM_BANKS-1:0][NUM_BANKS-1:0] head_older;
+  logic [NUM_BANKS-1:0] first_waiting;
+  logic [NUM_BANKS-1:0] oldest_waiting;
+  logic start_write;
+  logic [NUM_BANKS-1:0] passed;
+  logic [NUM_BANKS-1:0] restart;
+  logic [NUM_BANKS-1:0][7:0] passed_count_q;
+  logic [4:0] turn_limit;
+  logic [NUM_BANKS-1:0][4:0] limit_max_q;
+  logic [NUM_BANKS-1:0][4:0] limit_max;
+  logic [NUM_BANKS-1:0] passed_over;
+  logic [NUM_BANKS-1:0] at_limit;
+  logic [NUM_BANKS-1:0] ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle_q <= '0;
+      head_cycle_q <= '0;
+    end else begin
+      cycle_q <= cycle_q + 32'd1;
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        if (eng_sch_head_load[bank]) head_cycle_q[bank] <= cycle_q;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int first = 0; first < NUM_BANKS; first++) begin
+      for (int second = 0; second < NUM_BANKS; second++) begin
+        head_older[first][second] = head_cycle_q[first] < head_cycle_q[second]
+            || (head_cycle_q[first] == head_cycle_q[second] && first < second);
+      end
+    end
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      first_waiting[bank]  = eng_sch_col_req[bank];
+      oldest_waiting[bank] = eng_sch_col_req[bank];
+      for (int other = 0; other < NUM_BANKS; other++) begin
+        if (other != bank && eng_sch_col_req[other] && head_older[other][bank]) begin
+          oldest_waiting[bank] = 1'b0;
+          if (eng_sch_col_write[other] == eng_sch_col_write[bank]) first_waiting[bank] = 1'b0;
+        end
+      end
+    end
+
+    start_write = |(line_grant & eng_sch_col_write);
+    turn_limit  = (eng_sch_turn_max == 5'd0) ? 5'd1 : eng_sch_turn_max;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      passed[bank] = line_valid && first_waiting[bank]
+          && eng_sch_col_write[bank] != start_write && |(line_grant & head_older[bank]);
+      restart[bank] = eng_sch_head_load[bank] || (line_valid && line_grant[bank]);
+      for (int other = 0; other < NUM_BANKS; other++) begin
+        if (line_valid && line_grant[other] && other != bank && head_older[other][bank]
+            && eng_sch_col_write[other] == eng_sch_col_write[bank]) begin
+          restart[bank] = 1'b1;
+        end
+      end
+      limit_max[bank] = (limit_max_q[bank] > turn_limit) ? limit_max_q[bank] : turn_limit;
+      passed_over[bank] = passed[bank] && passed_count_q[bank] >= 8'(limit_max[bank]);
+      at_limit[bank] = eng_sch_col_req[bank] && passed_count_q[bank] >= 8'(turn_limit);
+      ready[bank] = col_left_q <= 2'd1
+          && (eng_sch_col_write[bank] ? wr_ok[bank][1] : rd_ok[bank][1]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      passed_count_q <= '0;
+      limit_max_q <= '0;
+    end else begin
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        if (restart[bank]) begin
+          passed_count_q[bank] <= '0;
+          limit_max_q[bank] <= turn_limit;
+        end else begin
+          if (passed[bank]) passed_count_q[bank] <= passed_count_q[bank] + 8'd1;
+          limit_max_q[bank] <= limit_max[bank];
+        end
+      end
+    end
+  end
+
+  // A new turn_max reaches the scheduler one cycle late, so a count is
+  // checked against the largest limit set since it began.
+  turn_bound_a :
+  assert property (passed_over == '0);
+
+  // the count never holds the oldest waiting head
+  oldest_not_held_a :
+  assert property (|(oldest_waiting & ready) |-> line_pick == oldest_waiting);
+
   // cover points
   logic line_seen_q;
   logic prea_seen_q;
@@ -206,6 +310,13 @@ module lbn_cmd_sched_chk
   cov_srx :
   cover property (cmd_go && mnt_bke_cmd.op == ROW_SRX);
 
+  // a read head passed by the limit of write lines, and a write head by reads
+  cov_turn_limit_writes :
+  cover property (|(at_limit & ~eng_sch_col_write));
+
+  cov_turn_limit_reads :
+  cover property (|(at_limit & eng_sch_col_write));
+
 endmodule
 
 bind lbn_cmd_sched lbn_cmd_sched_chk cmd_sched_chk (
@@ -245,5 +356,12 @@ bind lbn_cmd_sched lbn_cmd_sched_chk cmd_sched_chk (
     .faw_ok            (u_timing.faw_ready[u_timing.faw_oldest_q][1]),
     .rrd_ok            (u_timing.rrd_ready[1]),
     .rrefd_ok          (u_timing.rrefd_ready[1]),
-    .any_ok            (u_timing.any_ok[1])
+    .any_ok            (u_timing.any_ok[1]),
+    .eng_sch_head_load (eng_sch_head_load),
+    .eng_sch_col_req   (eng_sch_col_req),
+    .eng_sch_col_write (eng_sch_col_write),
+    .eng_sch_turn_max  (eng_sch_turn_max),
+    .line_pick         (line_pick),
+    .rd_ok             (rd_ok),
+    .wr_ok             (wr_ok)
 );

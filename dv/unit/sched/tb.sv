@@ -156,6 +156,8 @@ module tb;
   int bypass_acts;
   int p0_read_starts;
   int p1_read_starts;
+  int write_lines;
+  int read_lines;
   longint tb_cycle;
 
   bq_entry_t forced_q[$];
@@ -367,6 +369,8 @@ module tb;
     bank  = int'(command.bank);
     write = command.op == COL_WR || command.op == COL_WRA;
     lines++;
+    if (write) write_lines++;
+    else read_lines++;
     if (model_q[bank].size() == 0) begin
       fail($sformatf("line on bank %0d with nothing queued", bank));
       return;
@@ -880,10 +884,134 @@ module tb;
     run(400);
   endtask
 
+  // turnaround limits, the extremes more often than the rest
+  function automatic logic [4:0] random_turn_max();
+    int pick;
+    pick = $urandom_range(0, 3);
+    case (pick)
+      0: return 5'd0;
+      1: return 5'd1;
+      2: return 5'd31;
+      default: return 5'($urandom_range(0, 31));
+    endcase
+  endfunction
+
   task automatic random_phase(input int cycles, input string what);
     resume_traffic();
-    run(cycles);
+    cfg.turn_max = random_turn_max();
+    run(cycles / 2);
+    @(negedge clk);
+    cfg.turn_max = random_turn_max();
+    run(cycles - cycles / 2);
     quiesce(what);
+    cfg.turn_max = CTRL_CFG_DEFAULT.turn_max;
+  endtask
+
+  // Lines of one direction stream to banks 2 to 7 at the column-bus rate, so
+  // a line of the other direction in bank 0 never meets its turnaround while
+  // they last. Once bank 0 is open on its row, the streaming heads older than
+  // its head (at most one a bank) and then at most turn_max lines (at least
+  // one) may start before it. A younger line of its direction waits in bank
+  // 1, which is already open. With a long tRCD it starts first, and it must
+  // not restart the count of the lines passing bank 0.
+  task automatic turnaround_case(input bit stream_write, input logic [4:0] turn_max,
+                                 input bit long_rcd);
+    bq_entry_t entry;
+    timing_t saved_timing;
+    timing_t slow_timing;
+    row_t stream_row[NUM_BANKS];
+    int stream_bank;
+    int limit;
+    int allowed;
+    int stream_lines;
+    int lines_at_open;
+    int lines_passed;
+    bit victim_pushed;
+    bit victim_open;
+    bit victim_started;
+    string stream_name;
+    string victim_name;
+    stream_name  = stream_write ? "write" : "read";
+    victim_name  = stream_write ? "read" : "write";
+    saved_timing = timing;
+    if (long_rcd) begin
+      slow_timing = timing;
+      slow_timing.t_rcd_rd = 8'd60;
+      slow_timing.t_rcd_wr = 8'd60;
+      slow_timing.t_ras = slow_timing.t_rcd_rd + 8'd3 + slow_timing.t_rtp;
+      slow_timing.t_rc = slow_timing.t_ras + slow_timing.t_rp + 8'd1;
+      load_timing(slow_timing);
+      run(200);
+    end
+    @(negedge clk);
+    close_all = 1'b0;
+    ap_hint_en = 1'b0;
+    cfg.page_idle_close = 8'd255;
+    cfg.turn_max = turn_max;
+    limit = (turn_max == 5'd0) ? 1 : int'(turn_max);
+    allowed = NUM_BANKS - 2 + limit;
+    for (int bank = 0; bank < NUM_BANKS; bank++) stream_row[bank] = row_t'($urandom);
+    if (sb_open[0] || sb_open[1]) fail("turnaround setup: bank 0 or 1 open");
+
+    // open bank 1 on the row of its later line
+    entry = new_entry(1, 1'b1);
+    entry.kind = stream_write ? TXN_READ : TXN_WRITE;
+    entry.addr.row = stream_row[1];
+    forced_q.push_back(entry);
+    run(100);
+    if (!sb_open[1] || model_q[1].size() != 0) fail("turnaround setup: bank 1 not open and idle");
+
+    stream_bank = 2;
+    victim_pushed = 1'b0;
+    victim_open = 1'b0;
+    victim_started = 1'b0;
+    lines_at_open = 0;
+    lines_passed = 0;
+    for (int cycle = 0; cycle < 300 + 8 * limit && !victim_started; cycle++) begin
+      @(negedge clk);
+      stream_lines = stream_write ? write_lines : read_lines;
+      if (victim_pushed && !victim_open && sb_open[0]) begin
+        victim_open   = 1'b1;
+        lines_at_open = stream_lines;
+      end
+      if (victim_open && first_rd_cycle[0] >= 0) begin
+        victim_started = 1'b1;
+        lines_passed   = stream_lines - lines_at_open;
+      end
+      if (forced_q.size() < 2) begin
+        entry = new_entry(stream_bank, 1'b1);
+        entry.kind = stream_write ? TXN_WRITE : TXN_READ;
+        entry.addr.row = stream_row[stream_bank];
+        forced_q.push_back(entry);
+        stream_bank = (stream_bank == NUM_BANKS - 1) ? 2 : stream_bank + 1;
+      end
+      if (cycle == 100) begin
+        entry = new_entry(0, 1'b1);
+        entry.kind = stream_write ? TXN_READ : TXN_WRITE;
+        forced_q.push_back(entry);
+        entry = new_entry(1, 1'b1);
+        entry.kind = stream_write ? TXN_READ : TXN_WRITE;
+        entry.addr.row = stream_row[1];
+        forced_q.push_back(entry);
+        victim_pushed = 1'b1;
+      end
+    end
+    $display("turnaround: %s stream, turn_max %0d, tRCD %0d/%0d, %0d lines passed the waiting %s",
+             stream_name, turn_max, timing.t_rcd_rd, timing.t_rcd_wr, lines_passed, victim_name);
+    if (!victim_started) begin
+      fail($sformatf("turnaround: %s in bank 0 not started while the stream ran", victim_name));
+    end else if (lines_passed > allowed) begin
+      fail($sformatf("turnaround: %0d lines passed, at most %0d allowed", lines_passed, allowed));
+    end
+    @(negedge clk);
+    ap_hint_en = 1'b1;
+    quiesce("after turnaround");
+    cfg.turn_max = CTRL_CFG_DEFAULT.turn_max;
+    cfg.page_idle_close = CTRL_CFG_DEFAULT.page_idle_close;
+    if (long_rcd) begin
+      load_timing(saved_timing);
+      run(200);
+    end
   endtask
 
   // A lone line in a closed bank. The page must stay open for the idle time
@@ -962,6 +1090,8 @@ module tb;
     bypass_acts = 0;
     p0_read_starts = 0;
     p1_read_starts = 0;
+    write_lines = 0;
+    read_lines = 0;
     tb_cycle = 0;
     traffic_en = 1'b0;
     adm_en = 1'b0;
@@ -994,6 +1124,12 @@ module tb;
     unloaded_read(3);
     unloaded_read(6);
     random_phase(30000, "default timing");
+    turnaround_case(1'b1, CTRL_CFG_DEFAULT.turn_max, 1'b0);
+    turnaround_case(1'b0, CTRL_CFG_DEFAULT.turn_max, 1'b0);
+    turnaround_case(1'b1, 5'd0, 1'b1);
+    turnaround_case(1'b0, 5'd1, 1'b1);
+    turnaround_case(1'b0, 5'd31, 1'b0);
+    turnaround_case(1'($urandom), 5'($urandom_range(1, 30)), 1'($urandom));
     maintenance_case();
     quiesce("after maintenance");
 
