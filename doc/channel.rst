@@ -537,11 +537,11 @@ A line is four column commands with atom columns 4 c + 0 to 4 c + 3 in four cons
 
 A head waits when its bank is open on its row and it asks for its line (a read phase only while ``dp_bke_rd_block`` is low). A read head is not ready until tWTR after the last write, and a write head not until the read-to-write turnaround after the last read, so the oldest-ready rule alone would hold a read head for as long as write lines to other banks keep starting, and the reverse. Each direction therefore has a turnaround count:
 
-* A write line that starts while an older read head waits adds one to the write count, which saturates at 31. The write count is cleared when the oldest waiting read head starts its line.
+* A write line that starts while an older read head waits adds one to the write count. The write count is cleared when the oldest waiting read head starts its line.
 * Once the write count has reached ``grp_chn_cfg.turn_max``, a write head does not start while an older read head waits. A ``turn_max`` of 0 acts as 1.
 * Read lines count, and are held, against waiting write heads in the same way.
 
-A head older than every waiting head of the other direction is never held, so the oldest waiting head always has its turn. The count is updated in the cycle after a line start from flags registered at the start, which is early enough because no line starts in the cycle after another.
+A head older than every waiting head of the other direction is never held, so the oldest waiting head always has its turn. A line that would take a count past ``turn_max`` is held, so a count never exceeds the largest ``turn_max`` set since it was last cleared and needs no saturation. The count is updated in the cycle after a line start from flags registered at the start, which is early enough because no line starts in the cycle after another.
 
 In the cycle that carries the first column command of a line, ``bke_dp_rd_start_valid`` with ``bke_dp_rd_start`` is high for every read phase (``TXN_READ``, the read phase of ``TXN_RMW``, ``TXN_SCRUB``), and ``bke_dp_wr_start_valid`` with ``bke_dp_wr_start_line`` and ``bke_dp_wr_start_zero`` is high for every write phase (``TXN_WRITE``, the write phase of ``TXN_RMW``, ``TXN_FILL``). ``bke_dp_rd_start`` carries the kind and line address, the tag and link of a read, and the write-buffer line of an RMW. The fields a kind does not use are 0, and so is the line of a fill. ``bke_dp_rd_start.start_p1`` is 1 when the line's first RD is in slot p1 and 0 when it is in p0. ``dp_bke_rd_block`` stops new read phases in the cycle it rises.
 
