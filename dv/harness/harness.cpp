@@ -707,6 +707,7 @@ void Harness::apply_ctrl_overrides() {
     cfg.wq_high_mark = pick(rng, 2, 32);
     cfg.wq_low_mark = pick(rng, 0, cfg.wq_high_mark - 1);
     cfg.wq_age_max = pick(rng, 16, 1023);
+    cfg.turn_max = pick(rng, 0, 31);
   }
   for (const auto& f : ctrl_fields()) {
     std::string name = std::string("cfg_") + f.name;

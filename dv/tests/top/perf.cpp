@@ -17,14 +17,6 @@ struct TraceResult {
   int worst_channel = 0;
 };
 
-// +turn_max=N sets the turnaround limit of the line start for a measurement sweep.
-void apply_turn_max(TopEnv& env) {
-  Harness& h = env.h();
-  if (!h.options().has("turn_max")) return;
-  h.cfg().turn_max = static_cast<int>(h.options().get("turn_max", h.cfg().turn_max));
-  env.write_ctrl();
-}
-
 // Runs one trace on the first channels with the slice always ready, then
 // prints the data-bus utilization and bytes per activate of each channel.
 TraceResult run_measured(TopEnv& env, const char* name, int channels) {
@@ -40,7 +32,6 @@ TraceResult run_measured(TopEnv& env, const char* name, int channels) {
     for (int i = 0; i < 3; ++i) before[ch][i] = env.read_reg(LBN_CHN(ch) + counters[i]);
   }
 
-  apply_turn_max(env);
   env.meter().start();
   env.feed(trace, channels);
   h.wait_until([&] { return env.fed(channels) && env.quiet(); }, limit, std::string(name) + " trace to complete");
@@ -136,8 +127,7 @@ LBN_TEST(perf_gups) {
   check_utilization(h, "uniform random 128 B read", result, 0.60);
 }
 
-// The 44%-write particle mix with the slice always ready. No target is set for
-// it, and its utilization is reported for the settings of the line start.
+// The 44%-write particle mix with the slice always ready. No target is set for it.
 LBN_TEST(perf_particle) {
   TopEnv env(h);
   int channels = static_cast<int>(h.options().get("channels", kChannels));
