@@ -6,7 +6,7 @@ The block is checked at three levels. Unit testbenches check the hardest units a
 Targets
 -------
 
-The measurement tests run the committed traces in ``dv/tests/cases/`` (written by ``dv/tests/gen/gen_traces.py``) on every channel with refresh on. ``top_perf_streaming`` and ``top_perf_gups`` report data-bus utilization as column commands over twice the cycles from the first to the last column command. ``top_perf_spmv`` compares bytes per activate with the full-window FR-FCFS model in ``dv/model/frfcfs.cpp``, which gets each request at the cycle the channel accepted it. ``top_perf_latency`` measures from the request handshake to the first data beat. Each prints a line starting with ``RESULT`` and fails below its target. The measured figures are in the README.
+The measurement tests run the committed traces in ``dv/tests/cases/`` (written by ``dv/tests/gen/gen_traces.py``) on every channel with refresh on. ``top_perf_streaming`` and ``top_perf_gups`` report data-bus utilization as column commands over twice the cycles from the first to the last column command. ``top_perf_spmv`` compares bytes per activate with the full-window FR-FCFS model in ``dv/model/frfcfs.cpp``, which gets each request at the cycle the channel accepted it. ``top_perf_latency`` measures from the request handshake to the first data beat. ``top_perf_particle`` reports the utilization of the particle mix (44 % writes) with the slice always ready, in the same way as the first two. Each prints a line starting with ``RESULT`` and fails below its target. The particle mix has no target, so its test fails only on the checks of the harness and of the trace run, which must complete with the activate and line counters of every channel moved by the commands seen on its DFI. ``+cfg_turn_max`` runs it at another turnaround limit. The measured figures of the four targets are in the README.
 
 Ingress
 -------
@@ -44,6 +44,33 @@ Bank engine, scheduler and timing engine
 ----------------------------------------
 The unit testbench (``dv/unit/sched``) drives ``lbn_bank_engine`` with a model of the transaction queues that grants a bank only when it is not full, not blocked and was not granted in the previous cycle, and pushes one cycle after the grant. It adds random scrub and fill admissions, merge completions after random delays, read-fault blocks, random hold windows and random per-bank, urgent, RFM and all-bank refresh requests withdrawn in the cycle after their report. An independent checker times every DFI command against every rule of the table above at its programmed value, with the DR11 restart, and checks bank states, the line split, power states and PREA during a pending auto-precharge. A scoreboard keeps each bank queue in push order and checks every line start against its head (kind, column, open row, datapath start and payload), the queue flags, tail clears, reports, idle and stops in the cycle they rise. Each run also checks the unloaded ACT path, loads a random legal timing set with tRC above tRAS + tRP, performs two loads to larger sets right after a PRE and a REFpb with lines waiting for both banks, resets in mid-traffic with a push right after, and drains. It fails when any rule never binds at its minimum, when no interval is restarted, or when no RMW or auto-precharge line ran.
 
+Every random phase sets ``turn_max`` to 0, 1, 31 or a random value from 0 to 31, each picked one time in four, draws it again in the same way halfway through and restores the default of 8 at its end. The directed turnaround cases below follow the first random phase. Each case first opens bank 1 on the row of a line that it sends later, and then streams lines of one direction to banks 2 to 7 in turn, each bank on a row of its own, at the rate of the column bus, so that a line of the other direction never meets its turnaround while the stream lasts. Rows stay open (``page_idle_close`` of 255 and no auto-precharge hint). After 100 cycles of stream a line of the other direction is pushed to bank 0, which is closed, and a younger line of that direction to the open row of bank 1. Let L be ``turn_max``, with 0 counting as 1. The case fails when the line of bank 0 has not started 300 + 8 L cycles after the stream began, or when more stream lines started between its ACT and its line start than the six stream heads that can be older than it (one a bank) plus L. The cases with a tRCD of 60 cycles let the line of bank 1 start first, and that start must not restart the count of the lines that pass bank 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stream
+     - ``turn_max``
+     - tRCD for reads and writes
+   * - writes
+     - 8 (default)
+     - default
+   * - reads
+     - 8 (default)
+     - default
+   * - writes
+     - 0
+     - 60 cycles
+   * - reads
+     - 1
+     - 60 cycles
+   * - reads
+     - 31
+     - default
+   * - writes or reads, from the seed
+     - 1 to 30, from the seed
+     - default or 60 cycles, from the seed
+
 .. list-table::
    :header-rows: 1
 
@@ -59,8 +86,24 @@ The unit testbench (``dv/unit/sched``) drives ``lbn_bank_engine`` with a model o
      - all lines and branches of the four modules but the ``RFM_EN`` = 0 branch
    * - synthesis of ``lbn_bank_engine`` alone at 450 MHz, slow corner
      - 7,495 cells (1,555 registers, 17 clock gates), 1,135 um2, worst setup slack +32 ps
+   * - ``sched_verilator``, ``sched_random_verilator``, ``sched_no_rfm_verilator`` and ``sched_fourstate``, with the turnaround cases and limits
+     - (to be measured)
 
-The bound checkers (``lbn_bank_engine_chk``, ``lbn_cmd_sched_chk``) assert bank-queue overflow and underflow, at most one ACT per cycle, no two column commands in one slot, NOP in every slot without a command, commands only in legal bank states, and the admission and command-port handshakes.
+The other rows were measured before the turnaround limit was built.
+
+The bound checkers (``lbn_bank_engine_chk``, ``lbn_cmd_sched_chk``) assert bank-queue overflow and underflow, at most one ACT per cycle, no two column commands in one slot, NOP in every slot without a command, commands only in legal bank states, and the admission and command-port handshakes. ``lbn_cmd_sched_chk`` also holds the line start to its turnaround rule with the assertions below. It orders the heads by the cycle in which they were loaded, and by bank within one cycle. A count starts from zero when its head is loaded, and again when that head or an older head of its direction starts a line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - assertion
+     - property
+   * - ``turn_bound_a``
+     - While a head waits as the oldest waiting head of its direction, the lines of the other direction that start from younger heads number no more than the largest ``turn_max`` (0 counting as 1) set since its count began.
+   * - ``oldest_not_held_a``
+     - When the oldest of all waiting heads is ready, its line is the one picked.
+
+The largest limit is taken because a new ``turn_max`` reaches the scheduler one cycle late. Both assertions run in every simulation that reads ``rtl/lbn_chk.f``, the unit testbench and the harness tests on RTL among them.
 
 Maintenance
 -----------
@@ -326,7 +369,7 @@ The bound is the wait bound of the transaction queues (see Wait bound in the int
      - 377 (363 at ``TURN_MAX`` 0, 423 at 31)
      - 849
 
-The tests were run on a tree in which ``TURN_MAX`` is written and read back but not yet used by the bank engine. All five fail there and are listed in ``dv/known_fail.list`` until the limit is built. The figures below come from ``scripts/run_tests --jobs 3`` with the Verilator harness on the shared build machine, which took 117 s for the five tests once the harness was built.
+The tests were first run on a tree in which ``TURN_MAX`` is written and read back but not yet used by the bank engine, and all five failed there. The figures below come from ``scripts/run_tests --jobs 3`` with the Verilator harness on the shared build machine, which took 117 s for the five tests once the harness was built.
 
 .. list-table::
    :header-rows: 1
@@ -369,6 +412,48 @@ The tests were run on a tree in which ``TURN_MAX`` is written and read back but 
      - 65,863 in 58 s
 
 Without the limit a lone request waits until refresh management stops the stream. A bank of a stream of whole rows takes one ACT for every four lines, once in 56 cycles, so its activation count reaches ``rfm_ref_decrement`` (80) after about 4,500 cycles, and the urgent refreshes that follow hold the ACTs of the stream banks for long enough to let the lone line start (see Refresh management in the interface specification). With a new row for every write the count rises about twice as fast, and the stream leaves gaps on its own, so fewer reads wait and none waits as long.
+
+With the limit built, the five tests are no longer listed in ``dv/known_fail.list``, and ``turn_bound_a`` and ``oldest_not_held_a`` run in each of them. Their figures with the limit are below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - requests above the bound
+     - longest wait (cycles)
+     - bound (cycles)
+     - stream share of the column bus
+     - simulated cycles, run time
+   * - ``top_turn_read_in_writes``
+     - (to be measured)
+     - (to be measured)
+     - 377
+     - (to be measured)
+     - (to be measured)
+   * - ``top_turn_read_in_writes_random_rows``
+     - (to be measured)
+     - (to be measured)
+     - 377
+     - (to be measured)
+     - (to be measured)
+   * - ``top_turn_write_in_reads``
+     - (to be measured)
+     - (to be measured)
+     - 849
+     - (to be measured)
+     - (to be measured)
+   * - ``top_turn_read_in_writes_limit0``
+     - (to be measured)
+     - (to be measured)
+     - 363
+     - (to be measured)
+     - (to be measured)
+   * - ``top_turn_read_in_writes_limit31``
+     - (to be measured)
+     - (to be measured)
+     - 423
+     - (to be measured)
+     - (to be measured)
 
 Frequency switches
 ------------------
@@ -765,7 +850,7 @@ Simulation
 Mutants
 -------
 
-A mutant is a one-line fault placed in the RTL on purpose to show that a unit test can fail. The mutants are deliberate test bugs. The table holds the 30 rows of release 1.0 and four rows drawn from the lines added for frequency switching. Each mutant is applied to a copy of the tree in ``build/mutants/<id>/``, never to the design itself, and is run against the one test that is meant to catch it. Mutants are drawn and run per unit, so they do not wait for the top level.
+A mutant is a one-line fault placed in the RTL on purpose to show that a unit test can fail. The mutants are deliberate test bugs. The table holds the 30 rows of release 1.0, four rows drawn from the lines added for frequency switching and three drawn from the lines of the turnaround limit. Each mutant is applied to a copy of the tree in ``build/mutants/<id>/``, never to the design itself, and is run against the one test that is meant to catch it. Mutants are drawn and run per unit, so they do not wait for the top level.
 
 Table
 ~~~~~
@@ -859,6 +944,10 @@ A share is drawn once ``make test`` passes on the tests of its unit.
      - ``lbn_grp_tset``, and the lines of ``lbn_maint``, ``lbn_refresh``, ``lbn_init_seq`` and ``lbn_grp_regs`` added since release 1.0
      - 4
      - ``apb_fourstate``, ``tset_switch_fourstate``
+   * - turnaround limit
+     - the lines of ``lbn_cmd_sched`` added since release 1.1
+     - 3
+     - ``sched_fourstate``
 
 The maintenance files had no data lines in release 1.0, so that share is all control. The frequency-switch share was drawn from the tree in which both of its tests first passed:
 
@@ -871,6 +960,13 @@ The maintenance files had no data lines in release 1.0, so that share is all con
        --test rtl/lbn_init_seq.sv=tset_switch_fourstate
 
 The register testbench is the fastest test that runs the apply sequencer of ``lbn_grp_tset``. Both timing sets carry the same frequency code there, because no PHY stand-in answers a switch, so a fault that only acts during a switch needs a ``top_freq_*`` test.
+
+The turnaround share was drawn from the lines of ``lbn_cmd_sched.sv`` that differ from the release 1.1 tree (``0bd3d57``). None of them is a data line, so that share is all control too:
+
+.. code-block:: sh
+
+   python3 scripts/mutants_draw rtl/lbn_cmd_sched.sv -n 3 --added-since 0bd3d57 \
+       --test rtl/lbn_cmd_sched.sv=sched_fourstate
 
 Running
 ~~~~~~~
@@ -979,7 +1075,7 @@ Results
      - ``ingress_fourstate``
      - killed
    * - m013
-     - ``lbn_bank_engine.sv:563``
+     - ``lbn_bank_engine.sv:564``
      - ``off_by_one``
      - control
      - ``sched_fourstate``
@@ -991,19 +1087,19 @@ Results
      - ``sched_mut_fourstate``
      - killed (survived ``sched_fourstate``)
    * - m016
-     - ``lbn_cmd_sched.sv:477``
+     - ``lbn_cmd_sched.sv:507``
      - ``swap_constant``
      - data
      - ``sched_fourstate``
      - equivalent
    * - m017
-     - ``lbn_cmd_sched.sv:469``
+     - ``lbn_cmd_sched.sv:499``
      - ``off_by_one``
      - data
      - ``sched_fourstate``
      - killed
    * - m018
-     - ``lbn_cmd_sched.sv:473``
+     - ``lbn_cmd_sched.sv:503``
      - ``swap_constant``
      - data
      - ``sched_fourstate``
@@ -1033,7 +1129,7 @@ Results
      - ``apb_fourstate``
      - killed in release 1.0
    * - m025
-     - ``lbn_grp_regs.sv:521``
+     - ``lbn_grp_regs.sv:523``
      - ``off_by_one``
      - data
      - ``apb_fourstate``
@@ -1045,7 +1141,7 @@ Results
      - ``refresh_fourstate``
      - killed
    * - m027
-     - ``lbn_maint.sv:210``
+     - ``lbn_maint.sv:213``
      - ``swap_constant``
      - control
      - ``refresh_fourstate``
@@ -1069,13 +1165,13 @@ Results
      - ``rr_fourstate``
      - killed
    * - m034
-     - ``lbn_timing.sv:114``
+     - ``lbn_timing.sv:116``
      - ``off_by_one``
      - control
      - ``sched_fourstate``
      - not run
    * - m035
-     - ``lbn_timing.sv:197``
+     - ``lbn_timing.sv:200``
      - ``flip_logic``
      - control
      - ``sched_fourstate``
@@ -1105,13 +1201,13 @@ Results
      - ``apb_fourstate``
      - killed
    * - m040
-     - ``lbn_grp_regs.sv:375``
+     - ``lbn_grp_regs.sv:377``
      - ``off_by_one``
      - control
      - ``apb_fourstate``
      - killed
    * - m041
-     - ``lbn_grp_regs.sv:393``
+     - ``lbn_grp_regs.sv:395``
      - ``off_by_one``
      - data
      - ``apb_fourstate``
@@ -1122,8 +1218,28 @@ Results
      - data
      - ``tset_switch_fourstate``
      - killed
+   * - m043
+     - ``lbn_cmd_sched.sv:578``
+     - ``off_by_one``
+     - control
+     - ``sched_fourstate``
+     - not run
+   * - m044
+     - ``lbn_cmd_sched.sv:602``
+     - ``swap_constant``
+     - control
+     - ``sched_fourstate``
+     - not run
+   * - m045
+     - ``lbn_cmd_sched.sv:422``
+     - ``off_by_one``
+     - control
+     - ``sched_fourstate``
+     - not run
 
-The rows were last run in this tree with ``make mutants IDS=... JOBS=3``, naming the four new rows and every row whose line moved (m001, m004 to m013, m015 to m018, m020, m022, m025 to m027, m029 to m031, m036 and m039 to m042). Each of these 28 rows is killed but m016 and m018, which are proved equivalent again, and m027, which is waived. The run took 367 s with three jobs while a build of the harness shared the machine. m023, m024, m034, m035, m037 and m038 were not run in this tree. Their lines have not changed since release 1.0, where m023, m024 and m038 were killed, and no run of m034, m035 and m037 is recorded.
+The outcomes that name no release are those of the release 1.1 tree. There the rows were last run with ``make mutants IDS=... JOBS=3``, naming the four new rows of that release and every row whose line had moved (m001, m004 to m013, m015 to m018, m020, m022, m025 to m027, m029 to m031, m036 and m039 to m042). Each of these 28 rows was killed but m016 and m018, which were proved equivalent again, and m027, which is waived. The run took 367 s with three jobs while a build of the harness shared the machine. m023, m024, m034, m035, m037 and m038 were not run in that tree. Their lines had not changed since release 1.0, where m023, m024 and m038 were killed, and no run of m034, m035 and m037 is recorded.
+
+m043 to m045 have not been run yet. The turnaround limit moved the lines of m013, m016 to m018, m025, m040 and m041 without changing them, and the table gives their numbers in the current tree, as it does for m027, m034 and m035, whose lines moved late in release 1.1.
 
 m016 and m018 set the auto-precharge flag on the first and second atom of a line, and the flag is read only on the fourth, so the netlists are equal. m027 fills the unused fields of a scrub admission (tag, write-buffer line and link) with ones. The bank engine is the only reader of ``mnt_bke_adm`` and keeps only the kind and the address of a scrub line, so no output of the channel shows the change, and a proof over the whole channel did not finish within 10 minutes.
 
@@ -1276,10 +1392,27 @@ The checkers count the channel's part of a switch and that of the group's apply 
 
 In the group, every switch that all PHYs accept reaches ``cov_switch_clock_request``. ``cov_switch_dfi_refused`` is reached by ``top_freq_switch_refuse`` and by the refused switches of ``top_freq_switch_random_1`` and ``top_freq_switch_random_2``. ``cov_post_reset_clock_retry`` is reached by ``top_freq_switch_core_reset_late``, whose core reset in the clock step leaves the clock source finishing the change it had taken, so the handshake after the reset sees the old code and asks again. The fourth point of ``lbn_grp_tset_chk``, ``cov_switch_clock_retry``, is the same case while ``grp_chn_clk_ready`` is high. It is reported but not required, because ``grp_chn_clk_ready`` rises only after a matching acknowledge has fallen, and a source that keeps the handshake answers every later request with its own code. The proof of the apply sequencer reaches it only with a stand-in source that may acknowledge with a code it was not asked for.
 
+The scheduler checker counts the turnaround limit with the two required points below. A head's count is the one that ``turn_bound_a`` keeps (see Bank engine, scheduler and timing engine), and the limit is ``turn_max`` with 0 counting as 1. Both points are counted in every cycle in which they hold.
+
+.. list-table::
+   :header-rows: 1
+
+   * - point
+     - checker
+     - counted when
+   * - ``cov_turn_limit_writes``
+     - ``lbn_cmd_sched_chk``
+     - a read head waits with a count of write lines at the limit or above
+   * - ``cov_turn_limit_reads``
+     - ``lbn_cmd_sched_chk``
+     - a write head waits with a count of read lines at the limit or above
+
+The directed turnaround cases of the scheduler testbench are written to reach both, with a stream of each direction held at the limit. No run of ``make coverage`` has counted them yet.
+
 Results
 ~~~~~~~
 
-On this release ``make coverage`` over every test of ``dv/tests.list`` gave lines 97.9% (683 of 698 points) and branches 99.9% (817 of 818), with seven points excluded, and every line and branch of ``lbn_grp_tset``, ``lbn_power``, ``lbn_refresh``, ``lbn_init_seq`` and ``lbn_grp_regs`` covered. The per-file table below is from release 1.0. There ``make coverage`` on a clean clone after ``make test``, with every test of ``dv/tests.list`` but ``top_cov_long_idle``, gave the figures below. A point is a Verilator block or branch, merged over the default, no-ECC and no-guard builds of the harness and over the unit testbenches. The six exclusions are the default arms of two state machines and of four register-index decoders, which no index or state can reach. Every file not listed is at 100% in both.
+On this release ``make coverage`` over every test of ``dv/tests.list`` gave lines 97.9% (683 of 698 points) and branches 99.9% (817 of 818), with seven points excluded, and every line and branch of ``lbn_grp_tset``, ``lbn_power``, ``lbn_refresh``, ``lbn_init_seq`` and ``lbn_grp_regs`` covered. That run predates the turnaround limit, so the lines that the limit added to ``lbn_cmd_sched`` and its two cover points are not in these figures. The per-file table below is from release 1.0. There ``make coverage`` on a clean clone after ``make test``, with every test of ``dv/tests.list`` but ``top_cov_long_idle``, gave the figures below. A point is a Verilator block or branch, merged over the default, no-ECC and no-guard builds of the harness and over the unit testbenches. The six exclusions are the default arms of two state machines and of four register-index decoders, which no index or state can reach. Every file not listed is at 100% in both.
 
 .. list-table::
    :header-rows: 1
@@ -1443,13 +1576,13 @@ The random top-level tests were also run with seeds and settings that ``dv/tests
    * - ``+cfg_<field>=N``
      - writes that ``ctrl_cfg_t`` field (``+cfg_ref_pb_en=0``)
    * - ``+random_ctrl``
-     - draws ``page_idle_close``, ``streak_max``, ``drain_max``, both drain marks and ``wq_age_max`` from the seed
+     - draws ``page_idle_close``, ``streak_max``, ``drain_max``, both drain marks, ``wq_age_max`` and ``turn_max`` (0 to 31) from the seed
    * - ``+temp=R``
      - sets the temperature rate of every PHY model (0 to 3)
 
 An apply through these settings switches the device models as given under Timing-set updates. ``rand_maint`` writes its sets itself and holds the device models to the looser of the two sets until ``BUSY`` falls. It lays PHY training windows, applies of longer timing sets and power-down or self-refresh requests (on the port or in ``PSTATE_REQ``) over random traffic on every channel, and ``+events`` selects the kinds (1 training, 2 apply, 4 power request).
 
-The sweep made 325 runs, and about 30 more runs reduced the failures. The builds without ECC, the guard, RFM or the counters and ``narrow_sig`` ran the tests that they support, with the settings above.
+The sweep made 325 runs, and about 30 more runs reduced the failures. It was run before the turnaround limit existed, so ``+random_ctrl`` drew no ``turn_max`` in it. The other fields are drawn as before, so ``top_queue_rand_mixed_four_rows_narrow_sig``, ``top_sweep_rand_mixed_random_settings`` and ``top_sweep_rand_mixed_two_rows_narrow_sig`` keep their other settings and now also run at a drawn ``turn_max``. The builds without ECC, the guard, RFM or the counters and ``narrow_sig`` ran the tests that they support, with the settings above.
 
 .. list-table::
    :header-rows: 1
