@@ -569,7 +569,7 @@ Lines
 
 A line is four column commands with atom columns 4 c + 0 to 4 c + 3 in four consecutive slots, starting in p0 or p1. Lines never interleave. A new line starts in a free column slot of a cycle: p0 when no atom of the previous line is left, p1 when one is left. The line of the oldest ready head is started, by the order in which the heads reached the front of their queues, in p0 when it meets its timing there. A line is ready when its bank is open on its row and its first command meets its timing in that slot, so the rest of the line meets it as well. A head line starts its RD or WR phase as its kind gives, and an RMW line's write phase waits for ``dp_bke_rmw_done_valid`` with its bank. The line leaves its queue when it starts, except for the read phase of an RMW, which stays at the head.
 
-A head waits when its bank is open on its row and it asks for its line (a read phase only while ``dp_bke_rd_block`` is low). A read head is not ready until tWTR after the last write, and a write head not until the read-to-write turnaround after the last read, so the oldest-ready rule alone would hold a read head for as long as write lines to other banks keep starting, and the reverse. Each direction therefore has a turnaround count:
+A head waits in a cycle when, in the previous cycle, its bank was open on its row and it asked for its line (a read phase only while ``dp_bke_rd_block`` is low). Taking the heads from the previous cycle keeps the decode of the head lines off the line pick, and a head that has just begun to wait neither holds nor counts a line for that one cycle. A read head is not ready until tWTR after the last write, and a write head not until the read-to-write turnaround after the last read, so the oldest-ready rule alone would hold a read head for as long as write lines to other banks keep starting, and the reverse. Each direction therefore has a turnaround count:
 
 * A write line that starts while an older read head waits adds one to the write count. The write count is cleared when the oldest waiting read head starts its line.
 * Once the write count has reached ``grp_chn_cfg.turn_max``, a write head does not start while an older read head waits. A ``turn_max`` of 0 acts as 1.

@@ -1381,7 +1381,7 @@ Each queue divides time into epochs. When no old entry of the queue is waiting, 
 Wait bound
 ~~~~~~~~~~
 
-The bound counts from the cycle in which an entry is waiting until it is pushed. The queues are assumed to be neither stopped nor in a quiesce window. Let :math:`T` be the longest time a line holds the head of its bank queue. A head line whose bank is open on its row waits for lines of the other direction only a limited time. Once ``turn_max`` lines of one direction (at least one) have started while an older head of the other direction waited at its open row, no further line of that direction starts until the oldest such head has started, unless the line's own head is older still. A head therefore waits for at most ``turn_max`` lines of the other direction (two cycles each) and one turnaround (8 cycles from write to read and 6 from read to write at the default timing) once it is the oldest head of its direction at its open row, and for the heads of either direction that are older than it, at most one for each other bank. With the default timing, one per-bank refresh (126 cycles), one RFM (90), a row cycle, an RMW round trip, ``turn_max`` lines of the other direction and one turnaround bound it by :math:`T = 330` cycles at the default ``turn_max`` of 8.
+The bound counts from the cycle in which an entry is waiting until it is pushed. The queues are assumed to be neither stopped nor in a quiesce window. Let :math:`T` be the longest time a line holds the head of its bank queue. A head line whose bank is open on its row waits for lines of the other direction only a limited time. Once ``turn_max`` lines of one direction (at least one) have started while an older head of the other direction waited at its open row, no further line of that direction starts until the oldest such head has started, unless the line's own head is older still. A head counts as waiting from the cycle after it first asks for its line at its open row, so one more line can start past it in that first cycle. A head therefore waits for at most ``turn_max`` + 1 lines of the other direction (two cycles each) and one turnaround (8 cycles from write to read and 6 from read to write at the default timing) once it is the oldest head of its direction at its open row, and for the heads of either direction that are older than it, at most one for each other bank. With the default timing, one per-bank refresh (126 cycles), one RFM (90), a row cycle, an RMW round trip, ``turn_max`` lines of the other direction and one turnaround bound it by :math:`T = 330` cycles at the default ``turn_max`` of 8.
 
 A cancelled push costs its entry one grant. An entry granted on a false hit is cancelled once and then waits as a miss, whose grant goes into an empty bank queue and is pushed unless a maintenance admission entered that bank queue in the grant cycle or the cycle before it. Its hit bit is set again only when its bank's tail row changes to a row of the same signature, which takes a miss pushed to the bank, so an entry loses at most one grant to a false hit for each miss pushed to its bank, and one to each admission. A write loses one more grant to each write that coalesces into it in its grant cycle, and each such write holds the ingress until its data is written.
 

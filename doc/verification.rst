@@ -1087,19 +1087,19 @@ Results
      - ``sched_mut_fourstate``
      - killed (survived ``sched_fourstate``)
    * - m016
-     - ``lbn_cmd_sched.sv:507``
+     - ``lbn_cmd_sched.sv:523``
      - ``swap_constant``
      - data
      - ``sched_fourstate``
      - equivalent
    * - m017
-     - ``lbn_cmd_sched.sv:499``
+     - ``lbn_cmd_sched.sv:515``
      - ``off_by_one``
      - data
      - ``sched_fourstate``
      - killed
    * - m018
-     - ``lbn_cmd_sched.sv:503``
+     - ``lbn_cmd_sched.sv:519``
      - ``swap_constant``
      - data
      - ``sched_fourstate``
@@ -1219,19 +1219,19 @@ Results
      - ``tset_switch_fourstate``
      - killed
    * - m043
-     - ``lbn_cmd_sched.sv:578``
+     - ``lbn_cmd_sched.sv:594``
      - ``off_by_one``
      - control
      - ``sched_fourstate``
      - not run
    * - m044
-     - ``lbn_cmd_sched.sv:602``
+     - ``lbn_cmd_sched.sv:618``
      - ``swap_constant``
      - control
      - ``sched_fourstate``
      - not run
    * - m045
-     - ``lbn_cmd_sched.sv:422``
+     - ``lbn_cmd_sched.sv:438``
      - ``off_by_one``
      - control
      - ``sched_fourstate``

@@ -399,20 +399,36 @@ module lbn_cmd_sched
   assign srx_grant   = cmd_go && mnt_bke_cmd.op == ROW_SRX;
 
   // Turnaround hold. A line that would take its direction's count past the
-  // limit is held, so the counts need no saturation.
+  // limit is held, so the counts need no saturation. The waiting heads are
+  // taken from the previous cycle, which keeps the head decode off the line
+  // pick. A head that has just begun to wait neither holds nor counts a line
+  // for that one cycle, and no line starts in the cycle after a start.
   typedef logic [TurnWidth-1:0] turn_t;
 
+  logic [NUM_BANKS-1:0] head_wait_q;
+  logic [NUM_BANKS-1:0] head_wait_write_q;
   logic [NUM_BANKS-1:0] wait_read;
   logic [NUM_BANKS-1:0] wait_write;
   logic [NUM_BANKS-1:0] older_read;
   logic [NUM_BANKS-1:0] older_write;
   logic write_at_limit_q;
   logic read_at_limit_q;
-  logic [NUM_BANKS-1:0] turn_hold;
+  logic [NUM_BANKS-1:0] hold_write;
+  logic [NUM_BANKS-1:0] hold_read;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_wait_q       <= '0;
+      head_wait_write_q <= '0;
+    end else begin
+      head_wait_q       <= eng_sch_col_req;
+      head_wait_write_q <= eng_sch_col_write;
+    end
+  end
 
   always_comb begin
-    wait_read  = eng_sch_col_req & ~eng_sch_col_write;
-    wait_write = eng_sch_col_req & eng_sch_col_write;
+    wait_read  = head_wait_q & ~head_wait_write_q;
+    wait_write = head_wait_q & head_wait_write_q;
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       older_read[bank]  = 1'b0;
       older_write[bank] = 1'b0;
@@ -423,8 +439,8 @@ module lbn_cmd_sched
         end
       end
     end
-    turn_hold = (eng_sch_col_write & older_read & {NUM_BANKS{write_at_limit_q}})
-        | (~eng_sch_col_write & older_write & {NUM_BANKS{read_at_limit_q}});
+    hold_write = older_read & {NUM_BANKS{write_at_limit_q}};
+    hold_read  = older_write & {NUM_BANKS{read_at_limit_q}};
   end
 
   // line start: oldest ready head, in p0 if it can go there
@@ -440,10 +456,10 @@ module lbn_cmd_sched
     col_free[0] = col_left_q == 2'd0;
     col_free[1] = col_left_q <= 2'd1;
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      line_cand0[bank] = eng_sch_col_req[bank] && col_free[0] && !turn_hold[bank]
-          && (eng_sch_col_write[bank] ? wr_ok[bank][0] : rd_ok[bank][0]);
-      line_cand1[bank] = eng_sch_col_req[bank] && col_free[1] && !turn_hold[bank]
-          && (eng_sch_col_write[bank] ? wr_ok[bank][1] : rd_ok[bank][1]);
+      line_cand0[bank] = eng_sch_col_req[bank] && col_free[0] && (eng_sch_col_write[bank]
+          ? wr_ok[bank][0] && !hold_write[bank] : rd_ok[bank][0] && !hold_read[bank]);
+      line_cand1[bank] = eng_sch_col_req[bank] && col_free[1] && (eng_sch_col_write[bank]
+          ? wr_ok[bank][1] && !hold_write[bank] : rd_ok[bank][1] && !hold_read[bank]);
     end
     line_pick_valid = |line_cand1;
     line_pick = oldest(line_cand1, older_q);

@@ -162,7 +162,8 @@ module lbn_cmd_sched_chk
   assert property (device_sr_q |-> !sre_on_bus);
 
   // Wait bound of the turnaround counts. Heads are ordered by the cycle in
-  // which they were loaded, and by bank in one cycle. A waiting head that is
+  // which they were loaded, and by bank in one cycle. A head waits when it
+  // asked for its line in the previous cycle. A waiting head that is
   // the oldest waiting head of its direction counts the lines of the other
   // direction that start past it, and its count restarts when it or an older
   // head of its direction starts.
@@ -181,13 +182,20 @@ module lbn_cmd_sched_chk
   logic [NUM_BANKS-1:0] passed_over;
   logic [NUM_BANKS-1:0] at_limit;
   logic [NUM_BANKS-1:0] ready;
+  logic [NUM_BANKS-1:0] older_than_oldest;
+  logic [NUM_BANKS-1:0] waiting_q;
+  logic [NUM_BANKS-1:0] waiting_write_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cycle_q <= '0;
       head_cycle_q <= '0;
+      waiting_q <= '0;
+      waiting_write_q <= '0;
     end else begin
       cycle_q <= cycle_q + 32'd1;
+      waiting_q <= eng_sch_col_req;
+      waiting_write_q <= eng_sch_col_write;
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
         if (eng_sch_head_load[bank]) head_cycle_q[bank] <= cycle_q;
       end
@@ -202,12 +210,12 @@ module lbn_cmd_sched_chk
       end
     end
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      first_waiting[bank]  = eng_sch_col_req[bank];
-      oldest_waiting[bank] = eng_sch_col_req[bank];
+      first_waiting[bank]  = waiting_q[bank];
+      oldest_waiting[bank] = waiting_q[bank];
       for (int other = 0; other < NUM_BANKS; other++) begin
-        if (other != bank && eng_sch_col_req[other] && head_older[other][bank]) begin
+        if (other != bank && waiting_q[other] && head_older[other][bank]) begin
           oldest_waiting[bank] = 1'b0;
-          if (eng_sch_col_write[other] == eng_sch_col_write[bank]) first_waiting[bank] = 1'b0;
+          if (waiting_write_q[other] == waiting_write_q[bank]) first_waiting[bank] = 1'b0;
         end
       end
     end
@@ -216,19 +224,23 @@ module lbn_cmd_sched_chk
     turn_limit  = (eng_sch_turn_max == 5'd0) ? 5'd1 : eng_sch_turn_max;
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       passed[bank] = line_valid && first_waiting[bank]
-          && eng_sch_col_write[bank] != start_write && |(line_grant & head_older[bank]);
+          && waiting_write_q[bank] != start_write && |(line_grant & head_older[bank]);
       restart[bank] = eng_sch_head_load[bank] || (line_valid && line_grant[bank]);
       for (int other = 0; other < NUM_BANKS; other++) begin
         if (line_valid && line_grant[other] && other != bank && head_older[other][bank]
-            && eng_sch_col_write[other] == eng_sch_col_write[bank]) begin
+            && eng_sch_col_write[other] == waiting_write_q[bank]) begin
           restart[bank] = 1'b1;
         end
       end
       limit_max[bank] = (limit_max_q[bank] > turn_limit) ? limit_max_q[bank] : turn_limit;
       passed_over[bank] = passed[bank] && passed_count_q[bank] >= 8'(limit_max[bank]);
-      at_limit[bank] = eng_sch_col_req[bank] && passed_count_q[bank] >= 8'(turn_limit);
-      ready[bank] = col_left_q <= 2'd1
+      at_limit[bank] = waiting_q[bank] && passed_count_q[bank] >= 8'(turn_limit);
+      ready[bank] = eng_sch_col_req[bank] && col_left_q <= 2'd1
           && (eng_sch_col_write[bank] ? wr_ok[bank][1] : rd_ok[bank][1]);
+      older_than_oldest[bank] = 1'b0;
+      for (int other = 0; other < NUM_BANKS; other++) begin
+        if (oldest_waiting[other] && head_older[bank][other]) older_than_oldest[bank] = 1'b1;
+      end
     end
   end
 
@@ -254,9 +266,10 @@ module lbn_cmd_sched_chk
   turn_bound_a :
   assert property (passed_over == '0);
 
-  // the count never holds the oldest waiting head
+  // The count never holds the oldest waiting head. A head older than it that
+  // has just begun to wait may go first.
   oldest_not_held_a :
-  assert property (|(oldest_waiting & ready) |-> line_pick == oldest_waiting);
+  assert property (|(oldest_waiting & ready) |-> |(line_pick & (oldest_waiting | older_than_oldest)));
 
   // cover points
   logic line_seen_q;
@@ -312,10 +325,10 @@ module lbn_cmd_sched_chk
 
   // a read head passed by the limit of write lines, and a write head by reads
   cov_turn_limit_writes :
-  cover property (|(at_limit & ~eng_sch_col_write));
+  cover property (|(at_limit & ~waiting_write_q));
 
   cov_turn_limit_reads :
-  cover property (|(at_limit & eng_sch_col_write));
+  cover property (|(at_limit & waiting_write_q));
 
 endmodule
 
