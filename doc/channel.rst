@@ -184,14 +184,14 @@ The channel must fit in 20,000 standard cells after synthesis with every feature
      - 25,420
      - 29,777
 
-Frequency switching and the other changes since release 1.0 (commit 2a5a99d) add 239 cells to the default build, against the 150 cells allowed for the switch (see ``known_issues.rst``). The channel's part of the switch lies in ``lbn_maint`` and the three units inside it, and the bank engine's timing engine now forms the PREA timing check. The table gives each of them synthesized alone on both trees (``make synth TOP=<unit>``). A second run on each tree gave the same counts.
+Frequency switching and the other changes from release 1.0 (commit 2a5a99d) to release 1.1 (commit 0bd3d57) added 239 cells to the default build, against the 150 cells allowed for the switch (see ``known_issues.rst``). The channel's part of the switch lies in ``lbn_maint`` and the three units inside it, and the bank engine's timing engine now forms the PREA timing check. The table gives each of them synthesized alone on both trees (``make synth TOP=<unit>``). A second run on each tree gave the same counts.
 
 .. list-table::
    :header-rows: 1
 
    * - unit
      - release 1.0
-     - this release
+     - release 1.1
      - change
    * - ``lbn_power``
      - 267
@@ -222,7 +222,7 @@ Frequency switching and the other changes since release 1.0 (commit 2a5a99d) add
      - 29,817
      - -225
 
-The units alone account for 36 of the 239 cells. The rest comes from the flat synthesis of the channel, which optimizes across the unit borders and reaches a different result for the whole once any unit changes. At release 1.0 the flat channel came out 193 cells below the sum of its six units synthesized alone (29,731), and in this release it is 10 cells above that sum (29,767). With the units kept as modules the channel is 225 cells smaller than at release 1.0, and the transaction queues alone, whose RTL did not change, have 237 fewer cells there.
+The units alone account for 36 of the 239 cells. The rest comes from the flat synthesis of the channel, which optimizes across the unit borders and reaches a different result for the whole once any unit changes. At release 1.0 the flat channel came out 193 cells below the sum of its six units synthesized alone (29,731), and at release 1.1 it is 10 cells above that sum (29,767). With the units kept as modules the channel is 225 cells smaller than at release 1.0, and the transaction queues alone, whose RTL did not change, have 237 fewer cells there.
 
 The maintenance and register rows are recounted at two cells per flop. Both units stay over their lines of 1,400 and 1,200 cells. The registers hold 294 counter flops (588 cells) at the widths that the specification needs, and the activation and debt counters of the eight banks alone take about 1,000 cells.
 
@@ -303,7 +303,7 @@ A unit passes when the router leaves no violation, every net of two or more pins
      - +31.7 / 0
      - 0
      - yes
-     - 46 s
+     - 37 s
    * - ``lbn_apb_bridge``
      - 753
      - 0
@@ -315,19 +315,19 @@ A unit passes when the router leaves no violation, every net of two or more pins
      - +28.9 / 0
      - 0
      - yes
-     - 52 s
+     - 38 s
    * - ``lbn_grp_regs``
-     - 4,089
+     - 4,133
      - 0
-     - 1,537.0 µm²
-     - 36.2%
-     - +552.4 / 0
-     - +75.3 / 0
-     - +725.0 / 0
-     - +35.1 / 0
+     - 1,541.2 µm²
+     - 36.3%
+     - +559.2 / 0
+     - +74.5 / 0
+     - +729.7 / 0
+     - +34.1 / 0
      - 0
      - yes
-     - 60 s
+     - 45 s
    * - ``lbn_grp_tset``
      - 1,838
      - 0
@@ -339,21 +339,21 @@ A unit passes when the router leaves no violation, every net of two or more pins
      - +27.5 / 0
      - 0
      - yes
-     - 57 s
+     - 42 s
    * - ``lbn_channel``
-     - 34,658 and 29 macros
-     - 307
-     - 24,557.4 µm²
-     - 46.8%
-     - +358.3 / 0
-     - +62.0 / 0
-     - +665.2 / 0
-     - +17.9 / 0
+     - 35,065 and 29 macros
+     - 248
+     - 24,642.1 µm²
+     - 46.9%
+     - +327.9 / 0
+     - +62.5 / 0
+     - +679.6 / 0
+     - +27.8 / 0
      - 0
      - yes
-     - 173 s
+     - 156 s
 
-The figures come from a clean run of ``make pnr JOBS=4`` on this tree, with four cores for the router (``NUM_CORES``) and a test run sharing the machine. Every unit passes, and ``make pnr-layout`` took 407 s for the five units and their checks. The apply sequencer has 498 input and 243 output bits, and 740 of its 1,838 cells after layout are port buffers. These lift its utilization from the 30% that its core is sized for to 40.8%, and the 597.1 µm² core still takes every pin.
+The figures come from a clean run of ``make pnr JOBS=4`` on this tree, with four cores for the router (``NUM_CORES``) and synthesis runs sharing the machine. Every unit passes, and ``make pnr-layout`` took 330 s for the five units and their checks. The apply sequencer has 498 input and 243 output bits, and 740 of its 1,838 cells after layout are port buffers. These lift its utilization from the 30% that its core is sized for to 40.8%, and the 597.1 µm² core still takes every pin.
 
 Every RAM of the channel is tiled from ``fakeregfile_64x64``, the read buffer (``u_datapath.u_read_return.u_buffer_ram``) as two rows of eight. The platform abstract of ``fakeregfile_128x64`` draws its M4 supply rails to 0.048 µm from the pin edge, and 52 of its signal pins lie on the tracks of those rails and end 0.024 µm short of them, so the router cannot reach these pins without a spacing, end-of-line or short violation. A channel whose read buffer was built of eight of these macros had 1,523 router violations after layout, 1,519 of them at their pin edges. The ``fakeregfile_64x64`` abstract leaves 0.072 µm at the same place and routes clean.
 
@@ -458,25 +458,25 @@ Synthesis aims at 0.9 of the period and every report times the full 2,222 ps. At
      - cells
      - worst setup slack
    * - ``default``
-     - 29,777
-     - +214.1 ps
+     - 29,870
+     - +159.5 ps
    * - ``no_ecc``
-     - 25,153
-     - +181.7 ps
+     - 25,332
+     - +179.1 ps
    * - ``no_guard``
-     - 28,370
-     - +240.0 ps
+     - 28,694
+     - +267.0 ps
    * - ``no_rfm``
-     - 29,067
-     - +237.1 ps
+     - 28,891
+     - +283.4 ps
    * - ``no_counters``
-     - 28,853
-     - +238.3 ps
+     - 28,958
+     - +232.8 ps
    * - group (``make synth TOP=lbn_group``), aim 0.85
-     - 239,919
-     - +165.8 ps
+     - 240,483
+     - +127.9 ps
 
-The worst path of the channel runs inside the timing engine, from the rest timer of bank 3 to a counter of the four-activate window. The group is synthesized at an aim of 0.85 of the period. At 0.9 it missed the clock by 34.6 ps on a path inside the timing engine of one channel, from the rest timer of bank 2 to that of bank 0, which has at least 214.1 ps in the channel alone, because its wires are estimated over the whole die. At 0.85 its worst path runs from the grant register of the transaction queues to the rest timer of bank 0 in one channel, with 1,542 cells more. The layout places one channel at a time, and the routed channel keeps the setup slack given under Layout.
+The worst path of the channel runs inside the timing engine, through the rest timer of bank 2. The group is synthesized at an aim of 0.85 of the period, because at 0.9 it missed the clock by 34.6 ps in release 1.1 on a path inside the timing engine of one channel that had over 200 ps in the channel alone, its wires being estimated over the whole die. Its worst path now runs from the rest timer of bank 0 to that of bank 2 in the timing engine of one channel. A first version of the turnaround hold, which read the heads' requests of the same cycle, left the group 102.4 ps short on the path from a bank queue's head pointer through the head decode and the hold into the line pick, so the hold takes the waiting heads from the previous cycle. The layout places one channel at a time, and the routed channel keeps the setup slack given under Layout.
 
 Datapath implementation
 -----------------------
@@ -576,6 +576,47 @@ A head waits in a cycle when, in the previous cycle, its bank was open on its ro
 * Read lines count, and are held, against waiting write heads in the same way.
 
 A head older than every waiting head of the other direction is never held, so the oldest waiting head always has its turn. A line that would take a count past ``turn_max`` is held, so a count never exceeds the largest ``turn_max`` set since it was last cleared and needs no saturation. The count is updated in the cycle after a line start from flags registered at the start, which is early enough because no line starts in the cycle after another.
+
+The reset value of ``turn_max`` is 8. It was chosen from the sweep below, run with the harness at seed 1 and ``+cfg_turn_max=N`` on the tests named in the heading (``top_perf_particle``, ``top_perf_spmv``, ``top_turn_read_in_writes`` and ``top_turn_write_in_reads``). Without the limit the particle mix reached 41.8% and the SPMV-like trace 100.0% of FR-FCFS, and the lone requests waited up to 4,648 cycles. At 8 the particle mix keeps its figure and the lone waits stay short, while smaller limits turn the bus around more often in the particle mix.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``turn_max``
+     - particle mix utilization
+     - SPMV bytes per activate against FR-FCFS
+     - longest lone read among writes (cycles)
+     - longest lone write among reads (cycles)
+   * - 1
+     - 40.4%
+     - 99.1%
+     - 155
+     - 128
+   * - 2
+     - 41.1%
+     - 100.6%
+     - 145
+     - 141
+   * - 4
+     - 41.4%
+     - 99.5%
+     - 159
+     - 105
+   * - 8
+     - 41.8%
+     - 100.2%
+     - 155
+     - 145
+   * - 16
+     - 41.4%
+     - 98.7%
+     - 179
+     - 150
+   * - 31
+     - 41.4%
+     - 98.7%
+     - 208
+     - 184
 
 In the cycle that carries the first column command of a line, ``bke_dp_rd_start_valid`` with ``bke_dp_rd_start`` is high for every read phase (``TXN_READ``, the read phase of ``TXN_RMW``, ``TXN_SCRUB``), and ``bke_dp_wr_start_valid`` with ``bke_dp_wr_start_line`` and ``bke_dp_wr_start_zero`` is high for every write phase (``TXN_WRITE``, the write phase of ``TXN_RMW``, ``TXN_FILL``). ``bke_dp_rd_start`` carries the kind and line address, the tag and link of a read, and the write-buffer line of an RMW. The fields a kind does not use are 0, and so is the line of a fill. ``bke_dp_rd_start.start_p1`` is 1 when the line's first RD is in slot p1 and 0 when it is in p0. ``dp_bke_rd_block`` stops new read phases in the cycle it rises.
 

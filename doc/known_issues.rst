@@ -14,22 +14,25 @@ Missed targets
      - make target
      - reason
    * - at most 20,000 cells per channel with every feature built in, macros excluded
-     - 29,777 cells
+     - 29,870 cells
      - ``make synth TOP=lbn_channel``
-     - Every unit but the ingress is over its budget line when synthesized alone: transaction queues 11,051 against 5,000, datapath 7,332 against 5,300, bank engine 5,467 against 4,000, maintenance 2,189 against 1,400, channel registers 1,371 against 1,200. The queues' entry flops alone need about 3,300 cells. The read buffer's two rows of 64x64 macros, which the layout needs, add a 512-bit row multiplexer to the datapath. Two area passes were made on each unit, and the savings not taken are listed in ``channel.rst``.
+     - Every unit but the ingress is over its budget line when synthesized alone: transaction queues 11,051 against 5,000, datapath 7,332 against 5,300, bank engine 5,467 against 4,000 at release 1.1 (5,721 with the turnaround limit), maintenance 2,189 against 1,400, channel registers 1,371 against 1,200 (1,360 in this release). The queues' entry flops alone need about 3,300 cells. The read buffer's two rows of 64x64 macros, which the layout needs, add a 512-bit row multiplexer to the datapath. Two area passes were made on each unit, and the savings not taken are listed in ``channel.rst``.
    * - at most 150 cells added to a channel by frequency switching
-     - 239 cells (29,538 at release 1.0, 29,777 in this release)
+     - 239 cells (29,538 at release 1.0, 29,777 at release 1.1)
      - ``make synth TOP=lbn_channel``, ``make synth TOP=<unit>``
      - Synthesized alone, ``lbn_maint``, which holds the channel's part of the switch, grew by 22 cells (``lbn_power`` +21, ``lbn_refresh`` +15 and ``lbn_init_seq`` +11 on their own), and ``lbn_bank_engine`` by 14 for the PREA timing check. The other 203 cells are in no unit's own growth. They come from the flat synthesis of the channel, which came out 193 cells below the sum of its units synthesized alone at release 1.0 and 10 cells above it in this release. With the units kept (``KEEP_UNITS=1``) the channel has 225 cells fewer than at release 1.0. A second run on each tree gave the same counts. The figures are in ``channel.rst``.
 
 Failing tests
 -------------
 
-The five ``top_turn_*`` tests fail. A lone read among full-rate writes to the other banks of its channel, or a lone write among full-rate reads, waits at its bank head for up to about 4,650 cycles against a bound of 363 to 849, because the line start lacks its turnaround limit. They are listed in ``dv/known_fail.list`` until the limit is built.
+No test of ``dv/tests.list`` is known to fail.
 
 Weaknesses
 ----------
 
+- ``top_turn_read_in_writes_random_rows`` failed without the turnaround limit at its seed with only 13 of 256 reads above the bound, and three channels had none, because a stream with a new row for every write leaves gaps of its own. At another seed it could pass without the limit. The whole-row tests fail firmly without it.
+- The turnaround hold takes the waiting heads from the previous cycle, so one more line of the other direction can start past a head in its first cycle of waiting. The wait bound counts this line, and ``lbn_cmd_sched_chk`` takes the waiting heads from the previous cycle as well.
+- Mutant m044, the reset value of a turnaround flag that is loaded in every cycle, survives its test and is waived, because nothing waits in the first cycle after reset. Its equivalence proof ended without an answer.
 - With the patrol scrubber at a short interval, ``rand_maint`` saw no self-refresh entry, because each scrub read ends the idle time that self-refresh waits for.
 - The harness takes the load of a timing-set update from ``grp_chn_tset_load`` and the acknowledges from ``chn_grp_tset_ack`` inside the group, but uses the acknowledges only to record the steps of an apply. The rule that no refresh is decided after the load until the acknowledge falls is checked through the load hold, the update writes and tMRD instead.
 - ``rand_maint`` applies its timing sets without the harness's apply, so the harness leaves its loads alone. It holds the device models to the looser of the two sets until ``BUSY`` falls, and its applies check neither the switch at the load nor the mode-register writes.

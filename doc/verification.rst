@@ -87,7 +87,7 @@ Every random phase sets ``turn_max`` to 0, 1, 31 or a random value from 0 to 31,
    * - synthesis of ``lbn_bank_engine`` alone at 450 MHz, slow corner
      - 7,495 cells (1,555 registers, 17 clock gates), 1,135 um2, worst setup slack +32 ps
    * - ``sched_verilator``, ``sched_random_verilator``, ``sched_no_rfm_verilator`` and ``sched_fourstate``, with the turnaround cases and limits
-     - (to be measured)
+     - pass
 
 The other rows were measured before the turnaround limit was built.
 
@@ -413,7 +413,7 @@ The tests were first run on a tree in which ``TURN_MAX`` is written and read bac
 
 Without the limit a lone request waits until refresh management stops the stream. A bank of a stream of whole rows takes one ACT for every four lines, once in 56 cycles, so its activation count reaches ``rfm_ref_decrement`` (80) after about 4,500 cycles, and the urgent refreshes that follow hold the ACTs of the stream banks for long enough to let the lone line start (see Refresh management in the interface specification). With a new row for every write the count rises about twice as fast, and the stream leaves gaps on its own, so fewer reads wait and none waits as long.
 
-With the limit built, the five tests are no longer listed in ``dv/known_fail.list``, and ``turn_bound_a`` and ``oldest_not_held_a`` run in each of them. Their figures with the limit are below.
+With the limit built, the five tests are no longer listed in ``dv/known_fail.list``, and ``turn_bound_a`` and ``oldest_not_held_a`` run in each of them. Their figures with the limit at the reset setting, from ``scripts/run_tests --jobs 4`` with the Verilator harness, are below.
 
 .. list-table::
    :header-rows: 1
@@ -425,35 +425,35 @@ With the limit built, the five tests are no longer listed in ``dv/known_fail.lis
      - stream share of the column bus
      - simulated cycles, run time
    * - ``top_turn_read_in_writes``
-     - (to be measured)
-     - (to be measured)
+     - 0 of 256
+     - 155
      - 377
-     - (to be measured)
-     - (to be measured)
+     - 85.0 % to 92.0 %
+     - 18,868 in 18 s
    * - ``top_turn_read_in_writes_random_rows``
-     - (to be measured)
-     - (to be measured)
+     - 0 of 256
+     - 169
      - 377
-     - (to be measured)
-     - (to be measured)
+     - 49.6 % to 50.1 %
+     - 18,821 in 17 s
    * - ``top_turn_write_in_reads``
-     - (to be measured)
-     - (to be measured)
+     - 0 of 256
+     - 153
      - 849
-     - (to be measured)
-     - (to be measured)
+     - 92.1 % to 94.2 %
+     - 18,645 in 19 s
    * - ``top_turn_read_in_writes_limit0``
-     - (to be measured)
-     - (to be measured)
+     - 0 of 256
+     - 135
      - 363
-     - (to be measured)
-     - (to be measured)
+     - 87.8 % to 91.3 %
+     - 18,820 in 17 s
    * - ``top_turn_read_in_writes_limit31``
-     - (to be measured)
-     - (to be measured)
+     - 0 of 256
+     - 215
      - 423
-     - (to be measured)
-     - (to be measured)
+     - 86.3 % to 92.8 %
+     - 20,601 in 19 s
 
 Frequency switches
 ------------------
