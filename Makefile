@@ -45,7 +45,9 @@ VERILATOR_LINT_FLAGS := --lint-only --quiet -Wall +define+LBN_RAM_MACROS
 SLANG_LINT_FLAGS := -q -Wextra -Werror --error-limit=0 -DLBN_RAM_MACROS
 LINT_TARGETS := $(addprefix lint/,$(CHECK_PAIRS))
 
-lint: $(LINT_TARGETS)
+# The runs go side by side, each run's output held until it ends.
+lint:
+	@$(MAKE) --no-print-directory -j $(JOBS) --output-sync=target $(LINT_TARGETS)
 	@echo "lint: $(words $(LINT_TARGETS)) runs clean"
 
 .PHONY: $(LINT_TARGETS)
@@ -59,7 +61,8 @@ $(LINT_TARGETS): lint/%:
 # elaboration checks of synthesis, with the clock gate as a black box
 ELAB_TARGETS := $(filter-out %/$(CLOCK_GATE_MODULE),$(addprefix elab/,$(CHECK_PAIRS)))
 
-elab: $(ELAB_TARGETS)
+elab:
+	@$(MAKE) --no-print-directory -j $(JOBS) --output-sync=target $(ELAB_TARGETS)
 	@echo "elab: $(words $(ELAB_TARGETS)) runs clean"
 
 .PHONY: $(ELAB_TARGETS)
@@ -81,7 +84,9 @@ PLUSARGS ?=
 OUT ?= $(if $(TEST_OUT),$(TEST_OUT),$(BUILD)/sim/$(notdir $(TB))_$(SIM))
 SIM_FILELISTS = $(RTL_FILELIST) $(MODEL_FILELIST) $(CHECKER_FILELIST) $(TB)/tb.f
 VERILATOR_SIM_FLAGS := --binary --timing --assert --x-initial unique --x-assign unique
-VERILATOR_SIM_FLAGS += -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O1
+# A testbench runs for seconds, but its test sequence becomes one coroutine of some 100,000 lines,
+# which GCC takes minutes to compile at -O1 (the queue testbench 380 s, against 70 s at -O0).
+VERILATOR_SIM_FLAGS += -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0
 # A mutant only has to simulate, so its warnings do not stop the build.
 VERILATOR_SIM_FLAGS += $(if $(MUTANT),-Wno-fatal)
 VERILATOR_SIM_FLAGS += --coverage-line --coverage-user

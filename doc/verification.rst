@@ -791,7 +791,7 @@ The clock source is not reset with the group, so a change it took before a reset
 Proof runs
 ~~~~~~~~~~
 
-``make formal`` runs every task of every ``.sby`` file under ``dv/formal/``, one after another, into ``build/formal/<job>_<task>/`` with the log beside it. The target fails unless every task ends in PASS, so a counterexample, an unknown result and a timeout all fail it. The timeout is 900 s in each ``.sby`` file. The run times below are wall-clock times on the shared eight-core build machine at a load average of 4 to 15. They change by a factor of two or more with the load. ``txq_prove_no_guard`` took 126 s in one run and 340 s (131 s of process time) in another, and a full ``make formal`` took 8 to 15 minutes.
+``make formal`` runs every task of every ``.sby`` file under ``dv/formal/`` into ``build/formal/<job>_<task>/`` with the log beside it. The tasks run side by side, one core each and at most ``JOBS`` at a time, and each prints its result line when it ends. The target fails unless every task ends in PASS, so a counterexample, an unknown result and a timeout all fail it. The timeout is 900 s in each ``.sby`` file. The run times below are wall-clock times on the shared eight-core build machine at a load average of 4 to 15. They change by a factor of two or more with the load. ``txq_prove_no_guard`` took 126 s in one run and 340 s (131 s of process time) in another, and a full ``make formal`` took 8 to 15 minutes.
 
 .. list-table::
    :header-rows: 1
