@@ -41,7 +41,7 @@ static const reg_info_t regs[] = {
      0},
     {LBN_SCHED_CTRL, LBN_SCHED_CTRL_RESET,
      LBN_SCHED_CTRL_PAGE_IDLE_CLOSE_MASK | LBN_SCHED_CTRL_STREAK_MAX_MASK |
-         LBN_SCHED_CTRL_DRAIN_MAX_MASK,
+         LBN_SCHED_CTRL_DRAIN_MAX_MASK | LBN_SCHED_CTRL_TURN_MAX_MASK,
      0, 0},
     {LBN_WQ_CTRL, LBN_WQ_CTRL_RESET,
      LBN_WQ_CTRL_HIGH_MARK_MASK | LBN_WQ_CTRL_LOW_MARK_MASK | LBN_WQ_CTRL_AGE_MAX_MASK, 0, 0},
@@ -157,6 +157,7 @@ static const field_info_t cfg_fields[] = {
     FIELD("page_idle_close", LBN_SCHED_CTRL, PAGE_IDLE_CLOSE),
     FIELD("streak_max", LBN_SCHED_CTRL, STREAK_MAX),
     FIELD("drain_max", LBN_SCHED_CTRL, DRAIN_MAX),
+    FIELD("turn_max", LBN_SCHED_CTRL, TURN_MAX),
     FIELD("wq_high_mark", LBN_WQ_CTRL, HIGH_MARK),
     FIELD("wq_low_mark", LBN_WQ_CTRL, LOW_MARK),
     FIELD("wq_age_max", LBN_WQ_CTRL, AGE_MAX),

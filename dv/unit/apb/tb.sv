@@ -562,6 +562,7 @@ module tb;
       "page_idle_close": return 64'(cfg.page_idle_close);
       "streak_max": return 64'(cfg.streak_max);
       "drain_max": return 64'(cfg.drain_max);
+      "turn_max": return 64'(cfg.turn_max);
       "wq_high_mark": return 64'(cfg.wq_high_mark);
       "wq_low_mark": return 64'(cfg.wq_low_mark);
       "wq_age_max": return 64'(cfg.wq_age_max);
