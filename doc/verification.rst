@@ -971,7 +971,7 @@ The turnaround share was drawn from the lines of ``lbn_cmd_sched.sv`` that diffe
 Running
 ~~~~~~~
 
-``make mutants`` runs ``scripts/mutants_run``. It first runs every named test on the unchanged tree and stops a row whose test fails there. Each mutant then gets a fresh copy of the tree (all but ``build/``, ``doc/`` and ``.git``) with its line replaced, and its test runs in that copy with ``MUTANT=1``, which lets Verilator build with warnings. The four-state simulator is used for every share because it builds a unit testbench much faster than Verilator. ``IDS=m005,m012`` runs a subset.
+``make mutants`` runs ``scripts/mutants_run``. It first runs every named test on the unchanged tree and stops a row whose test fails there. Each mutant then gets a fresh copy of the tree (all but ``build/``, ``doc/`` and ``.git``) with its line replaced, and its test runs in that copy with ``MUTANT=1``, which lets Verilator build with warnings. A run that has not ended after 900 s is a time-out and fails the target. The limit was 300 s until m040, which stops an apply, took 339 s on a quiet machine to reach the cycle watchdog of the register testbench, so it timed out in CI while the proofs shared the machine. The four-state simulator is used for every share because it builds a unit testbench much faster than Verilator. ``IDS=m005,m012`` runs a subset.
 
 .. list-table::
    :header-rows: 1
@@ -1653,24 +1653,24 @@ The failures in the design or the specification have three causes. Each is kept 
 Continuous integration
 ----------------------
 
-``.ci/run`` installs what the distribution lacks, checks that the tools are present, and runs ``make lint elab test``, ``make coverage``, ``make formal`` and ``make mutants`` on a clean clone with an empty home directory. Every step must pass. The time is spent mostly in the Verilator builds, and the runs of the tests are short.
+``.ci/run`` installs what the distribution lacks, checks that the tools are present, and runs ``make lint elab test`` on a clean clone with an empty home directory, then ``make coverage``, ``make formal`` and ``make mutants`` side by side, each into its own log under ``build/ci/``. Every step must pass. The scripts take the number of cores they find (``nproc``).
 
-.. list-table::
+The lint and elaboration runs of the five builds go side by side. ``scripts/run_tests`` first compiles the harness, model and test objects that no build's model header reaches, with Verilator's runtime, once for every Verilator build (``build/harness/shared_coverage``), then starts the seven harness builds side by side, each with its share of the cores, while no test runs ahead of a build that waits for cores. Tests start longest first, by the time each took when it last passed in the build folder, and a test with no record counts as the longest. The unit testbenches compile at ``-O0``, because their test sequences become single coroutines that GCC takes minutes to compile at ``-O1``. ``make mutants`` takes the tests that ``make test`` passed on the same inputs as its baseline, and ``make formal`` runs its tasks side by side, one core each.
+
+.. list-table:: Clean clone on the eight-core build machine (``.ci/run``)
    :header-rows: 1
 
    * - step
-     - time with ``JOBS=2``
-   * - harness build, default (``build/harness/default``)
-     - 624 s
-   * - harness build, no ECC
-     - 512 s
-   * - harness build, no guard
-     - 519 s
-   * - harness build, four-state simulator
-     - 62 s
-   * - ``make test``, clean clone, builds included
-     - 1,810 s
-   * - ``make coverage`` after ``make test``
-     - 14 s
+     - time
+   * - compile of the shared harness objects
+     - CI_SHARED
+   * - seven harness builds side by side
+     - CI_BUILDS
+   * - ``make lint elab test``, builds included
+     - CI_TEST
+   * - ``make coverage``, ``make formal`` and ``make mutants`` side by side
+     - CI_REST
+   * - whole of ``.ci/run``
+     - CI_TOTAL
 
-These were measured on the shared eight-core machine under the load of other jobs, with two jobs for the target. On this release the whole of ``.ci/run`` on a clean clone took 3,626 s with eight jobs, with two short test runs beside it at the start: the seven harness builds ended about 34 minutes after the start, ``make test`` passed all 246 tests, ``make coverage`` gave 0 problems, every task of ``make formal`` passed and ``make mutants`` ran its 34 rows in 340 s (31 killed, 2 equivalent, 1 waived). With eight jobs the four harness builds run side by side from the start while the unit testbenches use the other workers, so ``make test`` is bound by the longest harness build and the harness tests behind it.
+On release 1.1 the whole of ``.ci/run`` took 3,626 s, with the harness builds at two compile jobs each and every later step one after another.
