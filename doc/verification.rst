@@ -1239,7 +1239,7 @@ Results
 
 The outcomes that name no release are those of the release 1.1 tree. There the rows were last run with ``make mutants IDS=... JOBS=3``, naming the four new rows of that release and every row whose line had moved (m001, m004 to m013, m015 to m018, m020, m022, m025 to m027, m029 to m031, m036 and m039 to m042). Each of these 28 rows was killed but m016 and m018, which were proved equivalent again, and m027, which is waived. The run took 367 s with three jobs while a build of the harness shared the machine. m023, m024, m034, m035, m037 and m038 were not run in that tree. Their lines had not changed since release 1.0, where m023, m024 and m038 were killed, and no run of m034, m035 and m037 is recorded.
 
-m043 to m045 have not been run yet. The turnaround limit moved the lines of m013, m016 to m018, m025, m040 and m041 without changing them, and the table gives their numbers in the current tree, as it does for m027, m034 and m035, whose lines moved late in release 1.1.
+In this tree the whole table (37 rows) was run by ``make mutants`` on a clean clone: 33 killed, m016 and m018 equivalent, m027 and m044 waived, none survived. m043 and m045 were killed by ``sched_fourstate``, and m044 survived and is waived (see ``dv/mutants/waived.tsv``). The turnaround limit moved the lines of m013, m016 to m018, m025, m040 and m041 without changing them, and the table gives their numbers in the current tree, as it does for m027, m034 and m035, whose lines moved late in release 1.1.
 
 m016 and m018 set the auto-precharge flag on the first and second atom of a line, and the flag is read only on the fourth, so the netlists are equal. m027 fills the unused fields of a scrub admission (tag, write-buffer line and link) with ones. The bank engine is the only reader of ``mnt_bke_adm`` and keeps only the kind and the address of a scrub line, so no output of the channel shows the change, and a proof over the whole channel did not finish within 10 minutes.
 
@@ -1663,14 +1663,14 @@ The lint and elaboration runs of the five builds go side by side. ``scripts/run_
    * - step
      - time
    * - compile of the shared harness objects
-     - CI_SHARED
+     - 29.5 s
    * - seven harness builds side by side
-     - CI_BUILDS
+     - 662 s to 838 s
    * - ``make lint elab test``, builds included
-     - CI_TEST
+     - 1,307 s for ``make test`` (its own wall time), builds included
    * - ``make coverage``, ``make formal`` and ``make mutants`` side by side
-     - CI_REST
+     - 323 s, the mutants being the longest (the proofs 197 s)
    * - whole of ``.ci/run``
-     - CI_TOTAL
+     - 1,677 s
 
-On release 1.1 the whole of ``.ci/run`` took 3,626 s, with the harness builds at two compile jobs each and every later step one after another.
+In that run m040 timed out at the limit of 300 s that a mutant run had then, and the time-out was raised to 900 s (see Running under Mutants). A run of ``make mutants`` alone on the same clone then took 422 s (33 killed, 2 equivalent, 2 waived). On release 1.1 the whole of ``.ci/run`` took 3,626 s, with the harness builds at two compile jobs each and every later step one after another.

@@ -64,7 +64,7 @@ The test command:
 make lint elab test
 ```
 
-`make lint` runs Verilator `-Wall` and slang on the five builds, `make elab` runs the synthesis tool's elaboration check on them, and `make test` runs every test in `dv/tests.list` and ends with a line `N passed, N failed`. Tests listed in `dv/known_fail.list` are reported but do not fail the target. CI (`.ci/run`) runs the test command, then `make coverage`, `make formal` and `make mutants`. Further targets: `make coverage` (line and branch coverage of the test runs and the test plan's cover points), `make formal` (SymbiYosys), `make model` (Murphi, outside CI), `make synth TOP=<module>`, `make mutants`, `make pnr` (outside CI). The tools and their versions are listed in `tools/README.rst`.
+`make lint` runs Verilator `-Wall` and slang on the five builds, `make elab` runs the synthesis tool's elaboration check on them, and `make test` runs every test in `dv/tests.list` and ends with a line `N passed, N failed`. Tests listed in `dv/known_fail.list` are reported but do not fail the target. CI (`.ci/run`) runs the test command, then `make coverage`, `make formal` and `make mutants` side by side, on the cores it finds. Further targets: `make coverage` (line and branch coverage of the test runs and the test plan's cover points), `make formal` (SymbiYosys), `make model` (Murphi, outside CI), `make synth TOP=<module>`, `make mutants`, `make pnr` (outside CI). The tools and their versions are listed in `tools/README.rst`.
 
 ## Measured results
 
@@ -89,6 +89,7 @@ Measured in this tree with refresh on at the default rate and the default timing
 | frequency switch from set A (code 0, 450 MHz) to set B (code 1, 225 MHz) and back, idle channels, APPLY write to BUSY low | no figure set | 2,210 ns and 1,880 ns | `top_freq_switch_perf` |
 | data-bus utilization, full-row streaming reads at set B after a switch | no figure set | 99.3% | `top_freq_switch_perf` |
 | line and branch coverage of the RTL over the test runs | at least 90% each | lines 97.9%, branches 99.9% | `make coverage` |
+| time of `.ci/run` on a clean clone, eight cores | aim of 30 minutes | 1,677 s (28 minutes), of which `make test` 1,307 s; release 1.1 took 3,626 s. In that run mutant m040 timed out at the limit of 300 s, which is now 900 s, and `make mutants` alone then passed in 422 s (33 killed, 2 equivalent, 2 waived) | `.ci/run` |
 | layout on ASAP7 at the slow and fast corners, channel and group-level units | every net routed, no router violation, no negative setup or hold slack | met by every unit, the apply sequencer included, the channel (35,065 cells, 248 hold buffers) with setup slack +327.9 ps at WC and +679.6 ps at BC, hold slack +62.5 ps at WC and +27.8 ps at BC | `make pnr-layout` |
 
 Synthesis aims at 0.9 of the clock period and reports against the full period (see `tools/synth.tcl` and the synthesis timing section of `doc/channel.rst`).
