@@ -16,6 +16,7 @@
 #define LBN_SCRUB_CTRL          0x0028u
 #define LBN_DFI_CTRL            0x002Cu
 #define LBN_FILL_ROWS           0x0030u
+#define LBN_QOS_CTRL            0x0034u
 #define LBN_TSET_CTRL           0x0040u
 #define LBN_TSET_STATUS         0x0044u
 #define LBN_FREQ_CTRL           0x0048u
@@ -71,6 +72,7 @@
 #define LBN_SCRUB_CTRL_RESET    0x10000000u
 #define LBN_DFI_CTRL_RESET      0x40000000u
 #define LBN_FILL_ROWS_RESET     0x00010000u
+#define LBN_QOS_CTRL_RESET      0x00000401u
 #define LBN_TSET_CTRL_RESET     0x00000000u
 #define LBN_TSET_STATUS_RESET   0x00000000u
 #define LBN_FREQ_CTRL_RESET     0x10000100u
@@ -174,6 +176,12 @@
 /* FILL_ROWS */
 #define LBN_FILL_ROWS_ROWS_SHIFT             0
 #define LBN_FILL_ROWS_ROWS_MASK              0x0001FFFFu
+
+/* QOS_CTRL */
+#define LBN_QOS_CTRL_PRIO_EN_SHIFT           0
+#define LBN_QOS_CTRL_PRIO_EN_MASK            0x00000001u
+#define LBN_QOS_CTRL_RUN_MAX_SHIFT           8
+#define LBN_QOS_CTRL_RUN_MAX_MASK            0x00000F00u
 
 /* TSET_CTRL, TSET_STATUS, FREQ_CTRL */
 #define LBN_TSET_CTRL_SELECT_SHIFT           0

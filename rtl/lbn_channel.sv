@@ -78,6 +78,7 @@ module lbn_channel
 
   // ingress outputs
   line_addr_t                 ing_txq_lookup_s1;
+  logic                       ing_txq_lookup_write_s1;
   logic                       ing_txq_ins_valid_s1;
   txq_ins_t                   ing_txq_ins_s1;
   logic                       ing_txq_fill_set_valid;
@@ -209,6 +210,7 @@ module lbn_channel
       .mnt_ing_busy           (mnt_ing_busy),
       .ing_mnt_busy           (ing_mnt_busy),
       .ing_txq_lookup_s1      (ing_txq_lookup_s1),
+      .ing_txq_lookup_write_s1(ing_txq_lookup_write_s1),
       .txq_ing_rd_match_s1    (txq_ing_rd_match_s1),
       .txq_ing_wr_match_s1    (txq_ing_wr_match_s1),
       .txq_ing_wr_dep_valid_s1(txq_ing_wr_dep_valid_s1),
@@ -256,6 +258,7 @@ module lbn_channel
       .rst_n                  (rst_n),
       .grp_chn_cfg            (grp_chn_cfg),
       .ing_txq_lookup_s1      (ing_txq_lookup_s1),
+      .ing_txq_lookup_write_s1(ing_txq_lookup_write_s1),
       .txq_ing_rd_match_s1    (txq_ing_rd_match_s1),
       .txq_ing_wr_match_s1    (txq_ing_wr_match_s1),
       .txq_ing_wr_dep_valid_s1(txq_ing_wr_dep_valid_s1),

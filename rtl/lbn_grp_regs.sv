@@ -75,6 +75,7 @@ module lbn_grp_regs
   localparam logic [WordW-1:0] ScrubCtrlWord = 10'h00a;
   localparam logic [WordW-1:0] DfiCtrlWord = 10'h00b;
   localparam logic [WordW-1:0] FillRowsWord = 10'h00c;
+  localparam logic [WordW-1:0] QosCtrlWord = 10'h00d;
   localparam logic [WordW-1:0] TsetCtrlWord = 10'h010;
   localparam logic [WordW-1:0] TsetStatusWord = 10'h011;
   localparam logic [WordW-1:0] FreqCtrlWord = 10'h012;
@@ -192,6 +193,10 @@ module lbn_grp_regs
         value[31:16] = cfg.scrub_interval;
       end
       DfiCtrlWord: value[31:24] = cfg.rd_timeout;
+      QosCtrlWord: begin
+        value[0]    = cfg.qos_en;
+        value[11:8] = cfg.qos_run_max;
+      end
       default:     value = '0;
     endcase
     return value;
@@ -236,6 +241,10 @@ module lbn_grp_regs
         next.scrub_interval = value[31:16];
       end
       DfiCtrlWord: next.rd_timeout = value[31:24];
+      QosCtrlWord: begin
+        next.qos_en      = value[0];
+        next.qos_run_max = value[11:8];
+      end
       default:     next = cfg;
     endcase
     return next;
@@ -345,7 +354,8 @@ module lbn_grp_regs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cfg_q <= CTRL_CFG_DEFAULT;
-    end else if (write_en && word >= RefCtrlWord && word <= DfiCtrlWord) begin
+    end else if (write_en && ((word >= RefCtrlWord && word <= DfiCtrlWord) || word == QosCtrlWord))
+    begin
       cfg_q <= cfg_write(cfg_q, word, brg_grg_wdata);
     end
   end
@@ -528,7 +538,7 @@ module lbn_grp_regs
           group_rdata[31:16] = Version;
         end
         RefCtrlWord, RfmCtrlWord, SchedCtrlWord, WqCtrlWord, PdCtrlWord, SrIdleWord,
-            ScrubCtrlWord, DfiCtrlWord:
+            ScrubCtrlWord, DfiCtrlWord, QosCtrlWord:
         group_rdata = cfg_read(cfg_q, word);
         FillRowsWord: group_rdata[FillRowsW-1:0] = fill_rows_q;
         TsetCtrlWord: group_rdata[0] = tset_select_q;

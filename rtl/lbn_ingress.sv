@@ -27,6 +27,7 @@ module lbn_ingress
 
     // queue lookup and insert
     output line_addr_t                ing_txq_lookup_s1,
+    output logic                      ing_txq_lookup_write_s1,
     input  logic       [RQ_DEPTH-1:0] txq_ing_rd_match_s1,
     input  logic       [WQ_DEPTH-1:0] txq_ing_wr_match_s1,
     input  logic                      txq_ing_wr_dep_valid_s1,
@@ -135,17 +136,19 @@ module lbn_ingress
   always_comb begin
     s1_req_next = '0;
     if (skid_valid_q) begin
-      s1_req_next.write = skid_req_q.write;
-      s1_req_next.addr  = skid_req_q.addr;
-      s1_req_next.tag   = skid_req_q.tag;
+      s1_req_next.write    = skid_req_q.write;
+      s1_req_next.critical = skid_req_q.critical;
+      s1_req_next.addr     = skid_req_q.addr;
+      s1_req_next.tag      = skid_req_q.tag;
     end else if (scrub_fire) begin
       s1_req_next.write = 1'b1;
       s1_req_next.addr  = dp_ing_scrub_addr;
       s1_req_next.scrub = 1'b1;
     end else begin
-      s1_req_next.write = up_req.write;
-      s1_req_next.addr  = up_req.addr;
-      s1_req_next.tag   = up_req.tag;
+      s1_req_next.write    = up_req.write;
+      s1_req_next.critical = up_req.critical;
+      s1_req_next.addr     = up_req.addr;
+      s1_req_next.tag      = up_req.tag;
     end
   end
 
@@ -213,6 +216,7 @@ module lbn_ingress
 
   // hazard decision
   assign hz_valid = s1_valid_q && !fill_q;
+  assign ing_txq_lookup_write_s1 = hz_valid && s1_req_q.write;
   assign fwd_space = !fwd_valid_q || dp_ing_fwd_ready;
 
   lbn_hazard u_hazard (
@@ -257,6 +261,7 @@ module lbn_ingress
     ing_txq_ins_valid_s1      = hz_action == HZ_READ_NEW || hz_action == HZ_READ_LINK || alloc_go;
     ing_txq_ins_s1            = '0;
     ing_txq_ins_s1.write      = s1_req_q.write;
+    ing_txq_ins_s1.critical   = s1_req_q.critical && !s1_req_q.write;
     ing_txq_ins_s1.addr       = s1_req_q.addr;
     ing_txq_ins_s1.tag        = s1_req_q.tag;
     ing_txq_ins_s1.scrub      = s1_req_q.scrub;

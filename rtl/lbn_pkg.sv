@@ -64,6 +64,7 @@ package lbn_pkg;
   // upstream request, write data, read data
   typedef struct packed {
     logic       write;
+    logic       critical;
     line_addr_t addr;
     tag_t       tag;
   } up_req_t;
@@ -225,6 +226,8 @@ package lbn_pkg;
     logic [5:0]  drain_max;
     logic [3:0]  streak_max;
     logic [4:0]  turn_max;
+    logic        qos_en;
+    logic [3:0]  qos_run_max;
     logic        pd_en;
     logic [9:0]  pd_idle;
     logic        sr_en;
@@ -250,6 +253,8 @@ package lbn_pkg;
       drain_max: 6'd16,
       streak_max: 4'd4,
       turn_max: 5'd8,
+      qos_en: 1'b1,
+      qos_run_max: 4'd4,
       pd_en: 1'b1,
       pd_idle: 10'd64,
       sr_en: 1'b0,
@@ -262,6 +267,7 @@ package lbn_pkg;
   // request after decode, stage 1
   typedef struct packed {
     logic       write;
+    logic       critical;
     line_addr_t addr;
     tag_t       tag;
     logic       scrub;
@@ -280,6 +286,7 @@ package lbn_pkg;
   // transaction-queue insert
   typedef struct packed {
     logic       write;
+    logic       critical;
     line_addr_t addr;
     tag_t       tag;
     wbidx_t     wr_line;

@@ -17,6 +17,7 @@ module lbn_txq_core #(
     localparam int unsigned AgeWidth = 10,
     localparam int unsigned DrainWidth = 6,
     localparam int unsigned StreakWidth = 4,
+    localparam int unsigned RunWidth = 4,
     localparam int unsigned SlotCount = RQ_DEPTH + WQ_DEPTH,
     localparam int unsigned SlotWidth = unsigned'($clog2(SlotCount))
 ) (
@@ -27,10 +28,13 @@ module lbn_txq_core #(
     input logic [   AgeWidth-1:0] cfg_wq_age_max,
     input logic [ DrainWidth-1:0] cfg_drain_max,
     input logic [StreakWidth-1:0] cfg_streak_max,
+    input logic                   cfg_qos_en,
+    input logic [   RunWidth-1:0] cfg_qos_run_max,
 
     input  logic [       ROW_W-1:0] ing_txq_lookup_row_s1,
     input  logic [   BankWidth-1:0] ing_txq_lookup_bank_s1,
     input  logic [       COL_W-1:0] ing_txq_lookup_col_s1,
+    input  logic                    ing_txq_lookup_write_s1,
     output logic [    RQ_DEPTH-1:0] txq_ing_rd_match_s1,
     output logic [    WQ_DEPTH-1:0] txq_ing_wr_match_s1,
     output logic                    txq_ing_wr_dep_valid_s1,
@@ -42,6 +46,7 @@ module lbn_txq_core #(
 
     input logic                    ing_txq_ins_valid_s1,
     input logic                    ing_txq_ins_write_s1,
+    input logic                    ing_txq_ins_critical_s1,
     input logic [       ROW_W-1:0] ing_txq_ins_row_s1,
     input logic [   BankWidth-1:0] ing_txq_ins_bank_s1,
     input logic [       COL_W-1:0] ing_txq_ins_col_s1,
@@ -175,6 +180,26 @@ module lbn_txq_core #(
   logic  [   NUM_BANKS-1:0] bank_accepts;
   logic  [   NUM_BANKS-1:0] hit_admit;
   logic  [   NUM_BANKS-1:0] miss_admit;
+
+  // read classes
+  logic  [    RQ_DEPTH-1:0] read_critical_q;
+  logic  [    RQ_DEPTH-1:0] read_hold;
+  logic                     critical_waiting_q;
+  logic  [    RQ_DEPTH-1:0] read_scan_critical;
+  logic  [    RQ_DEPTH-1:0] critical_eligible;
+  logic  [    RQ_DEPTH-1:0] ordinary_eligible;
+  logic                     critical_found;
+  logic  [    RQ_DEPTH-1:0] critical_pick_onehot;
+  logic  [RqIndexWidth-1:0] critical_pick_index;
+  logic                     ordinary_found;
+  logic  [    RQ_DEPTH-1:0] ordinary_pick_onehot;
+  logic  [RqIndexWidth-1:0] ordinary_pick_index;
+  logic                     pick_critical;
+  logic                     critical_grant;
+  logic                     ordinary_grant;
+  logic  [    RunWidth-1:0] run_count_q;
+  logic  [    RunWidth-1:0] run_limit;
+  logic                     run_reached;
 
   // scans and grant select
   logic                     read_found;
@@ -523,18 +548,78 @@ module lbn_txq_core #(
     };
   end
 
-  // round-robin scans
+  // read class of every entry, written at the insert
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_critical_q <= '0;
+    end else if (read_insert) begin
+      read_critical_q[read_free_index] <= ing_txq_ins_critical_s1;
+    end
+  end
+
+  // A write held at the ingress for reads in this queue stops every request
+  // behind it, so those reads are scanned as critical until they are pushed.
+  // The boost only applies while a critical read is queued, which leaves the
+  // order untouched when no critical traffic is present.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      critical_waiting_q <= 1'b0;
+    end else begin
+      critical_waiting_q <= |(read_valid & read_critical_q) ||
+          (read_insert && ing_txq_ins_critical_s1);
+    end
+  end
+
+  assign read_hold = txq_ing_rd_match_s1 & {RQ_DEPTH{ing_txq_lookup_write_s1 && critical_waiting_q}};
+  assign read_scan_critical = {RQ_DEPTH{cfg_qos_en}} & (read_critical_q | read_hold);
+  assign critical_eligible = read_eligible & read_scan_critical;
+  assign ordinary_eligible = read_eligible & ~read_scan_critical;
+
+  // round-robin scans, one pointer per read class
+  lbn_txq_scan #(
+      .DEPTH(RQ_DEPTH)
+  ) u_critical_scan (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .eligible   (critical_eligible),
+      .advance    (critical_grant),
+      .found      (critical_found),
+      .pick_onehot(critical_pick_onehot),
+      .pick_index (critical_pick_index)
+  );
+
   lbn_txq_scan #(
       .DEPTH(RQ_DEPTH)
   ) u_read_scan (
       .clk        (clk),
       .rst_n      (rst_n),
-      .eligible   (read_eligible),
-      .advance    (read_grant),
-      .found      (read_found),
-      .pick_onehot(read_pick_onehot),
-      .pick_index (read_pick_index)
+      .eligible   (ordinary_eligible),
+      .advance    (ordinary_grant),
+      .found      (ordinary_found),
+      .pick_onehot(ordinary_pick_onehot),
+      .pick_index (ordinary_pick_index)
   );
+
+  // critical reads first, until the run limit owes an ordinary read a grant
+  assign run_limit = cfg_qos_run_max == '0 ? RunWidth'(1) : cfg_qos_run_max;
+  assign run_reached = run_count_q >= run_limit;
+  assign pick_critical = critical_found && !(run_reached && ordinary_found);
+  assign read_found = critical_found || ordinary_found;
+  assign read_pick_onehot = pick_critical ? critical_pick_onehot : ordinary_pick_onehot;
+  assign read_pick_index = pick_critical ? critical_pick_index : ordinary_pick_index;
+  assign critical_grant = read_grant && pick_critical;
+  assign ordinary_grant = read_grant && !pick_critical;
+
+  // critical grants in a row that passed an eligible ordinary read
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_count_q <= '0;
+    end else if (!cfg_qos_en || ordinary_grant) begin
+      run_count_q <= '0;
+    end else if (critical_grant && ordinary_found && !run_reached) begin
+      run_count_q <= run_count_q + RunWidth'(1);
+    end
+  end
 
   lbn_txq_scan #(
       .DEPTH(WQ_DEPTH)
