@@ -708,6 +708,8 @@ void Harness::apply_ctrl_overrides() {
     cfg.wq_low_mark = pick(rng, 0, cfg.wq_high_mark - 1);
     cfg.wq_age_max = pick(rng, 16, 1023);
     cfg.turn_max = pick(rng, 0, 31);
+    cfg.qos_en = pick(rng, 0, 1);
+    cfg.qos_run_max = pick(rng, 0, 15);
   }
   for (const auto& f : ctrl_fields()) {
     std::string name = std::string("cfg_") + f.name;
@@ -810,6 +812,13 @@ void Harness::print_summary() {
         static_cast<unsigned long long>(d.ref_pb), static_cast<unsigned long long>(d.ref_ab),
         static_cast<unsigned long long>(d.rfm), d.max_refresh_debt, d.max_rfm_count,
         static_cast<unsigned long long>(u.checked_bytes), static_cast<unsigned long long>(u.unchecked_bytes));
+    if (u.class_latency[1].empty()) continue;
+    for (int cls = 0; cls < 2; ++cls) {
+      LatencySummary l = summarize_latency(u.class_latency[cls]);
+      std::printf("ch%d %s reads %llu latency mean %.1f p99 %llu max %llu\n", ch, cls ? "critical" : "ordinary",
+                  static_cast<unsigned long long>(l.count), l.mean, static_cast<unsigned long long>(l.p99),
+                  static_cast<unsigned long long>(l.max));
+    }
   }
 }
 

@@ -84,8 +84,8 @@ const std::array<FieldDesc, 26>& timing_fields() {
   return fields;
 }
 
-const std::array<FieldDesc, 22>& ctrl_fields() {
-  static const std::array<FieldDesc, 22> fields = {{
+const std::array<FieldDesc, 24>& ctrl_fields() {
+  static const std::array<FieldDesc, 24> fields = {{
       {"ref_en", 1, nullptr, &CtrlCfg::ref_en},
       {"ref_pb_en", 1, nullptr, &CtrlCfg::ref_pb_en},
       {"ref_postpone_max", 4, nullptr, &CtrlCfg::ref_postpone_max},
@@ -101,6 +101,8 @@ const std::array<FieldDesc, 22>& ctrl_fields() {
       {"drain_max", 6, nullptr, &CtrlCfg::drain_max},
       {"streak_max", 4, nullptr, &CtrlCfg::streak_max},
       {"turn_max", 5, nullptr, &CtrlCfg::turn_max},
+      {"qos_en", 1, nullptr, &CtrlCfg::qos_en},
+      {"qos_run_max", 4, nullptr, &CtrlCfg::qos_run_max},
       {"pd_en", 1, nullptr, &CtrlCfg::pd_en},
       {"pd_idle", 10, nullptr, &CtrlCfg::pd_idle},
       {"sr_en", 1, nullptr, &CtrlCfg::sr_en},

@@ -90,6 +90,7 @@ struct ColCmd {
 
 struct UpReq {
   bool write = false;
+  bool critical = false;
   uint32_t addr = 0;
   unsigned tag = 0;
 };
@@ -102,14 +103,15 @@ struct UpReadBeat {
 };
 
 // packed widths, most significant field first as in the package
-constexpr unsigned kUpReqWidth = 1 + kLineAddrBits + kTagBits;
+constexpr unsigned kUpReqWidth = 1 + 1 + kLineAddrBits + kTagBits;
 constexpr unsigned kUpWdataWidth = 512 + 64;
 constexpr unsigned kUpRdataWidth = 512 + kTagBits + 1 + 1;
 constexpr unsigned kRowCmdWidth = 4 + 3 + 16;
 constexpr unsigned kColCmdWidth = 3 + 3 + 4;
 
 inline uint64_t pack_up_req(const UpReq& r) {
-  return (uint64_t(r.write) << (kLineAddrBits + kTagBits)) | (uint64_t(r.addr) << kTagBits) | r.tag;
+  return (uint64_t(r.write) << (1 + kLineAddrBits + kTagBits)) | (uint64_t(r.critical) << (kLineAddrBits + kTagBits)) |
+         (uint64_t(r.addr) << kTagBits) | r.tag;
 }
 
 inline RowCmd unpack_row_cmd(uint64_t bits) {
@@ -143,7 +145,7 @@ struct Timing {
 struct CtrlCfg {
   int ref_en, ref_pb_en, ref_postpone_max, ref_pullin_max, ref_early_debt, rfm_en, rfm_threshold,
       rfm_ref_decrement, page_idle_close, wq_high_mark, wq_low_mark, wq_age_max, drain_max, streak_max,
-      turn_max, pd_en, pd_idle, sr_en, sr_idle, scrub_en, scrub_interval, rd_timeout;
+      turn_max, qos_en, qos_run_max, pd_en, pd_idle, sr_en, sr_idle, scrub_en, scrub_interval, rd_timeout;
 };
 
 struct FieldDesc {
@@ -154,7 +156,7 @@ struct FieldDesc {
 };
 
 const std::array<FieldDesc, 26>& timing_fields();
-const std::array<FieldDesc, 22>& ctrl_fields();
+const std::array<FieldDesc, 24>& ctrl_fields();
 unsigned timing_width();
 unsigned ctrl_width();
 

@@ -76,6 +76,7 @@ inline std::vector<std::pair<uint32_t, uint32_t>> ctrl_writes(const CtrlCfg& c) 
       {LBN_SCRUB_CTRL, LBN_FIELD(c.scrub_en, LBN_SCRUB_CTRL_SCRUB_EN) |
                            LBN_FIELD(c.scrub_interval, LBN_SCRUB_CTRL_INTERVAL)},
       {LBN_DFI_CTRL, LBN_FIELD(c.rd_timeout, LBN_DFI_CTRL_RD_TIMEOUT)},
+      {LBN_QOS_CTRL, LBN_FIELD(c.qos_en, LBN_QOS_CTRL_PRIO_EN) | LBN_FIELD(c.qos_run_max, LBN_QOS_CTRL_RUN_MAX)},
   };
 }
 

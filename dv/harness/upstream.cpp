@@ -5,6 +5,21 @@
 
 namespace lbn {
 
+// nearest-rank percentile
+LatencySummary summarize_latency(std::vector<uint32_t> latencies) {
+  LatencySummary summary;
+  summary.count = latencies.size();
+  if (latencies.empty()) return summary;
+  std::sort(latencies.begin(), latencies.end());
+  uint64_t sum = 0;
+  for (uint32_t latency : latencies) sum += latency;
+  summary.mean = double(sum) / double(latencies.size());
+  size_t rank = (latencies.size() * 99 + 99) / 100;
+  summary.p99 = latencies[rank - 1];
+  summary.max = latencies.back();
+  return summary;
+}
+
 ShadowLine Shadow::get(uint32_t line) const {
   auto it = lines_.find(line);
   if (it != lines_.end()) return it->second;
@@ -79,7 +94,7 @@ void Upstream::drive(uint64_t cycle) {
           (op.write ? write_tag_busy_ : read_tag_busy_)[tag] = true;
           --(op.write ? write_credits_ : read_credits_);
           offer_ = op;
-          offer_req_ = UpReq{op.write, op.addr, static_cast<unsigned>(tag)};
+          offer_req_ = UpReq{op.write, op.critical, op.addr, static_cast<unsigned>(tag)};
           offer_valid_ = true;
           if (op.write) {
             for (unsigned k = 0; k < 2; ++k) {
@@ -145,6 +160,7 @@ void Upstream::sample(uint64_t cycle) {
     } else {
       OutstandingRead read;
       read.addr = offer_.addr;
+      read.critical = offer_.critical;
       read.req_cycle = cycle;
       read.expected = shadow.get(offer_.addr);
       reads_[offer_req_.tag] = read;
@@ -330,8 +346,9 @@ void Upstream::read_beat(uint64_t cycle, const UpReadBeat& beat) {
   }
 
   line_in_progress_ = -1;
-  ReadDone done{read.addr, beat.tag, read.req_cycle, read.first_beat_cycle, cycle, read.error};
+  ReadDone done{read.addr, beat.tag, read.req_cycle, read.first_beat_cycle, cycle, read.error, read.critical};
   uint64_t latency = read.first_beat_cycle - read.req_cycle;
+  stats_.class_latency[read.critical ? 1 : 0].push_back(static_cast<uint32_t>(latency));
   stats_.latency_sum += latency;
   if (latency > stats_.latency_max) stats_.latency_max = latency;
   if (latency < stats_.latency_min) stats_.latency_min = latency;

@@ -19,6 +19,8 @@ namespace lbn {
 // one upstream operation; mask bits enable bytes (1 = written)
 struct UpOp {
   bool write = false;
+  // latency-critical class, carried by reads
+  bool critical = false;
   uint32_t addr = 0;
   std::array<uint64_t, kLineWords> data{};
   std::array<uint64_t, 2> mask{~0ull, ~0ull};
@@ -55,7 +57,18 @@ struct ReadDone {
   uint64_t first_beat_cycle = 0;
   uint64_t last_beat_cycle = 0;
   bool error = false;
+  bool critical = false;
 };
+
+// request accepted to first beat, over the reads of one class
+struct LatencySummary {
+  uint64_t count = 0;
+  double mean = 0.0;
+  uint64_t p99 = 0;
+  uint64_t max = 0;
+};
+
+LatencySummary summarize_latency(std::vector<uint32_t> latencies);
 
 struct UpstreamStats {
   uint64_t reads = 0;
@@ -71,6 +84,8 @@ struct UpstreamStats {
   uint64_t latency_sum = 0;
   uint64_t latency_max = 0;
   uint64_t latency_min = ~0ull;
+  // every completed read's latency, by class (0 ordinary, 1 critical)
+  std::array<std::vector<uint32_t>, 2> class_latency;
 };
 
 class Upstream {
@@ -114,6 +129,7 @@ class Upstream {
  private:
   struct OutstandingRead {
     uint32_t addr = 0;
+    bool critical = false;
     uint64_t req_cycle = 0;
     uint64_t first_beat_cycle = 0;
     ShadowLine expected;
