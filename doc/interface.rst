@@ -107,7 +107,7 @@ Every channel port of ``lbn_group`` is a packed array with one element per chann
    * - ``up_req``
      - in
      - ``up_req_t``
-     - ``write``, line address ``addr`` (21 bits), ``tag`` (6 bits)
+     - ``write``, class ``critical`` (1 for a latency-critical read), line address ``addr`` (21 bits), ``tag`` (6 bits)
    * - ``up_wdata_valid``, ``up_wdata_ready``
      - in, out
      - 1
@@ -2199,6 +2199,7 @@ offset  register           access  reset       content
 0x028   ``SCRUB_CTRL``     RW      0x10000000  patrol scrubber
 0x02C   ``DFI_CTRL``       RW      0x40000000  read time-out
 0x030   ``FILL_ROWS``      RW      0x00010000  rows filled at initialization
+0x034   ``QOS_CTRL``       RW      0x00000401  read-class priority
 0x048   ``FREQ_CTRL``      RW      0x10000100  time limits of a frequency switch
 0x040   ``TSET_CTRL``      RW, WO  0x00000000  timing-set select and apply
 0x044   ``TSET_STATUS``    RO      0x00000000  active timing set, apply state, clock handshake
@@ -2260,6 +2261,8 @@ register        bits   field                reset  meaning
 ``SCRUB_CTRL``  0      ``SCRUB_EN``         0      patrol scrubber enabled
 ``SCRUB_CTRL``  31:16  ``INTERVAL``         4096   cycles between scrub reads
 ``DFI_CTRL``    31:24  ``RD_TIMEOUT``       64     cycles before a missing read is a fault
+``QOS_CTRL``    0      ``PRIO_EN``          1      critical reads granted first
+``QOS_CTRL``    11:8   ``RUN_MAX``          4      critical grants that pass an ordinary read
 ``FILL_ROWS``   16:0   ``ROWS``             65536  rows filled at initialization
 ==============  =====  ===================  =====  =============================================
 
