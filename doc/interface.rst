@@ -210,7 +210,7 @@ Upstream protocol
 
 A line is 128 B. The channel sees a 21-bit line address, split as row (bits 20 to 5), bank (bits 4 to 2) and column (bits 1 to 0), so four consecutive lines share one 512 B row and consecutive 512 B blocks fall in consecutive banks. The channel holds 256 MiB.
 
-Requests use valid-ready and credits together. The slice starts with 32 read credits and 31 write credits per channel and sends a read or a write only while it holds a credit of that class. The channel returns credits as counts on ``up_rd_credit`` and ``up_wr_credit``, in any cycle and without a handshake. A read credit comes back when the read leaves the read queue or is answered from the write buffer. A write credit comes back when the write's buffer line is freed, or at once when the write is merged into a queued write to the same line. At the end of any sequence of requests and completions the slice holds all 32 and 31 credits again.
+Requests use valid-ready and credits together. The slice starts with 32 read credits and 31 write credits per channel and sends a read only while it holds a read credit and a write only while it holds a write credit. The channel returns credits as counts on ``up_rd_credit`` and ``up_wr_credit``, in any cycle and without a handshake. A read credit comes back when the read leaves the read queue or is answered from the write buffer. A write credit comes back when the write's buffer line is freed, or at once when the write is merged into a queued write to the same line. At the end of any sequence of requests and completions the slice holds all 32 and 31 credits again.
 
 Every write request is followed by exactly two write-data beats on ``up_wdata`` in request order, beat 0 (bytes 0 to 63 of the line) first. A beat may come with the request or any number of cycles later. The byte mask selects the bytes written. An empty mask is legal and writes nothing. The channel may hold ``up_wdata_ready`` low until the request of the beat has been accepted.
 
@@ -219,6 +219,15 @@ A write response (``up_wrsp``) carries the write's tag. It is sent once both bea
 A read returns its line as two beats, beat 0 first, each with the read's tag, the beat index and an error flag. No beat of another line comes between them. A line read from DRAM without a merge has its beats in consecutive cycles, while a forwarded or merged line may have idle cycles between its beats when the drain or a read-modify-write holds the write buffer. The error flag belongs to the line, so both beats are flagged if either held an uncorrectable word. Lines of different reads may return in any order. Once ``up_rdata_valid`` is high, the beat and its fields stay stable until ``up_rdata_ready`` is high. A read tag stays busy from the read's acceptance until its second beat is accepted. A read whose tag is busy is held at the ingress until the tag is free, and is logged as a protocol error.
 
 The ordering of requests that meet on one line or resource is stated in the section on ordering.
+
+Read classes
+~~~~~~~~~~~~
+
+The ``critical`` bit of ``up_req`` gives the class of a read, 1 for a latency-critical read and 0 for an ordinary one. While ``QOS_CTRL.PRIO_EN`` is set, the read queue grants its eligible critical reads ahead of its eligible ordinary ones, and a run limit keeps the ordinary reads moving (see Scan and grant). The class matters for reads only. A write's class is accepted and ignored, and a forwarded read never enters the read queue, so its class has no effect.
+
+Both classes share the 32 read credits. A read credit comes back when the read is pushed into its bank queue, well before its data returns, so under load a critical read waits for a credit only briefly. Which of the slice's requests takes a returned credit is decided by the slice's own arbiter. Lines of reads of different classes return in any order, as lines of any two reads do.
+
+Priority changes only the order in which the read queue grants its eligible reads. It does not change which reads are eligible, bank admission, the row-hit guard, the streak limit, the page-policy hints, the choice between reads and writes, the write drain, the epoch age, the bank engine, the read return, the order of requests to one line or the credits. A critical read therefore still waits for a drain in progress, for the hits admitted ahead of a miss, for the lines already in its bank queue and for every older request to its line, and the drain is never interrupted for it. The wait bound of the transaction queues holds for both classes.
 
 DFI and PHY
 -----------
@@ -749,7 +758,9 @@ beats of a write are accepted from the cycle after its hazard decision. The
 second hold can always end, because linked and forwarded reads release their
 pins without passing the ingress. The third hold keeps a later write from
 reaching the device, or the buffer line of a linked read, before an older read
-of the line. The fourth hold lasts one cycle, because the scan never grants
+of the line. Every request behind the held write waits with it, critical reads
+included, so the reads that hold a write are scanned as critical while a
+critical read is queued (see Scan and grant). The fourth hold lasts one cycle, because the scan never grants
 an entry of the bank whose entry is in stage 3, so the same entry cannot be in
 stage 3 again in the next cycle.
 
@@ -1055,6 +1066,15 @@ of ``dv/tests/cases/order_directed.txt`` or a top-level test of its own.
        queue.
      - ``top_queue_dr17_pick_coalesce``
 
+Neither model has a scan order. In the message model the rules ``grant read``
+(one per tag) and ``grant write`` (one per write-buffer line) are enabled for
+every queued entry without a dependency while the bank queue has room. In the
+pipeline model each clock edge takes ``clock, read granted`` for any read that
+``read_eligible`` admits, ``clock, write granted`` for any write that
+``write_eligible`` admits, or ``clock`` with no grant. The read classes, with
+their two pointers, run limit and hold boost, only choose among these grants,
+so both models cover them as they stand.
+
 The models leave out:
 
 * refresh, power-down, training and the row-hit guard, because none of them
@@ -1259,8 +1279,8 @@ The transaction queues (``lbn_txn_queue``) hold 32 read entries and 32 write ent
      - fields
      - use
    * - read
-     - line column, row signature
-     - write-after-read check of a new write
+     - line column, row signature, class
+     - write-after-read check of a new write, class of the read scan
    * - write
      - row and line column, newest-for-line, fill-pending, full-mask
      - exact line compare of every new request, coalesce and write order
@@ -1277,7 +1297,7 @@ Every request passes three stages.
    * - 1
      - lookup (``txq_ing_*_match_s1``) and insert, with the hit bit of the new entry
    * - 2
-     - eligibility, two round-robin scans, one grant, registered one-hot with its bank, slot memory read at the pick
+     - eligibility, three round-robin scans (writes, critical reads, ordinary reads), one grant, registered one-hot with its bank, slot memory read at the pick
    * - 3
      - row-hit guard, then push to the bank engine, tail-row update and signature broadcast, dependency clear, entry freed, or a cancelled push
 
@@ -1286,7 +1306,7 @@ The grant is registered, so the scan does not wait on the effects of the previou
 Settings
 ~~~~~~~~
 
-The queues read five fields of the controller settings. All are in controller cycles or entries.
+The queues read seven fields of the controller settings. The limits are in controller cycles, entries or grants.
 
 .. list-table::
    :header-rows: 1
@@ -1309,6 +1329,12 @@ The queues read five fields of the controller settings. All are in controller cy
    * - ``streak_max``
      - 4
      - hits admitted to a bank while one of its misses waits
+   * - ``qos_en``
+     - 1
+     - read-class priority enabled
+   * - ``qos_run_max``
+     - 4
+     - critical reads granted in a row while an ordinary read is eligible, 0 acting as 1
 
 Tail rows and row-hit bits
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1347,13 +1373,23 @@ The last rule keeps an empty bank queue from taking a miss while a hit to the op
 Scan and grant
 ~~~~~~~~~~~~~~
 
-Each queue has a round-robin pointer. Its scan picks the lowest-index eligible entry at or above the pointer, or the lowest-index eligible entry when there is none above it. On a write turn the write pick is granted if there is one and the read pick otherwise. Outside a write turn the read pick is granted if there is one and the write pick otherwise. At most one entry is granted per cycle. Only the queue whose entry is granted moves its pointer, to the entry after the granted one.
+The write queue has one round-robin scan and the read queue two, one for each read class. Each scan has its own pointer, which holds the last entry granted from that scan. A scan picks the lowest-index entry above its pointer among the eligible entries it searches, or the lowest-index one when there is none above it. After reset every pointer holds the last entry, so its first scan starts at entry 0.
+
+A read entry is scanned as critical while ``qos_en`` is 1 and either its class is critical or it holds a write (see below), and it is scanned as ordinary otherwise. The critical scan searches the eligible reads scanned as critical and the ordinary scan the other eligible reads. Eligibility and admission take no account of the class. The read pick is the critical pick, unless the run limit is reached and the ordinary scan has a pick, in which case it is the ordinary pick. Without a critical pick it is the ordinary pick.
+
+On a write turn the write pick is granted if there is one and the read pick otherwise. Outside a write turn the read pick is granted if there is one and the write pick otherwise. At most one entry is granted per cycle. Only the scan whose pick is granted moves its pointer, to the granted entry.
+
+The run counter counts the critical reads granted while the ordinary scan has a pick, up to the limit. It is cleared by every grant of an ordinary read and in every cycle in which ``qos_en`` is 0. The limit is ``qos_run_max``, with 0 acting as 1, and it is reached when the count is at least the limit of the current cycle. While an ordinary read is eligible, at most that many critical reads are therefore granted in a row before an ordinary read.
+
+A write or scrub correction that waits for its decision in ingress stage 1 is held while the read queue holds a read with its bank, column and row signature, and every request behind it waits with it, critical reads included. Left to the ordinary scan, those reads could be passed by critical reads for as long as critical reads keep arriving. In every cycle in which a write or correction waits for its decision in stage 1, the reads that its lookup matches (``txq_ing_rd_match_s1``) are therefore scanned as critical while a critical read is queued. Whether a critical read is queued is taken from a flag that is set in a cycle when, in the previous cycle, a valid read entry was critical or a critical read was inserted. The flag is therefore set from the first cycle in which a critical read is valid, and it stays set for one cycle after the cycle in which the last critical read is pushed, so a read that holds a write can still be scanned as critical in that cycle.
+
+While ``qos_en`` is 0 every read is scanned as ordinary, the critical pointer stays where it is and the run counter is cleared. With ``qos_en`` at 1, every read is scanned as ordinary in each cycle in which the flag is clear, which means that no critical read was valid in that cycle or the one before. In both cases the read queue is scanned exactly as it would be without classes, with the ordinary pointer as its one pointer. The entries keep their class while ``qos_en`` is 0. A write of ``QOS_CTRL`` takes effect in the cycle after it is performed, like any other setting.
 
 In stage 3 the granted row is read from the slot memory and compared with its bank's tail row. This is the only row comparator of a grant. The push goes ahead when the row hits, or when it misses and ``bke_txq_bank_empty`` is set for the bank, which counts maintenance admissions as well. Otherwise the push is cancelled. Without the guard every push goes ahead unless it is cancelled for a coalesce.
 
 A pushed read goes out as ``TXN_READ`` with its tag and link. A pushed write goes out as ``TXN_WRITE`` with its index as ``wr_line``, or as ``TXN_RMW`` in ECC builds when its full-mask bit is clear. The push frees the entry, clears every dependency that names a pushed write, updates the tail row and, for a read, pulses ``txq_ing_rd_free``.
 
-A push is cancelled in two cases, and nothing is pushed, the entry stays queued and only the scan pointer has moved:
+A push is cancelled in two cases, and nothing is pushed, the entry stays queued and only the pointer of the scan that picked it has moved:
 
 * The guard finds a row miss for a bank queue that is not empty. The entry's hit bit is cleared, and it is eligible again under the miss rule.
 * A coalescing write set fill-pending on the write entry in the cycle in which it was granted. The entry stays fill-pending.
@@ -1398,6 +1434,19 @@ cycles of the last one. This allows for one drain, one streak of hits, two lines
    W = 2\,(A + N G) + 1 .
 
 At the default values :math:`G = 23 \times 330 = 7590`, :math:`N G = 242880` and :math:`W = 486785` cycles (1.08 ms). A read that depends on a write waits at most the write's bound before it starts waiting, so its total bound is :math:`2W`. The time a write spends fill-pending depends on the upstream write data and is not included, and neither are maintenance admissions, which the patrol scrubber issues once per ``scrub_interval``.
+
+The bound holds for reads of both classes without a further term. Class priority only chooses among eligible reads, and the run limit never withholds a grant, because when it is reached the ordinary pick is granted in place of the critical one. A read is therefore granted in every cycle in which one would be granted from the same eligible entries without classes. No step of the argument above is lengthened:
+
+* While the read queue is urgent only its old entries are ready, whatever their class, so a critical read granted past an old ordinary read is itself the grant of an old entry, and each push of an old entry still comes within :math:`G`.
+* The drain, the streak counter, bank admission and the guard do not depend on the class, so the terms of :math:`G` are unchanged.
+* The bank engine does not see the class, so :math:`T` is unchanged.
+
+The scans also bound the grants that can pass an eligible read of each class. Let :math:`L` be the largest ``qos_run_max`` in force while the read waits, with 0 counted as 1.
+
+* A read that is scanned as critical and is eligible at every critical grant is passed by fewer than :math:`N` critical grants, one round of the critical pointer. At most one ordinary read is granted between two critical reads while it is eligible, because an ordinary grant clears the run counter and the limit is at least 1. A critical read that is eligible at every read grant is therefore granted within :math:`2N` read grants.
+* A read that is scanned as ordinary and is eligible at every ordinary grant is passed by fewer than :math:`N` ordinary grants. While it is eligible, at most :math:`L` critical reads are granted in a row between two ordinary reads, so an ordinary read that is eligible at every read grant is granted within :math:`N (L + 1)` read grants.
+
+These bounds count read grants. Writes granted on a write turn come between them, at most ``drain_max`` in a row while a read is eligible.
 
 Build options
 ~~~~~~~~~~~~~
