@@ -34,7 +34,7 @@ Units
 Request pipeline
 ----------------
 
-A request is taken into the ingress register in stage 0. In stage 1 its line address is driven on ``ing_txq_lookup_s1`` and the transaction queues answer in the same cycle from their entry flops. The address comes from a copy of the request register, so the compares in the 64 entries do not share a buffer tree with the insert fields. ``txq_ing_rd_match_s1`` has one bit per valid read entry with the same bank, line column and row signature. ``txq_ing_wr_match_s1`` has one bit per valid write entry with the same line address and its newest-for-line bit set, so at most one bit is set. ``txq_ing_wr_dep_valid_s1``, ``txq_ing_wr_dep_idx_s1`` and ``txq_ing_wr_full_s1`` are the dependency and full-mask bit of that entry, and zero without a match. ``txq_ing_wr_granted_s1`` is set when that entry is in its push cycle. The compares read only entry flops, so an entry being pushed still matches, and the hazard logic holds a request that finds a granted write for that cycle. The push decision, which waits for the slot-memory row and the guard compare, therefore never reaches the lookup or the ingress decision. Each write entry keeps its full line address (row, bank and the two column bits) in flops, and each read entry only its bank, column and signature. A read of another row that matches holds a new write as a read of the line would.
+A request is taken into the ingress register in stage 0. In stage 1 its line address is driven on ``ing_txq_lookup_s1`` and the transaction queues answer in the same cycle from their entry flops. The address comes from a copy of the request register, so the compares in the 64 entries do not share a buffer tree with the insert fields. ``txq_ing_rd_match_s1`` has one bit per valid read entry with the same bank, line column and row signature. The read queue also uses it to scan the reads that hold a write as critical. ``txq_ing_wr_match_s1`` has one bit per valid write entry with the same line address and its newest-for-line bit set, so at most one bit is set. ``txq_ing_wr_dep_valid_s1``, ``txq_ing_wr_dep_idx_s1`` and ``txq_ing_wr_full_s1`` are the dependency and full-mask bit of that entry, and zero without a match. ``txq_ing_wr_granted_s1`` is set when that entry is in its push cycle. The compares read only entry flops, so an entry being pushed still matches, and the hazard logic holds a request that finds a granted write for that cycle. The push decision, which waits for the slot-memory row and the guard compare, therefore never reaches the lookup or the ingress decision. Each write entry keeps its full line address (row, bank and the two column bits) in flops, and each read entry only its bank, column and signature. A read of another row that matches holds a new write as a read of the line would.
 
 The hazard logic in the ingress decides the action (``hz_action_e``) and, unless it holds the request, inserts it with ``ing_txq_ins_valid_s1`` and ``ing_txq_ins_s1``. A read is inserted into a read entry that the queue allocates, and ``txq_ing_rd_space`` tells whether one is free. A write is inserted into the write entry whose index is its write-buffer line (``wr_line``). A new write entry starts fill-pending. A coalescing write makes its target fill-pending with ``ing_txq_fill_set_valid`` in the cycle of the decision. When both beats of a write and their masks are in the write buffer, ``ing_txq_fill_done_valid`` clears fill-pending and ``ing_txq_fill_done_full`` is ORed into the entry's full-mask bit. A write that is not full is granted as an RMW in ECC builds.
 
@@ -229,6 +229,32 @@ The maintenance and register rows are recounted at two cells per flop. Both unit
 The bank engine, scheduler and timing engine miss their line of 4,000 cells (``make synth TOP=lbn_bank_engine``, about 1,130 registers). The timers are down to three a bank, and most of the remaining cells are in the bank-queue entries, their reads and the picks. A narrower entry needs its row, tag and link to come from the transaction queues' slot memory at the line start.
 
 The transaction queues take the largest share. Their entry flops alone (bank, hit, age, dependency and status bits, the read columns and signatures, and the write line addresses that the exact lookup needs) come to about 3,300 cells, so the queue budget of 5,000 cannot hold them together with the 64 lookup compares and the per-entry eligibility. The datapath is over its line by its eight encoders and eight decoders (about 3,500 cells) and the two 512-bit write multiplexers. Savings not taken: one set of check-bit trees shared by the encoder and the syndrome generator (about 700 cells), which needs the drain's RAM read and a read beat's arrival never to fall in the same cycle, and bank-queue entries without row, tag and link, which needs the line start to read them from the queues' slot memory.
+
+The figures of this section were taken before the read classes were added. The classes add to the transaction queues the 32 class flops and their flag, a second read scan with its pointer and the select, the 4-bit run counter with its compare, and the hold boost, which were counted at about 500 cells against an allowance of 600 cells per channel. Their synthesized figures are to be measured on this tree and on the tree before the classes (commit 4be13cd). The places for them are marked in the table below.
+
+.. list-table:: Read classes in synthesis (to be measured)
+   :header-rows: 1
+
+   * - run
+     - before the classes (4be13cd)
+     - with the classes
+     - change
+   * - ``make synth TOP=lbn_txn_queue``, cells
+     - *to be measured*
+     - *to be measured*
+     - *to be measured*
+   * - ``make synth TOP=lbn_channel``, cells
+     - *to be measured*
+     - *to be measured*
+     - *to be measured*
+   * - ``make synth TOP=lbn_channel``, worst setup slack
+     - *to be measured*
+     - *to be measured*
+     - *to be measured*
+   * - ``make synth TOP=lbn_group``, worst setup slack
+     - *to be measured*
+     - *to be measured*
+     - *to be measured*
 
 Layout
 ------
@@ -440,9 +466,20 @@ The signature width ``ROW_SIG_W`` trades entry flops and compare gates against f
      - 98.6%
      - 95.8%
 
-The queues alone were synthesized for ASAP7 at the slow corner and 450 MHz (``make synth TOP=lbn_txn_queue``), with the slot memory in one 64x64 register-file macro. They have 11,051 cells and 306.6 ps to spare in the default build.
+The queues alone were synthesized for ASAP7 at the slow corner and 450 MHz (``make synth TOP=lbn_txn_queue``), with the slot memory in one 64x64 register-file macro. Before the read classes were added they had 11,051 cells and 306.6 ps to spare in the default build.
 
 The queues miss their line of 5,000 cells by about 6,000. The flops that the entries must keep come to 1,632 (about 3,300 cells at two cells a flop), and with the tail rows, counters, grant registers and registered bank view the queues hold about 2,000 flops. The rest is the logic that each of the 64 entries needs every cycle: the lookup compares, the bank-indexed eligibility, broadcast and tail-clear selects, the per-bank summaries and the dependency clear. The write line addresses and read signatures with their compares (about 2,500 cells) were counted with the ingress in the budget, but the port interface between the units keeps them in the queues, and the ingress line of 2,900 would not hold them beside its own 2,380 cells either. The front end (queues and ingress) therefore comes to about 13,500 cells against 7,900.
+
+Read classes
+~~~~~~~~~~~~
+
+Each read entry has a class flop (``read_critical_q``), written at the insert from ``ing_txq_ins_critical_s1``. The ingress drives that bit from the request's ``critical`` bit for a read and clears it for a write or a scrub correction. The flop is not cleared at the push, so it is read only together with the entry's valid bit.
+
+The read queue has two instances of ``lbn_txq_scan``. ``u_critical_scan`` searches ``critical_eligible`` and ``u_read_scan`` searches ``ordinary_eligible``, the two parts of the read entries' eligible vector split by ``read_scan_critical``. They run side by side, so the second scan adds no search to the grant path. ``pick_critical`` selects between their one-hot picks and indices, one multiplexer level in front of the slot-memory read address, the granted bank and the grant registers. ``u_critical_scan`` advances its pointer on ``critical_grant`` and ``u_read_scan`` on ``ordinary_grant``. The drain mode and the choice between reads and writes see only ``read_found``, the OR of the two scans' results, and are unchanged.
+
+The run counter (``run_count_q``) has the 4 bits of ``qos_run_max``. It steps on a critical grant while the ordinary scan has a pick and the limit is not yet reached, so it stops at the limit, and it is cleared by an ordinary grant and in every cycle in which ``qos_en`` is 0. Its compare with the limit reads only the counter and the broadcast setting, both flops, and settles while the scans run. Unlike the age, drain and streak compares it is therefore not registered, and it uses the setting of the current cycle as the specification requires.
+
+The hold boost (``read_hold``) is the read lookup's match vector ``txq_ing_rd_match_s1`` gated by ``ing_txq_lookup_write_s1`` and ``critical_waiting_q``. The match vector is the one that the hazard decision uses. It is not registered again but is formed from the entry flops and the ingress's own registered copy of the lookup address, so the boost puts the 7-bit read compare in front of the class split and no path from the ingress decision. ``ing_txq_lookup_write_s1`` is high while a write or scrub correction in stage 1 waits for its decision, and low while it waits for its data. ``critical_waiting_q`` registers the OR over the valid critical entries together with a critical insert. This keeps the 32-input OR off the scan path, and the flag stays set for one cycle after the last critical read has been pushed.
 
 Synthesis timing
 ----------------
@@ -476,7 +513,7 @@ Synthesis aims at 0.9 of the period and every report times the full 2,222 ps. At
      - 240,483
      - +127.9 ps
 
-The worst path of the channel runs inside the timing engine, through the rest timer of bank 2. The group is synthesized at an aim of 0.85 of the period, because at 0.9 it missed the clock by 34.6 ps in release 1.1 on a path inside the timing engine of one channel that had over 200 ps in the channel alone, its wires being estimated over the whole die. Its worst path now runs from the rest timer of bank 0 to that of bank 2 in the timing engine of one channel. A first version of the turnaround hold, which read the heads' requests of the same cycle, left the group 102.4 ps short on the path from a bank queue's head pointer through the head decode and the hold into the line pick, so the hold takes the waiting heads from the previous cycle. The layout places one channel at a time, and the routed channel keeps the setup slack given under Layout.
+The table was measured before the read classes were added, which put the read compare of the hold boost and the select between the two read picks on the scan path. Their figures are to be measured (see Cell budget). The worst path of the channel runs inside the timing engine, through the rest timer of bank 2. The group is synthesized at an aim of 0.85 of the period, because at 0.9 it missed the clock by 34.6 ps in release 1.1 on a path inside the timing engine of one channel that had over 200 ps in the channel alone, its wires being estimated over the whole die. Its worst path now runs from the rest timer of bank 0 to that of bank 2 in the timing engine of one channel. A first version of the turnaround hold, which read the heads' requests of the same cycle, left the group 102.4 ps short on the path from a bank queue's head pointer through the head decode and the hold into the line pick, so the hold takes the waiting heads from the previous cycle. The layout places one channel at a time, and the routed channel keeps the setup slack given under Layout.
 
 Datapath implementation
 -----------------------
