@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan of the channel was reviewed before any RTL by reviewers who had no part in it and were given only the requirements and the plan. They worked concrete cases through it and reported faults shown with a failing case. A second round on the revised plan added the R rows, a review of the queue and area redesign added DR16 to DR19, a review of the rule that the first read line after reset or a recovery returns alone added DR20 to DR25, a review of the mode-register writes at a timing-set update added DR26 to DR32, a review of the queue admission from the previous cycle's bank state and of the lookup against registered entries added DR33 to DR37, a review of frequency switching added DR38 to DR42, a check of the built bank engine, made in the review of the planned QoS classes whose own findings are numbered DR43 to DR47, added DR48, and the Murphi models of the ordering rules added the M rows. Each row gives the failing case, its severity, the fix taken and the test or run that covers it.
+The plan of the channel was reviewed before any RTL by reviewers who had no part in it and were given only the requirements and the plan. They worked concrete cases through it and reported faults shown with a failing case. A second round on the revised plan added the R rows, a review of the queue and area redesign added DR16 to DR19, a review of the rule that the first read line after reset or a recovery returns alone added DR20 to DR25, a review of the mode-register writes at a timing-set update added DR26 to DR32, a review of the queue admission from the previous cycle's bank state and of the lookup against registered entries added DR33 to DR37, a review of frequency switching added DR38 to DR42, a review of the read classes added DR43 to DR47, a check of the built bank engine made in that review added DR48, and the Murphi models of the ordering rules added the M rows. Each row gives the failing case, its severity, the fix taken and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -262,8 +262,35 @@ The plan of the channel was reviewed before any RTL by reviewers who had no part
      - moderate
      - The compare uses the group's copy of the active code, and a write to the active set, its ``FREQ`` included, is refused.
      - ``top_freq_switch_active_freq``, ``top_cov_registers``
+   * - DR43
+     - With one round-robin pointer for both classes, every critical grant moves the pointer back to the low entries that new reads keep taking, because a read takes the lowest free entry. With a critical read at entry 0 and ordinary reads at entries 1 and 2, the grants go to entry 0, entry 1, a new critical read at entry 0, a new ordinary read at entry 1 and so on, and the ordinary read at entry 2 waits until its epoch is urgent (at least ``wq_age_max``, 512 cycles) instead of one round. The scan-progress proof fails on this pattern.
+     - serious
+     - Each class has its own pointer, moved only by a grant from its own scan.
+     - ``top_qos_pointer_pattern``, a directed case of the pattern in the ``txq_*`` unit runs, and ``make formal`` with the class input free and scan progress stated per class (each to be run at integration)
+   * - DR44
+     - The plan's per-bank class mask made the streak counter see critical reads only. A critical client reading row X of bank 3 keeps a critical hit ready, the ordinary miss to row Y of bank 3 is masked, the streak counter is cleared every cycle, and when the run limit asks for an ordinary read the miss is not eligible, so it waits for its epoch.
+     - serious
+     - No per-bank class mask. Bank admission, the guard, the streak counter and the page-policy hints do not see the class, so every miss keeps its streak bound.
+     - ``top_qos_hits_and_miss``, a stream of critical hits to one bank with an ordinary miss to another row of that bank, against the streak bound (to be run at integration)
+   * - DR45
+     - The plan paused a drain for a critical read, which is then pushed into its bank queue mid-drain. The column pick keeps starting the writes of the other banks as the oldest ready heads, and the read is not ready until tWTR after the last of them, so it gains nothing. Each pause that is forced through idles the data bus for about 20 cycles for two cycles of data, which breaks the utilization of the 44%-write particle mix.
+     - serious
+     - The drain is not paused for a critical read. Software shortens drains with ``drain_max`` and the watermarks.
+     - ``top_qos_particle``, the particle mix with one read in eight critical, priority on and off, against the latency and utilization targets (to be run at integration)
+   * - DR46
+     - With the plan's minimum drain length of 0, every write turn lets a ready critical read win and each such read clears the drain count. Under a stream of critical reads no write is granted, the write buffer fills and a read that took over a write's dependency never becomes ready.
+     - serious (hang)
+     - Removed with the drain pause (DR45). The drain count and the write turn do not see the class.
+     - ``top_qos_all_critical_writes``, a saturating stream of critical reads with writes, each write's completion checked against the wait bound (to be run at integration)
+   * - DR47
+     - Counted at two cells per flop, the planned read classes with per-bank critical summaries, a minimum drain length and two performance counters came to about 1,550 cells per channel against an allowance of 600.
+     - serious
+     - The per-bank class logic, the drain setting and the counters were left out. What is built is 32 class flops, a second read pointer and scan with its select, the run counter and the hold boost, counted at about 500 cells.
+     - ``make synth TOP=lbn_channel`` against the tree before the classes and ``make synth TOP=lbn_txn_queue`` (places marked in ``channel.rst``, to be measured)
    * - DR48
      - The column pick starts the oldest ready head, and a read head is not ready until tWTR after the last write line. A read pushed to one bank while the slice streams writes to the other seven at one line per two cycles, the column-bus rate, is never ready while the writes last, and in read mode the queues grant writes whenever no read is eligible, so nothing ends the stream. A write head behind a read stream waits in the same way. The time at the bank head in the wait bound left this out.
      - serious (hang)
      - Once ``turn_max`` lines of one direction have started while an older head of the other direction waited at its open row, no line of that direction younger than such a head starts until the oldest of them has started. ``turn_max`` is a field of ``SCHED_CTRL`` (0 acts as 1). The time at the bank head in the wait bound adds ``turn_max`` lines and one turnaround.
      - ``top_turn_read_in_writes``, ``top_turn_read_in_writes_random_rows``, ``top_turn_write_in_reads``, ``top_turn_read_in_writes_limit0``, ``top_turn_read_in_writes_limit31`` (each failed before the limit was built), ``lbn_cmd_sched_chk`` (turnaround bound) in every test
+
+The review of the read classes also found that priority stretches the write-after-read hold. A write held at the ingress for a read in the read queue waits for a read that priority may defer, and the hold stops every request behind the write, critical reads included. The reads that hold a write are therefore scanned as critical while a critical read is queued (see Scan and grant in the specification). ``top_qos_war_hold`` covers it (to be run at integration).
