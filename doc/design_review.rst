@@ -293,4 +293,4 @@ The plan of the channel was reviewed before any RTL by reviewers who had no part
      - Once ``turn_max`` lines of one direction have started while an older head of the other direction waited at its open row, no line of that direction younger than such a head starts until the oldest of them has started. ``turn_max`` is a field of ``SCHED_CTRL`` (0 acts as 1). The time at the bank head in the wait bound adds ``turn_max`` lines and one turnaround.
      - ``top_turn_read_in_writes``, ``top_turn_read_in_writes_random_rows``, ``top_turn_write_in_reads``, ``top_turn_read_in_writes_limit0``, ``top_turn_read_in_writes_limit31`` (each failed before the limit was built), ``lbn_cmd_sched_chk`` (turnaround bound) in every test
 
-The review of the read classes also found that priority stretches the write-after-read hold. A write held at the ingress for a read in the read queue waits for a read that priority may defer, and the hold stops every request behind the write, critical reads included. The reads that hold a write are therefore scanned as critical while a critical read is queued (see Scan and grant in the specification). ``top_qos_war_hold`` covers it (to be run at integration).
+The review of the read classes also found that priority stretches the write-after-read hold. A write held at the ingress for a read in the read queue waits for a read that priority may defer, and the hold stops every request behind the write, critical reads included. The reads that hold a write are therefore scanned as critical while a critical read is queued (see Scan and grant in the specification). The test planned for it is ``top_qos_war_hold`` (to be run at integration).

@@ -225,7 +225,7 @@ Read classes
 
 The ``critical`` bit of ``up_req`` gives the class of a read, 1 for a latency-critical read and 0 for an ordinary one. While ``QOS_CTRL.PRIO_EN`` is set, the read queue grants its eligible critical reads ahead of its eligible ordinary ones, and a run limit keeps the ordinary reads moving (see Scan and grant). The class matters for reads only. A write's class is accepted and ignored, and a forwarded read never enters the read queue, so its class has no effect.
 
-Both classes share the 32 read credits. A read credit comes back when the read is pushed into its bank queue, well before its data returns, so under load a critical read waits for a credit only briefly. Which of the slice's requests takes a returned credit is decided by the slice's own arbiter. Lines of reads of different classes return in any order, as lines of any two reads do.
+Both classes share the 32 read credits. A read credit comes back when the read is pushed into its bank queue, well before its data returns, so under load a critical read waits only a short time for a credit. Which of the slice's requests takes a returned credit is decided by the slice's own arbiter. Lines of reads of different classes return in any order, as lines of any two reads do.
 
 Priority changes only the order in which the read queue grants its eligible reads. It does not change which reads are eligible, bank admission, the row-hit guard, the streak limit, the page-policy hints, the choice between reads and writes, the write drain, the epoch age, the bank engine, the read return, the order of requests to one line or the credits. A critical read therefore still waits for a drain in progress, for the hits admitted ahead of a miss, for the lines already in its bank queue and for every older request to its line, and the drain is never interrupted for it. The wait bound of the transaction queues holds for both classes.
 
@@ -1073,7 +1073,7 @@ pipeline model each clock edge takes ``clock, read granted`` for any read that
 ``read_eligible`` admits, ``clock, write granted`` for any write that
 ``write_eligible`` admits, or ``clock`` with no grant. The read classes, with
 their two pointers, run limit and hold boost, only choose among these grants,
-so both models cover them as they stand.
+so the models need no change for them.
 
 The models leave out:
 
@@ -1381,7 +1381,7 @@ On a write turn the write pick is granted if there is one and the read pick othe
 
 The run counter counts the critical reads granted while the ordinary scan has a pick, up to the limit. It is cleared by every grant of an ordinary read and in every cycle in which ``qos_en`` is 0. The limit is ``qos_run_max``, with 0 acting as 1, and it is reached when the count is at least the limit of the current cycle. While an ordinary read is eligible, at most that many critical reads are therefore granted in a row before an ordinary read.
 
-A write or scrub correction that waits for its decision in ingress stage 1 is held while the read queue holds a read with its bank, column and row signature, and every request behind it waits with it, critical reads included. Left to the ordinary scan, those reads could be passed by critical reads for as long as critical reads keep arriving. In every cycle in which a write or correction waits for its decision in stage 1, the reads that its lookup matches (``txq_ing_rd_match_s1``) are therefore scanned as critical while a critical read is queued. Whether a critical read is queued is taken from a flag that is set in a cycle when, in the previous cycle, a valid read entry was critical or a critical read was inserted. The flag is therefore set from the first cycle in which a critical read is valid, and it stays set for one cycle after the cycle in which the last critical read is pushed, so a read that holds a write can still be scanned as critical in that cycle.
+A write or scrub correction that waits for its decision in ingress stage 1 is held while the read queue holds a read with its bank, column and row signature, and every request behind it waits with it, critical reads included. Scanned as ordinary, those reads would wait for the critical reads already queued, and the write, with the critical reads behind it, would wait for them in turn. In every cycle in which a write or correction waits for its decision in stage 1, the reads that its lookup matches (``txq_ing_rd_match_s1``) are therefore scanned as critical while a critical read is queued. Whether a critical read is queued is taken from a flag that is set in a cycle when, in the previous cycle, a valid read entry was critical or a critical read was inserted. The flag is therefore set from the first cycle in which a critical read is valid, and it stays set for one cycle after the cycle in which the last critical read is pushed, so a read that holds a write can still be scanned as critical in that cycle.
 
 While ``qos_en`` is 0 every read is scanned as ordinary, the critical pointer stays where it is and the run counter is cleared. With ``qos_en`` at 1, every read is scanned as ordinary in each cycle in which the flag is clear, which means that no critical read was valid in that cycle or the one before. In both cases the read queue is scanned exactly as it would be without classes, with the ordinary pointer as its one pointer. The entries keep their class while ``qos_en`` is 0. A write of ``QOS_CTRL`` takes effect in the cycle after it is performed, like any other setting.
 
