@@ -479,7 +479,7 @@ The read queue has two instances of ``lbn_txq_scan``. ``u_critical_scan`` search
 
 The run counter (``run_count_q``) has the 4 bits of ``qos_run_max``. It steps on a critical grant while the ordinary scan has a pick and the limit is not yet reached, so it stops at the limit, and it is cleared by an ordinary grant and in every cycle in which ``qos_en`` is 0. Its compare with the limit reads only the counter and the broadcast setting, both flops, and settles while the scans run. Unlike the age, drain and streak compares it is therefore not registered, and it uses the setting of the current cycle as the specification requires.
 
-The hold boost (``read_hold``) is the read lookup's match vector ``txq_ing_rd_match_s1`` gated by ``ing_txq_lookup_write_s1`` and ``critical_waiting_q``. The match vector is the one that the hazard decision uses. It is not registered again but is formed from the entry flops and the ingress's own registered copy of the lookup address, so the boost puts the 7-bit read compare in front of the class split and no path from the ingress decision. ``ing_txq_lookup_write_s1`` is high while a write or scrub correction in stage 1 waits for its decision, and low while it waits for its data. ``critical_waiting_q`` registers the OR over the valid critical entries together with a critical insert. This keeps the 32-input OR off the scan path, and the flag stays set for one cycle after the last critical read has been pushed.
+The hold boost (``read_hold``) is the read lookup's match vector ``txq_ing_rd_match_s1`` gated by ``ing_txq_lookup_write_s1`` and ``critical_waiting_q``. The match vector is the one that the hazard decision uses. It is not registered again but is formed from the entry flops and the ingress's own registered copy of the lookup address, so the boost puts the 7-bit read compare in front of the class split but adds no path from the ingress decision. ``ing_txq_lookup_write_s1`` is high while a write or scrub correction in stage 1 waits for its decision, and low while it waits for its data. ``critical_waiting_q`` registers the OR over the valid critical entries together with a critical insert. This keeps the 32-input OR off the scan path, and the flag stays set for one cycle after the last critical read has been pushed.
 
 Synthesis timing
 ----------------
