@@ -57,12 +57,12 @@ struct Bench {
   }
   void write(uint64_t cycle, unsigned tag, uint32_t line, const Beat& b0, const Beat& b1, uint64_t m0 = ~0ull,
              uint64_t m1 = ~0ull, bool beats = true) {
-    model.on_up_req(0, cycle, UpReq{true, line, tag});
+    model.on_up_req(0, cycle, UpReq{true, false, line, tag});
     if (!beats) return;
     model.on_up_wbeat(0, cycle + 1, tag, 0, b0, m0);
     model.on_up_wbeat(0, cycle + 2, tag, 1, b1, m1);
   }
-  void read(uint64_t cycle, unsigned tag, uint32_t line) { model.on_up_req(0, cycle, UpReq{false, line, tag}); }
+  void read(uint64_t cycle, unsigned tag, uint32_t line) { model.on_up_req(0, cycle, UpReq{false, false, line, tag}); }
   void beats(uint64_t cycle, unsigned tag, const Beat& b0, const Beat& b1, bool error0 = false) {
     model.on_up_rbeat(0, cycle, UpReadBeat{b0, tag, 0, error0});
     model.on_up_rbeat(0, cycle + 1, UpReadBeat{b1, tag, 1, false});
