@@ -86,7 +86,10 @@ define harness_shared
 endef
 
 # $(1) folder, $(2) extra options, $(3) kind of shared object
+# Verilator's makefile does not link again for a newer shared object alone, so the old binary is
+# removed first.
 define harness_verilate_shared
+	@rm -f $(1)lbn_harness
 	$(call harness_verilate,$(1),$(HARNESS_VERILATOR_FLAGS) -MAKEFLAGS "VM_GLOBAL_FAST= VM_GLOBAL_SLOW=" $(2),$(call harness_shared_sources,$(3)))
 	@test "$(call harness_switches,$(1)Vlbn_tb_top_classes.mk)" = "$(call harness_switches,$(dir $(call harness_shared_object,$(3)))Vlbn_harness_shared_classes.mk)" \
 	  || { rm -f $(1)lbn_harness; echo "harness: $(1) and the shared objects were built with different switches"; exit 1; }
