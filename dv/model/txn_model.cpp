@@ -184,6 +184,7 @@ void TxnModel::on_up_req(int ch, uint64_t cycle, const UpReq& req) {
     c.awaiting_beats.push_back(write);
     c.awaiting_response.push_back(write);
     ++c.stats.writes;
+    if (req.critical) ++c.stats.critical_writes;
     return;
   }
   if (c.read_credits <= 0) fail(ch, cycle, "read accepted with no read credit held");
@@ -198,9 +199,11 @@ void TxnModel::on_up_req(int ch, uint64_t cycle, const UpReq& req) {
   read.req_cycle = cycle;
   read.record.addr = req.addr;
   read.record.tag = req.tag;
+  read.record.critical = req.critical;
   read.record.req_cycle = cycle;
   c.reads[req.tag] = read;
   ++c.stats.reads;
+  if (req.critical) ++c.stats.critical_reads;
 }
 
 void TxnModel::on_up_wbeat(int ch, uint64_t cycle, unsigned tag, unsigned beat, const Beat& data, uint64_t mask) {
@@ -305,6 +308,7 @@ void TxnModel::on_up_rbeat(int ch, uint64_t cycle, const UpReadBeat& beat) {
   read.record.last_beat_cycle = cycle;
   c.done.push_back(read.record);
   ++c.stats.reads_done;
+  if (read.record.critical) ++c.stats.critical_reads_done;
   uint32_t line = read.addr;
   c.reads.erase(found);
   fold(ch, line);
@@ -437,7 +441,12 @@ void TxnModel::final_check() {
   for (int ch = 0; ch < kChannels; ++ch) {
     const Channel& c = channel_[ch];
     std::string who = "txn model: ch" + std::to_string(ch) + ": ";
-    if (!c.reads.empty()) reporter_.error(who + std::to_string(c.reads.size()) + " reads never completed");
+    if (!c.reads.empty()) {
+      size_t critical = 0;
+      for (const auto& [tag, read] : c.reads) critical += read.record.critical;
+      reporter_.error(who + std::to_string(c.reads.size() - critical) + " ordinary and " +
+                      std::to_string(critical) + " critical reads never completed");
+    }
     if (!c.awaiting_response.empty()) {
       reporter_.error(who + std::to_string(c.awaiting_response.size()) + " writes never answered");
     }
@@ -453,6 +462,22 @@ void TxnModel::final_check() {
       reporter_.error(who + "write credits " + std::to_string(c.write_credits) + " of " +
                       std::to_string(kWriteCredits) + " home at the end");
     }
+  }
+  print_class_counts();
+}
+
+// per-class counts, printed only when a request carried the class bit
+void TxnModel::print_class_counts() const {
+  for (int ch = 0; ch < kChannels; ++ch) {
+    const TxnStats& s = channel_[ch].stats;
+    if (!s.critical_reads && !s.critical_writes) continue;
+    std::printf("txn model ch%d: reads accepted %llu ordinary %llu critical, completed %llu ordinary %llu critical, "
+                "writes %llu of which %llu with the class bit\n",
+                ch, static_cast<unsigned long long>(s.reads - s.critical_reads),
+                static_cast<unsigned long long>(s.critical_reads),
+                static_cast<unsigned long long>(s.reads_done - s.critical_reads_done),
+                static_cast<unsigned long long>(s.critical_reads_done), static_cast<unsigned long long>(s.writes),
+                static_cast<unsigned long long>(s.critical_writes));
   }
 }
 

@@ -30,6 +30,7 @@ struct LineImage {
 struct TxnReadRecord {
   uint32_t addr = 0;
   unsigned tag = 0;
+  bool critical = false;
   uint64_t req_cycle = 0;
   uint64_t first_beat_cycle = 0;
   uint64_t last_beat_cycle = 0;
@@ -54,12 +55,19 @@ struct TxnStats {
   uint64_t dbe_injected = 0;
   uint64_t sbe_lines = 0;
   uint64_t dbe_lines = 0;
+  // requests with the class bit set, of the counts above
+  uint64_t critical_reads = 0;
+  uint64_t critical_reads_done = 0;
+  uint64_t critical_writes = 0;
 };
 
 // Transaction-level model of one group as seen at its ports. It keeps every
 // accepted write in request order and computes the expected bytes of a read
 // from the writes accepted before it on the same channel, whenever their data
 // beats arrive. It also checks completion, response order and credits.
+// The class bit of a request is kept and counted, and every check holds for
+// both classes alike, because the class may change only the order in which
+// reads complete.
 class TxnModel : public Observer {
  public:
   explicit TxnModel(Reporter& reporter);
@@ -97,6 +105,7 @@ class TxnModel : public Observer {
 
   // every check that needs a quiet channel: nothing outstanding, credits home
   void final_check();
+  void print_class_counts() const;
 
   bool quiet(int ch) const;
   const TxnStats& stats(int ch) const { return channel_[ch].stats; }
