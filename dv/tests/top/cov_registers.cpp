@@ -129,6 +129,7 @@ LBN_TEST(cov_registers) {
       {"SCRUB_CTRL", LBN_SCRUB_CTRL, LBN_SCRUB_CTRL_RESET,
        LBN_SCRUB_CTRL_SCRUB_EN_MASK | LBN_SCRUB_CTRL_INTERVAL_MASK},
       {"DFI_CTRL", LBN_DFI_CTRL, LBN_DFI_CTRL_RESET, LBN_DFI_CTRL_RD_TIMEOUT_MASK},
+      {"QOS_CTRL", LBN_QOS_CTRL, LBN_QOS_CTRL_RESET, LBN_QOS_CTRL_PRIO_EN_MASK | LBN_QOS_CTRL_RUN_MAX_MASK},
       {"TSET_CTRL", LBN_TSET_CTRL, LBN_TSET_CTRL_RESET, LBN_TSET_CTRL_SELECT_MASK},
       {"FREQ_CTRL", LBN_FREQ_CTRL, LBN_FREQ_CTRL_RESET,
        LBN_FREQ_CTRL_ACCEPT_MAX_MASK | LBN_FREQ_CTRL_LOCK_MAX_MASK},
@@ -168,6 +169,7 @@ LBN_TEST(cov_registers) {
       {"FREQ_CTRL", LBN_FREQ_CTRL, LBN_FREQ_CTRL_RESET,
        LBN_FREQ_CTRL_ACCEPT_MAX_MASK | LBN_FREQ_CTRL_LOCK_MAX_MASK},
       {"FILL_ROWS", LBN_FILL_ROWS, h.fill_rows(), LBN_FILL_ROWS_ROWS_MASK},
+      {"QOS_CTRL", LBN_QOS_CTRL, LBN_QOS_CTRL_RESET, LBN_QOS_CTRL_PRIO_EN_MASK | LBN_QOS_CTRL_RUN_MAX_MASK},
   };
   for (const Register& r : free_fields) {
     regs.write(r.addr, r.writable);
@@ -185,7 +187,7 @@ LBN_TEST(cov_registers) {
   regs.write(LBN_PSTATE_STATUS, 0);
 
   // unmapped addresses
-  const std::vector<uint32_t> unmapped = {0x0004, 0x0034, 0x004C, 0x0058, 0x0068, 0x00A4, 0x00FC, 0x0100, 0x0FFC,
+  const std::vector<uint32_t> unmapped = {0x0004, 0x0038, 0x004C, 0x0058, 0x0068, 0x00A4, 0x00FC, 0x0100, 0x0FFC,
                                           LBN_CHN(3) + 0x50, LBN_CHN(7) + 0xFC,
                                           0x1800, 0x4000, 0xFFFC};
   for (uint32_t addr : unmapped) {

@@ -573,6 +573,8 @@ module tb;
       "scrub_en": return 64'(cfg.scrub_en);
       "scrub_interval": return 64'(cfg.scrub_interval);
       "rd_timeout": return 64'(cfg.rd_timeout);
+      "qos_en": return 64'(cfg.qos_en);
+      "qos_run_max": return 64'(cfg.qos_run_max);
       "fill_rows": return 64'(dut.grp_chn_fill_rows);
       default: $fatal(1, "no settings field %s", name);
     endcase
@@ -721,6 +723,7 @@ module tb;
   task automatic test_unmapped();
     int addrs[] = '{
         'h0004,
+        'h0038,
         'h003c,
         'h004c,
         'h0070,
@@ -1652,6 +1655,7 @@ module tb;
     model_add(addr_of("LBN_FILL_ROWS"));
     model_add(addr_of("LBN_SCRUB_CTRL"));
     model_add(addr_of("LBN_DFI_CTRL"));
+    model_add(addr_of("LBN_QOS_CTRL"));
     model_add(addr_of("LBN_IRQ_ENABLE"));
     model_add(lbn_addr_tset(1, 0));
     model_add(lbn_addr_tset(1, 28));
