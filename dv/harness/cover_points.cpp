@@ -33,6 +33,9 @@ enum Point {
   kCoreResetAlone,
   kApbResetAlone,
   kBothResets,
+  kCriticalRead,
+  kCriticalWrite,
+  kBothClassesOutstanding,
   kPointCount,
 };
 
@@ -53,6 +56,9 @@ const std::array<const char*, kPointCount> kPointNames = {
     "core_reset_alone",
     "apb_reset_alone",
     "both_resets",
+    "critical_read",
+    "critical_write",
+    "both_classes_outstanding",
 };
 
 // events met in each step of a frequency switch, counted as
@@ -82,6 +88,7 @@ struct ReadRecord {
   uint64_t bad_beats = 0;
   std::shared_ptr<WriteRecord> write;
   bool error = false;
+  bool critical = false;
 };
 
 // line starts on the DFI and the newest upstream write of one line
@@ -103,6 +110,8 @@ struct ChannelState {
   std::map<unsigned, std::shared_ptr<WriteRecord>> writes;
   uint64_t bad_beats = 0;
   bool window_open = false;
+  // outstanding reads by class, 0 ordinary and 1 critical
+  std::array<int, 2> class_reads{};
 };
 
 class PortCover : public Observer {
@@ -190,9 +199,13 @@ class PortCover : public Observer {
     ChannelState& channel = channels_[ch];
     LineState& line = channel.lines[req.addr];
     bool write_pending = line.newest_write && line.device_writes == line.writes_at_newest;
+    if (req.critical) ++counts_[req.write ? kCriticalWrite : kCriticalRead];
     if (!req.write) {
+      ++channel.class_reads[req.critical];
+      if (channel.class_reads[!req.critical]) ++counts_[kBothClassesOutstanding];
       ReadRecord& read = channel.reads[req.tag];
       read = ReadRecord{};
+      read.critical = req.critical;
       read.line = req.addr;
       read.device_reads = line.device_reads;
       read.bad_beats = channel.bad_beats;
@@ -243,6 +256,7 @@ class PortCover : public Observer {
       if (decoded_clean || !h_.build().ecc) ++counts_[kReadFaultLine];
     }
     if (!read.write && line.open_reads) --line.open_reads;
+    if (channel.class_reads[read.critical]) --channel.class_reads[read.critical];
     channel.reads.erase(found);
   }
 
