@@ -9,6 +9,7 @@
 #include "lbn_regs.h"
 #include "test_registry.h"
 #include "top_env.h"
+#include "traffic.h"
 
 using namespace lbn;
 
@@ -16,6 +17,7 @@ namespace {
 
 struct Traffic {
   std::vector<std::unique_ptr<MixedSource>> sources;
+  std::vector<std::unique_ptr<ClassSource>> classes;
 
   bool done() const {
     for (const auto& source : sources) {
@@ -25,11 +27,22 @@ struct Traffic {
   }
 };
 
+// +critical_percent sets the class bit on that share of the requests
+int critical_percent(Harness& h) {
+  int percent = static_cast<int>(h.options().get("critical_percent", 0));
+  if (percent < 0 || percent > 100) {
+    h.error("+critical_percent=" + std::to_string(percent) + " is outside 0 to 100");
+    throw TestFailure(h.failure());
+  }
+  return percent;
+}
+
 // random traffic on every channel, with backpressure and late write beats
 void start_traffic(TopEnv& env, Traffic& traffic, uint64_t ops) {
   Harness& h = env.h();
   const Options& options = h.options();
   int backpressure = static_cast<int>(options.get("backpressure", 30));
+  int critical = critical_percent(h);
   for (int ch = 0; ch < kChannels; ++ch) {
     traffic.sources.push_back(
         std::make_unique<MixedSource>(env, options.seed * 104729 + static_cast<uint64_t>(ch), ops,
@@ -45,7 +58,14 @@ void start_traffic(TopEnv& env, Traffic& traffic, uint64_t ops) {
     up.wrsp_ready_percent = 100 - backpressure;
     up.wbeat_gap_percent = static_cast<int>(options.get("wbeat_gap_percent", 30));
     up.wbeat_gap_max = static_cast<int>(options.get("wbeat_gap_max", 6));
-    up.generator = [source](UpOp& op) { return source->next(op); };
+    traffic.classes.push_back(std::make_unique<ClassSource>(options.seed * 7907 + static_cast<uint64_t>(ch)));
+    ClassSource* classes = traffic.classes.back().get();
+    classes->critical_percent = critical;
+    up.generator = [source, classes](UpOp& op) {
+      if (!source->next(op)) return false;
+      op.critical = classes->next();
+      return true;
+    };
   }
 }
 
@@ -54,6 +74,31 @@ void run_to_end(TopEnv& env, Traffic& traffic, uint64_t ops) {
   h.wait_until([&] { return traffic.done() && env.quiet(); },
                static_cast<uint64_t>(h.options().get("limit", 120 * ops + 40000)), "random traffic to complete");
   env.finish();
+}
+
+// Both classes must show as the share asks, and a share of 100 must leave no
+// ordinary read.
+void check_classes(TopEnv& env, const char* name) {
+  Harness& h = env.h();
+  int percent = critical_percent(h);
+  if (!percent) return;
+  uint64_t critical_reads = 0;
+  uint64_t ordinary_reads = 0;
+  uint64_t critical_writes = 0;
+  for (int ch = 0; ch < kChannels; ++ch) {
+    const TxnStats& stats = env.model().stats(ch);
+    critical_reads += stats.critical_reads_done;
+    ordinary_reads += stats.reads_done - stats.critical_reads_done;
+    critical_writes += stats.critical_writes;
+  }
+  std::printf("%s: %llu critical and %llu ordinary reads completed, %llu writes with the class bit\n", name,
+              static_cast<unsigned long long>(critical_reads), static_cast<unsigned long long>(ordinary_reads),
+              static_cast<unsigned long long>(critical_writes));
+  std::string who = std::string(name) + ": ";
+  if (!critical_reads) h.error(who + "no critical read completed");
+  if (!critical_writes) h.error(who + "no write carried the class bit");
+  if (percent < 100 && !ordinary_reads) h.error(who + "no ordinary read completed");
+  if (percent == 100 && ordinary_reads) h.error(who + "ordinary reads completed at +critical_percent=100");
 }
 
 void print_totals(TopEnv& env, const char* name) {
@@ -69,6 +114,7 @@ void print_totals(TopEnv& env, const char* name) {
               static_cast<unsigned long long>(reads), static_cast<unsigned long long>(writes),
               static_cast<unsigned long long>(checked));
   if (!reads || !checked) env.h().error(std::string(name) + ": no read data was checked");
+  check_classes(env, name);
 }
 
 // Counts rises of up_init_busy after initialization.

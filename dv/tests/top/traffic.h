@@ -30,17 +30,34 @@ inline UpOp write_op(std::mt19937_64& rng, uint32_t line, bool partial = false, 
   return op;
 }
 
+// Class bit of each request. It has a generator of its own and draws nothing
+// at a share of 0, so that the addresses and data of a source stay the same
+// whatever the share.
+class ClassSource {
+ public:
+  explicit ClassSource(uint64_t seed) : rng_(seed) {}
+
+  int critical_percent = 0;
+
+  bool next() { return critical_percent > 0 && static_cast<int>(rng_() % 100) < critical_percent; }
+
+ private:
+  std::mt19937_64 rng_;
+};
+
 // Random reads and writes over rows [0, rows) of every bank. A share of the
 // requests reuse a recent line, so that requests meet on one line.
 class RandomTraffic {
  public:
   RandomTraffic(uint64_t seed, uint64_t count, unsigned rows)
-      : rng_(seed), remaining_(count), rows_(rows ? rows : 1) {}
+      : rng_(seed), classes_(seed * 7919 + 13), remaining_(count), rows_(rows ? rows : 1) {}
 
   int read_percent = 60;
   int partial_percent = 20;
   int reuse_percent = 20;
   int gap_max = 2;
+  // share of requests, reads and writes alike, with the class bit set
+  int critical_percent = 0;
 
   bool next(UpOp& op) {
     if (!remaining_) return false;
@@ -63,6 +80,8 @@ class RandomTraffic {
     } else {
       op = write_op(rng_, line, static_cast<int>(rng_() % 100) < partial_percent, gap);
     }
+    classes_.critical_percent = critical_percent;
+    op.critical = classes_.next();
     return true;
   }
 
@@ -70,6 +89,7 @@ class RandomTraffic {
 
  private:
   std::mt19937_64 rng_;
+  ClassSource classes_;
   uint64_t remaining_;
   unsigned rows_;
   std::vector<uint32_t> recent_;
