@@ -1,7 +1,9 @@
 #include <algorithm>
 #include <cstdio>
+#include <initializer_list>
 #include <memory>
 #include <random>
+#include <string>
 #include <vector>
 
 #include "counters.h"
@@ -27,7 +29,8 @@ struct Traffic {
   }
 };
 
-// +critical_percent sets the class bit on that share of the requests
+// +critical_percent sets the class bit on that share of the requests, of the
+// writes alone with +critical_writes_only
 int critical_percent(Harness& h) {
   int percent = static_cast<int>(h.options().get("critical_percent", 0));
   if (percent < 0 || percent > 100) {
@@ -43,6 +46,7 @@ void start_traffic(TopEnv& env, Traffic& traffic, uint64_t ops) {
   const Options& options = h.options();
   int backpressure = static_cast<int>(options.get("backpressure", 30));
   int critical = critical_percent(h);
+  bool writes_only = options.has("critical_writes_only");
   for (int ch = 0; ch < kChannels; ++ch) {
     traffic.sources.push_back(
         std::make_unique<MixedSource>(env, options.seed * 104729 + static_cast<uint64_t>(ch), ops,
@@ -61,9 +65,10 @@ void start_traffic(TopEnv& env, Traffic& traffic, uint64_t ops) {
     traffic.classes.push_back(std::make_unique<ClassSource>(options.seed * 7907 + static_cast<uint64_t>(ch)));
     ClassSource* classes = traffic.classes.back().get();
     classes->critical_percent = critical;
-    up.generator = [source, classes](UpOp& op) {
+    up.generator = [source, classes, writes_only](UpOp& op) {
       if (!source->next(op)) return false;
-      op.critical = classes->next();
+      bool critical = classes->next();
+      op.critical = critical && (op.write || !writes_only);
       return true;
     };
   }
@@ -81,6 +86,7 @@ void run_to_end(TopEnv& env, Traffic& traffic, uint64_t ops) {
 void check_classes(TopEnv& env, const char* name) {
   Harness& h = env.h();
   int percent = critical_percent(h);
+  bool writes_only = h.options().has("critical_writes_only");
   if (!percent) return;
   uint64_t critical_reads = 0;
   uint64_t ordinary_reads = 0;
@@ -95,11 +101,90 @@ void check_classes(TopEnv& env, const char* name) {
               static_cast<unsigned long long>(critical_reads), static_cast<unsigned long long>(ordinary_reads),
               static_cast<unsigned long long>(critical_writes));
   std::string who = std::string(name) + ": ";
-  if (!critical_reads) h.error(who + "no critical read completed");
   if (!critical_writes) h.error(who + "no write carried the class bit");
+  if (writes_only) {
+    if (critical_reads) h.error(who + "critical reads completed with +critical_writes_only");
+    if (!ordinary_reads) h.error(who + "no ordinary read completed");
+    return;
+  }
+  if (!critical_reads) h.error(who + "no critical read completed");
   if (percent < 100 && !ordinary_reads) h.error(who + "no ordinary read completed");
   if (percent == 100 && ordinary_reads) h.error(who + "ordinary reads completed at +critical_percent=100");
 }
+
+// Hash of every DFI command and upstream read beat with its cycle. Two runs
+// whose class bits may not change the schedule must give the same line, which
+// +schedule_out writes and +schedule_same_as compares.
+class ScheduleDigest : public Observer {
+ public:
+  void on_dfi_row(int ch, uint64_t cycle, int slot, const RowCmd& cmd) override {
+    if (cmd.op == RowOp::NOP) return;
+    ++commands_;
+    mix({1, static_cast<uint64_t>(ch), cycle, static_cast<uint64_t>(slot), static_cast<uint64_t>(cmd.op), cmd.bank,
+         cmd.row});
+  }
+
+  void on_dfi_col(int ch, uint64_t cycle, int slot, const DfiColEvent& event) override {
+    ++commands_;
+    mix({2, static_cast<uint64_t>(ch), cycle, static_cast<uint64_t>(slot), static_cast<uint64_t>(event.cmd.op),
+         event.cmd.bank, event.cmd.col});
+  }
+
+  void on_up_rbeat(int ch, uint64_t cycle, const UpReadBeat& beat) override {
+    ++beats_;
+    mix({3, static_cast<uint64_t>(ch), cycle, beat.tag, beat.beat});
+  }
+
+  std::string line() const {
+    char text[120];
+    std::snprintf(text, sizeof text, "schedule digest %016llx over %llu DFI commands and %llu read beats",
+                  static_cast<unsigned long long>(hash_), static_cast<unsigned long long>(commands_),
+                  static_cast<unsigned long long>(beats_));
+    return text;
+  }
+
+  void report(Harness& h) const {
+    std::printf("%s\n", line().c_str());
+    std::string out = h.options().get_string("schedule_out", "");
+    if (!out.empty()) {
+      FILE* file = std::fopen(out.c_str(), "w");
+      if (!file) {
+        h.error("cannot write " + out);
+        return;
+      }
+      std::fprintf(file, "%s\n", line().c_str());
+      std::fclose(file);
+    }
+    std::string other = h.options().get_string("schedule_same_as", "");
+    if (other.empty()) return;
+    FILE* file = std::fopen(other.c_str(), "r");
+    char text[160] = {};
+    bool read = file && std::fgets(text, sizeof text, file);
+    if (file) std::fclose(file);
+    if (!read) {
+      h.error("no schedule digest in " + other);
+      return;
+    }
+    std::string expected(text);
+    if (!expected.empty() && expected.back() == '\n') expected.pop_back();
+    if (expected != line()) h.error("the schedule differs from the run of " + other + ": " + expected);
+  }
+
+ private:
+  // FNV-1a over the bytes of each field
+  void mix(std::initializer_list<uint64_t> fields) {
+    for (uint64_t field : fields) {
+      for (int byte = 0; byte < 8; ++byte) {
+        hash_ ^= (field >> (8 * byte)) & 0xff;
+        hash_ *= 0x100000001b3ull;
+      }
+    }
+  }
+
+  uint64_t hash_ = 0xcbf29ce484222325ull;
+  uint64_t commands_ = 0;
+  uint64_t beats_ = 0;
+};
 
 void print_totals(TopEnv& env, const char* name) {
   uint64_t reads = 0;
@@ -179,11 +264,14 @@ LBN_TEST(rand_mixed) {
 
   CounterCheck counters(env);
   counters.start();
+  ScheduleDigest digest;
+  h.add_observer(&digest);
   Traffic traffic;
   start_traffic(env, traffic, ops);
   run_to_end(env, traffic, ops);
   counters.stop_and_check("rand_mixed");
   print_totals(env, "rand_mixed");
+  digest.report(h);
 
   uint64_t rfm = 0;
   for (int ch = 0; ch < kChannels; ++ch) rfm += h.device(ch).stats().rfm;
