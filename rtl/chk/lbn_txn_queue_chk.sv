@@ -9,14 +9,22 @@ module lbn_txn_queue_chk #(
     localparam int unsigned WqIndexWidth = WQ_DEPTH > 1 ? unsigned'($clog2(WQ_DEPTH)) : 1,
     localparam int unsigned BankWidth = NUM_BANKS > 1 ? unsigned'($clog2(NUM_BANKS)) : 1,
     localparam int unsigned RqCountWidth = unsigned'($clog2(RQ_DEPTH + 1)),
-    localparam int unsigned WqCountWidth = unsigned'($clog2(WQ_DEPTH + 1))
+    localparam int unsigned WqCountWidth = unsigned'($clog2(WQ_DEPTH + 1)),
+    localparam int unsigned RunWidth = 4
 ) (
     input logic clk,
     input logic rst_n,
 
+    input logic                qos_en,
+    input logic [RunWidth-1:0] qos_run_max,
+    input logic [RunWidth-1:0] run_count,
+
     input logic                    read_insert,
     input logic [RqIndexWidth-1:0] read_insert_index,
     input logic [       ROW_W-1:0] insert_row,
+    input logic                    insert_critical,
+    input logic                    lookup_write,
+    input logic [    RQ_DEPTH-1:0] read_match,
     input logic                    write_insert,
     input logic [WqIndexWidth-1:0] write_insert_index,
     input logic                    insert_dep_valid,
@@ -51,6 +59,7 @@ module lbn_txn_queue_chk #(
     input logic                    read_grant,
     input logic                    write_grant,
     input logic [RqIndexWidth-1:0] read_pointer,
+    input logic [RqIndexWidth-1:0] critical_pointer,
     input logic [WqIndexWidth-1:0] write_pointer,
     input logic [   NUM_BANKS-1:0] granted_bank,
     input logic [   NUM_BANKS-1:0] bank_empty,
@@ -97,6 +106,177 @@ module lbn_txn_queue_chk #(
           (WQ_DEPTH'(write_insert) << write_insert_index);
     end
   end
+
+  // read classes
+  localparam int unsigned RunCountWidth = RunWidth + 1;
+  localparam logic [RqIndexWidth-1:0] LastReadIndex = RqIndexWidth'(RQ_DEPTH - 1);
+
+  // lowest eligible entry above the last grant, else the lowest eligible entry
+  function automatic logic [RQ_DEPTH-1:0] round_robin(logic [RQ_DEPTH-1:0] eligible,
+                                                      logic [RqIndexWidth-1:0] last);
+    logic [RQ_DEPTH-1:0] above;
+    for (int index = 0; index < RQ_DEPTH; index++) begin
+      above[index] = eligible[index] && RqIndexWidth'(index) > last;
+    end
+    if (above == '0) above = eligible;
+    return above & -above;
+  endfunction
+
+  logic [     RQ_DEPTH-1:0] class_critical_q;
+  logic                     critical_queued_q;
+  logic [     RQ_DEPTH-1:0] read_holds;
+  logic [     RQ_DEPTH-1:0] scanned_critical;
+  logic [     RQ_DEPTH-1:0] critical_eligible;
+  logic [     RQ_DEPTH-1:0] ordinary_eligible;
+  logic [     RQ_DEPTH-1:0] critical_pick;
+  logic [     RQ_DEPTH-1:0] ordinary_pick;
+  logic [     RQ_DEPTH-1:0] single_scan_pick;
+  logic [     RQ_DEPTH-1:0] expected_pick;
+  logic                     critical_grant;
+  logic                     ordinary_grant;
+  logic                     granted_ordinary_class;
+  logic                     granted_holds;
+  logic [ RqIndexWidth-1:0] granted_index;
+  logic [ RqIndexWidth-1:0] critical_last_q;
+  logic [ RqIndexWidth-1:0] ordinary_last_q;
+  logic [     RunWidth-1:0] run_limit;
+  logic [RunCountWidth-1:0] run_q;
+  logic                     run_reached;
+  logic [     RunWidth-1:0] run_limit_top;
+  logic [     RunWidth-1:0] run_limit_top_q;
+  logic                     run_clear;
+  logic                     run_step;
+
+  // class of every read entry, taken at the insert
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      class_critical_q <= '0;
+    end else if (read_insert) begin
+      class_critical_q[read_insert_index] <= insert_critical;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      critical_queued_q <= 1'b0;
+    end else begin
+      critical_queued_q <= |(read_owned_q & class_critical_q) || (read_insert && insert_critical);
+    end
+  end
+
+  assign read_holds = read_match & {RQ_DEPTH{lookup_write && critical_queued_q}};
+  assign scanned_critical = {RQ_DEPTH{qos_en}} & (class_critical_q | read_holds);
+  assign critical_eligible = read_eligible & scanned_critical;
+  assign ordinary_eligible = read_eligible & ~scanned_critical;
+
+  always_comb begin
+    granted_index = '0;
+    for (int unsigned index = 0; index < RQ_DEPTH; index++) begin
+      if (read_granted[index]) granted_index = RqIndexWidth'(index);
+    end
+  end
+
+  // The scan that made a grant is known from the granted entry, because the
+  // two scans pick from disjoint sets.
+  assign critical_grant = read_grant && |(read_granted & scanned_critical);
+  assign ordinary_grant = read_grant && !critical_grant;
+  assign granted_ordinary_class = |(read_granted & ~class_critical_q);
+  assign granted_holds = |(read_granted & read_holds);
+
+  // shadow pointers, each at the last entry its own scan granted
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      critical_last_q <= LastReadIndex;
+      ordinary_last_q <= LastReadIndex;
+    end else begin
+      if (critical_grant) critical_last_q <= granted_index;
+      if (ordinary_grant) ordinary_last_q <= granted_index;
+    end
+  end
+
+  // run of critical grants that passed an eligible ordinary read
+  assign run_limit = qos_run_max == '0 ? RunWidth'(1) : qos_run_max;
+  assign run_reached = run_q >= RunCountWidth'(run_limit);
+  assign run_clear = !qos_en || ordinary_grant;
+  assign run_step = critical_grant && |ordinary_eligible;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_q <= '0;
+    end else if (run_clear) begin
+      run_q <= '0;
+    end else if (run_step && run_q != '1) begin
+      run_q <= run_q + RunCountWidth'(1);
+    end
+  end
+
+  // A run may pass the current limit after the limit was lowered, so its
+  // length is held against the largest limit since the run began.
+  assign run_limit_top = run_q == '0 || run_limit > run_limit_top_q ? run_limit : run_limit_top_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_limit_top_q <= '0;
+    end else if (run_clear || (run_q == '0 && !run_step)) begin
+      run_limit_top_q <= '0;
+    end else begin
+      run_limit_top_q <= run_limit_top;
+    end
+  end
+
+  // reference picks
+  assign critical_pick = round_robin(critical_eligible, critical_last_q);
+  assign ordinary_pick = round_robin(ordinary_eligible, ordinary_last_q);
+  assign single_scan_pick = round_robin(read_eligible, ordinary_last_q);
+  assign expected_pick = |critical_eligible && !(run_reached && |ordinary_eligible) ?
+      critical_pick : ordinary_pick;
+
+  no_ordinary_past_critical_a :
+  assert property (read_grant && granted_ordinary_class && |critical_eligible |->
+      !qos_en || run_reached || granted_holds);
+
+  critical_run_limit_a :
+  assert property (run_step |-> run_q < RunCountWidth'(run_limit_top));
+
+  critical_pointer_stable_a :
+  assert property (!critical_grant |=> $stable(critical_pointer));
+
+  ordinary_pointer_stable_a :
+  assert property (!ordinary_grant |=> $stable(read_pointer));
+
+  critical_pointer_a :
+  assert property (critical_pointer == critical_last_q);
+
+  ordinary_pointer_a :
+  assert property (read_pointer == ordinary_last_q);
+
+  classless_pick_a :
+  assert property (read_grant && (!qos_en || !critical_queued_q) |->
+      read_pick_onehot == single_scan_pick);
+
+  read_pick_a :
+  assert property (read_grant |-> read_pick_onehot == expected_pick);
+
+  run_count_off_a :
+  assert property (!qos_en |=> run_count == '0);
+
+  run_count_a :
+  assert property (RunCountWidth'(run_count) == run_q);
+
+  cov_critical_over_ordinary :
+  cover property (run_step);
+
+  cov_run_limit_forced :
+  cover property (ordinary_grant && |critical_eligible);
+
+  cov_hold_boost :
+  cover property (critical_grant && granted_ordinary_class);
+
+  cov_critical_pointer_wrap :
+  cover property (critical_grant && granted_index <= critical_last_q);
+
+  cov_ordinary_pointer_wrap :
+  cover property (ordinary_grant && granted_index <= ordinary_last_q);
 
   // shadow rows of the entries
   logic [ROW_W-1:0] read_row [RQ_DEPTH];
@@ -320,9 +500,15 @@ bind lbn_txq_core lbn_txn_queue_chk #(
 ) txq_chk (
     .clk                 (clk),
     .rst_n               (rst_n),
+    .qos_en              (cfg_qos_en),
+    .qos_run_max         (cfg_qos_run_max),
+    .run_count           (run_count_q),
     .read_insert         (read_insert),
     .read_insert_index   (read_free_index),
     .insert_row          (ing_txq_ins_row_s1),
+    .insert_critical     (ing_txq_ins_critical_s1),
+    .lookup_write        (ing_txq_lookup_write_s1),
+    .read_match          (txq_ing_rd_match_s1),
     .write_insert        (write_insert),
     .write_insert_index  (ing_txq_ins_wr_line_s1),
     .insert_dep_valid    (insert_dep_valid),
@@ -355,6 +541,7 @@ bind lbn_txq_core lbn_txn_queue_chk #(
     .read_grant          (read_grant),
     .write_grant         (write_grant),
     .read_pointer        (u_read_scan.pointer_q),
+    .critical_pointer    (u_critical_scan.pointer_q),
     .write_pointer       (u_write_scan.pointer_q),
     .granted_bank        (granted_bank),
     .bank_empty          (bke_txq_bank_empty),
