@@ -28,6 +28,7 @@ module tb;
   // design under test
   ctrl_cfg_t                  cfg;
   line_addr_t                 lookup;
+  logic                       lookup_write;
   logic       [ RQ_DEPTH-1:0] rd_match;
   logic       [ WQ_DEPTH-1:0] wr_match;
   logic                       wr_dep_valid;
@@ -64,6 +65,7 @@ module tb;
       .rst_n                  (rst_n),
       .grp_chn_cfg            (cfg),
       .ing_txq_lookup_s1      (lookup),
+      .ing_txq_lookup_write_s1(lookup_write),
       .txq_ing_rd_match_s1    (rd_match),
       .txq_ing_wr_match_s1    (wr_match),
       .txq_ing_wr_dep_valid_s1(wr_dep_valid),
@@ -129,6 +131,7 @@ module tb;
 
   typedef struct {
     bit         write;
+    bit         critical;
     line_addr_t addr;
     bit         pinned;
     bit         full;
@@ -144,6 +147,8 @@ module tb;
   bit       random_requests;
   int       request_percent;
   int       write_percent;
+  int       critical_percent;
+  int       war_percent;
   int       pinned_percent;
   int       full_percent;
   int       rows_per_bank;
@@ -161,6 +166,12 @@ module tb;
   int       release_due     [$];
   int       release_line    [$];
   int       next_tag;
+  bit       tag_critical    [64];
+
+  // class settings waiting for the next cycle
+  bit       qos_pending;
+  bit       qos_en_next;
+  int       qos_run_max_next;
 
   // statistics
   int       inserted;
@@ -229,10 +240,21 @@ module tb;
     return addr;
   endfunction
 
+  // address of a queued read, so that a write waits on it
+  function automatic line_addr_t queued_read_addr();
+    int queued[$];
+    for (int i = 0; i < Depth; i++) if (model.queue[ReadQueue][i].valid) queued.push_back(i);
+    if (queued.size() == 0) return random_addr();
+    return model.queue[ReadQueue][queued[$urandom_range(queued.size() - 1)]].addr;
+  endfunction
+
+  // a write's class is drawn as well, and the queues must ignore it
   function automatic request_t random_request();
     request_t request;
     request.write = $urandom_range(99) < write_percent;
-    request.addr = random_addr();
+    request.critical = $urandom_range(99) < critical_percent;
+    request.addr = request.write && $urandom_range(99) < war_percent ? queued_read_addr() :
+        random_addr();
     request.pinned = $urandom_range(99) < pinned_percent;
     request.full = $urandom_range(99) < full_percent;
     request.fill_delay = $urandom_range(fill_delay_max);
@@ -272,8 +294,10 @@ module tb;
       if (!model.read_space) return 1'b0;
       in.insert_valid = 1'b1;
       in.insert = '0;
+      in.insert.critical = request.critical;
       in.insert.addr = request.addr;
       in.insert.tag = tag_t'(next_tag);
+      tag_critical[next_tag % 64] = request.critical;
       next_tag++;
       if (match >= 0) begin
         in.insert.link_valid = 1'b1;
@@ -307,6 +331,7 @@ module tb;
       in.insert_valid = 1'b1;
       in.insert = '0;
       in.insert.write = 1'b1;
+      in.insert.critical = request.critical;
       in.insert.addr = request.addr;
       in.insert.tag = tag_t'(next_tag);
       in.insert.wr_line = wbidx_t'(line);
@@ -359,11 +384,24 @@ module tb;
     pushed++;
   endfunction
 
+  // A test resumes at the clock edge, so a setting it wrote at once would race
+  // the design's flops. The driver applies it here instead, with the inputs.
+  function automatic void apply_qos();
+    if (!qos_pending) return;
+    cfg.qos_en = qos_en_next;
+    cfg.qos_run_max = 4'(qos_run_max_next);
+    model.qos_en = qos_en_next;
+    model.run_max = qos_run_max_next;
+    qos_pending = 1'b0;
+  endfunction
+
   // first half of a cycle, just after the rising edge: choose and drive inputs
   function automatic void begin_cycle();
     request_t request;
     bit       have_request;
     bit       taken;
+
+    apply_qos();
 
     // bank engine inputs
     in = '{default: 0};
@@ -408,8 +446,10 @@ module tb;
         have_request = 1'b1;
       end
     end
+    // a write at the ingress decision holds the reads it matches
     if (have_request) begin
       in.lookup = request.addr;
+      in.lookup_write = request.write;
       model.evaluate(in);
       taken = decide(request);
       held_valid = !taken;
@@ -419,6 +459,7 @@ module tb;
 
     // drive
     lookup = in.lookup;
+    lookup_write = in.lookup_write;
     ins_valid = in.insert_valid;
     ins = in.insert;
     fill_set_valid = in.fill_set_valid;
@@ -482,6 +523,7 @@ module tb;
         bank_empty = '1;
         bank_full = '0;
         lookup = '0;
+        lookup_write = 1'b0;
         ins = '0;
         repeat (reset_request) @(posedge clk);
         #1;
@@ -552,6 +594,7 @@ module tb;
   function automatic request_t make_request(bit write, int bank, int row, int col);
     request_t request;
     request.write = write;
+    request.critical = 1'b0;
     request.scrub = 1'b0;
     request.fill_delay = 0;
     request.when_index = 0;
@@ -576,6 +619,8 @@ module tb;
 
   function automatic void quiet_environment();
     random_requests = 0;
+    critical_percent = 0;
+    war_percent = 0;
     pop_percent = 100;
     clear_percent = 0;
     block_percent = 0;
@@ -594,6 +639,7 @@ module tb;
     cfg = CTRL_CFG_DEFAULT;
     set_config(int'(cfg.wq_high_mark), int'(cfg.wq_low_mark), int'(cfg.wq_age_max),
                int'(cfg.drain_max), int'(cfg.streak_max));
+    set_qos(int'(cfg.qos_en), int'(cfg.qos_run_max));
     quiet_environment();
     push_log.delete();
     next_tag = 0;
@@ -650,6 +696,10 @@ module tb;
             "drain_marks",
             "age",
             "drain_limit",
+            "qos_pointers",
+            "qos_run",
+            "qos_hold",
+            "qos_random",
             "random"
         };
       end else begin
@@ -661,6 +711,9 @@ module tb;
             "drain_marks",
             "age",
             "drain_limit",
+            "qos_pointers",
+            "qos_run",
+            "qos_random",
             "random"
         };
       end

@@ -9,6 +9,7 @@ package txq_model_pkg;
 
   typedef struct {
     bit         valid;
+    bit         critical;
     line_addr_t addr;
     bit         dep_valid;
     int         dep_index;
@@ -25,6 +26,7 @@ package txq_model_pkg;
   // inputs of one cycle
   typedef struct {
     line_addr_t     lookup;
+    bit             lookup_write;
     bit             insert_valid;
     txq_ins_t       insert;
     bit             fill_set_valid;
@@ -49,6 +51,8 @@ package txq_model_pkg;
     int                    drain_max                        = 16;
     int                    streak_max                       = 4;
     int                    sig_width                        = 4;
+    bit                    qos_en                           = 1;
+    int                    run_max                          = 4;
 
     // state
     entry_t                queue           [    2] [Depth];
@@ -56,6 +60,9 @@ package txq_model_pkg;
     row_t                  tail_row        [Banks];
     int                    streak          [Banks];
     int                    pointer         [    2];
+    int                    critical_pointer;
+    int                    run_count;
+    bit                    critical_queued;
     int                    age             [    2];
     bit                    write_mode;
     bit                    read_owed;
@@ -102,6 +109,10 @@ package txq_model_pkg;
     bit                    grant_valid;
     int                    grant_queue;
     int                    grant_index;
+    bit                    scanned_critical[Depth];
+    int                    critical_pick;
+    int                    ordinary_pick;
+    bit                    pick_critical;
 
     function void reset();
       for (int q = 0; q < 2; q++) begin
@@ -120,6 +131,9 @@ package txq_model_pkg;
       last_full = '0;
       last_block = '0;
       last_pushed = '0;
+      critical_pointer = 0;
+      run_count = 0;
+      critical_queued = 0;
       write_mode = 0;
       read_owed = 0;
       drain_count = 0;
@@ -154,6 +168,16 @@ package txq_model_pkg;
       for (int k = 0; k < Depth; k++) begin
         int i = (pointer[q] + k) % Depth;
         if (eligible[q][i]) return i;
+      end
+      return -1;
+    endfunction
+
+    // one read class, from its own pointer
+    function int class_round_robin(bit critical);
+      int start = critical ? critical_pointer : pointer[ReadQueue];
+      for (int k = 0; k < Depth; k++) begin
+        int i = (start + k) % Depth;
+        if (eligible[ReadQueue][i] && scanned_critical[i] == critical) return i;
       end
       return -1;
     endfunction
@@ -283,8 +307,18 @@ package txq_model_pkg;
         end
       end
 
+      // read classes; a read that a waiting write matches is scanned as critical
+      for (int i = 0; i < Depth; i++) begin
+        bit holds = in.lookup_write && critical_queued && read_match[i];
+        scanned_critical[i] = qos_en && (queue[ReadQueue][i].critical || holds);
+      end
+      critical_pick = class_round_robin(1);
+      ordinary_pick = class_round_robin(0);
+      pick_critical = critical_pick >= 0 &&
+          !(run_count >= (run_max == 0 ? 1 : run_max) && ordinary_pick >= 0);
+
       // grant
-      read_pick   = round_robin(ReadQueue);
+      read_pick   = pick_critical ? critical_pick : ordinary_pick;
       write_pick  = round_robin(WriteQueue);
       grant_valid = 1;
       if (write_turn ? write_pick >= 0 : read_pick < 0 && write_pick >= 0) begin
@@ -313,6 +347,16 @@ package txq_model_pkg;
       bit owed_start;
 
       next = queue;
+
+      // critical read queued, from the entries at the start of the cycle
+      critical_queued = in.insert_valid && !in.insert.write && in.insert.critical;
+      for (int i = 0; i < Depth; i++) begin
+        if (queue[ReadQueue][i].valid && queue[ReadQueue][i].critical) critical_queued = 1;
+      end
+
+      // run of critical grants past an eligible ordinary read
+      if (!qos_en || (grant_valid && grant_queue == ReadQueue && !pick_critical)) run_count = 0;
+      else if (grant_valid && grant_queue == ReadQueue && ordinary_pick >= 0) run_count++;
 
       // push
       if (push_valid) begin
@@ -377,6 +421,7 @@ package txq_model_pkg;
         int i = in.insert.write ? int'(in.insert.wr_line) : free_read_entry();
         entry_t e = '{default: 0};
         e.valid = 1;
+        e.critical = !in.insert.write && in.insert.critical;
         e.addr = in.insert.addr;
         e.dep_valid = in.insert.dep_valid && !(push_valid && grant_q_queue == WriteQueue &&
                                                int'(in.insert.dep_idx) == grant_q_index);
@@ -426,7 +471,9 @@ package txq_model_pkg;
       last_hit_ready  = hit_ready;
 
       // scan pointer and grant register
-      if (grant_valid) pointer[grant_queue] = (grant_index + 1) % Depth;
+      if (grant_valid && grant_queue == ReadQueue && pick_critical)
+        critical_pointer = (grant_index + 1) % Depth;
+      else if (grant_valid) pointer[grant_queue] = (grant_index + 1) % Depth;
       grant_q_valid = grant_valid;
       grant_q_queue = grant_queue;
       grant_q_index = grant_index;

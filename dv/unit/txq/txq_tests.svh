@@ -11,6 +11,37 @@
     model.streak_max = streak;
   endfunction
 
+  // taken by the driver at the start of the next cycle
+  function automatic void set_qos(int enable, int run_max);
+    qos_en_next = enable != 0;
+    qos_run_max_next = run_max;
+    qos_pending = 1'b1;
+  endfunction
+
+  // priority on three times in four, with the run limits at their ends drawn often
+  function automatic void draw_qos();
+    int run_max;
+    case ($urandom_range(3))
+      0: run_max = 0;
+      1: run_max = 1;
+      2: run_max = 15;
+      default: run_max = $urandom_range(15);
+    endcase
+    set_qos($urandom_range(3) != 0, run_max);
+  endfunction
+
+  // settings change in mid-traffic
+  task automatic run_drawing_qos(int cycles);
+    int left = cycles;
+    while (left > 0) begin
+      int span = $urandom_range(20, 400);
+      if (span > left) span = left;
+      run(span);
+      left -= span;
+      draw_qos();
+    end
+  endtask
+
   task automatic issue(request_t request);
     script.push_back(request);
   endtask
@@ -58,16 +89,21 @@
     clear_percent = $urandom_range(20);
     block_percent = $urandom_range(30);
     stop_percent = $urandom_range(10);
+    critical_percent = $urandom_range(1) == 1 ? $urandom_range(100) : 0;
+    war_percent = $urandom_range(30);
+    draw_qos();
     $display("random: marks %0d/%0d age %0d drain %0d streak %0d, %0d%% writes, %0d banks, stride %0h",
              cfg.wq_high_mark, cfg.wq_low_mark, cfg.wq_age_max, cfg.drain_max, cfg.streak_max,
              write_percent, banks_used, row_stride);
-    run(5000);
+    $display("random: %0d%% critical, %0d%% writes to queued reads, priority %0d, run limit %0d",
+             critical_percent, war_percent, qos_en_next, qos_run_max_next);
+    run_drawing_qos(5000);
 
     // reset in mid-traffic, with a request in the first cycle after it
     apply_reset(2);
     random_requests = 1;
     issue(make_request(1'b0, 0, 0, 0));
-    run(3000);
+    run_drawing_qos(3000);
     drain_all(20000);
   endtask
 
@@ -482,6 +518,208 @@
     drain_all(200);
   endtask
 
+  // classes of the read pushes since a cycle, one letter each
+  function automatic string read_classes(int after);
+    string classes = "";
+    foreach (push_log[k]) begin
+      if (push_log[k].cycle < after || push_log[k].entry.kind != TXN_READ) continue;
+      classes = {classes, tag_critical[int'(push_log[k].entry.tag)] ? "c" : "o"};
+    end
+    return classes;
+  endfunction
+
+  // critical pushes in a row before each ordinary push
+  function automatic void critical_runs(string classes, output int first, output int longest);
+    int length = 0;
+    first = -1;
+    longest = 0;
+    for (int k = 0; k < classes.len(); k++) begin
+      if (classes[k] == "c") begin
+        length++;
+      end else begin
+        if (first < 0) first = length;
+        if (length > longest) longest = length;
+        length = 0;
+      end
+    end
+  endfunction
+
+  // C is granted and inserted again at entry 0 while ordinary reads of one
+  // row wait at entries 1 and 2, and entry 1 is refilled after each push. A
+  // pointer shared by both scans would restart above C and grant entry 1 each
+  // time, so entry 2 goes only if the ordinary pointer keeps its place.
+  task automatic test_qos_pointers();
+    int limits[3] = '{1, 4, 15};
+    request_t critical_read;
+
+    critical_read = make_request(1'b0, 0, 1, 0);
+    critical_read.critical = 1'b1;
+    foreach (limits[n]) begin
+      int start;
+      int second_cycle;
+      int first_reads;
+
+      set_qos(1, limits[n]);
+      stop_forced = 1;
+      issue(critical_read);
+      issue(make_request(1'b0, 1, 2, 1));
+      issue(make_request(1'b0, 1, 2, 2));
+      run_script(10);
+      expect_equal("class of entry 0", model.queue[ReadQueue][0].critical, 1);
+      expect_equal("column of entry 2", model.queue[ReadQueue][2].addr.col, 2);
+      start = cycle;
+      stop_forced = 0;
+      for (int k = 0; k < 80; k++) begin
+        if (script.size() == 0 && !held_valid) begin
+          if (!model.queue[ReadQueue][0].valid) issue(critical_read);
+          else if (!model.queue[ReadQueue][1].valid) issue(make_request(1'b0, 1, 2, 1));
+        end
+        @(cycle_done);
+      end
+      second_cycle = find_push(1'b0, 1, 2, 2, start);
+      expect_pushed("ordinary read at entry 2", second_cycle);
+      first_reads = 0;
+      foreach (push_log[k]) begin
+        if (push_log[k].cycle >= start && (second_cycle < 0 || push_log[k].cycle < second_cycle) &&
+            push_log[k].entry.kind == TXN_READ && push_log[k].entry.addr.bank == 1 &&
+            push_log[k].entry.addr.col == 1) begin
+          first_reads++;
+        end
+      end
+      checks++;
+      if (first_reads > 1) begin
+        fail($sformatf("run limit %0d: entry 1 granted %0d times before entry 2", limits[n],
+                       first_reads));
+      end
+      checks++;
+      if (count_pushes(1'b0, 0, 1, 0) < 4) fail("critical read not granted again");
+      drain_all(200);
+      push_log.delete();
+    end
+  endtask
+
+  // with critical and ordinary reads eligible in every bank, each run of
+  // critical grants ends at the limit (0 acts as 1)
+  task automatic test_qos_run();
+    int limits[4] = '{0, 1, 4, 15};
+    int first;
+    int longest;
+    int start;
+    string classes;
+
+    foreach (limits[n]) begin
+      int limit = limits[n] == 0 ? 1 : limits[n];
+      set_qos(1, limits[n]);
+      stop_forced = 1;
+      for (int k = 0; k < 16; k++) begin
+        request_t request = make_request(1'b0, k % 8, 0, k / 8);
+        request.critical = 1'b1;
+        issue(request);
+      end
+      for (int k = 0; k < 8; k++) issue(make_request(1'b0, k, 0, 2));
+      run_script(60);
+      start = cycle;
+      stop_forced = 0;
+      drain_all(400);
+      classes = read_classes(start);
+      critical_runs(classes, first, longest);
+      $display("qos_run: run limit %0d, reads %s", limits[n], classes);
+      expect_equal("reads pushed", classes.len(), 24);
+      expect_equal("first critical run", first, limit < 16 ? limit : 16);
+      checks++;
+      if (longest > limit) fail($sformatf("%0d critical grants in a row at limit %0d", longest, limit));
+      push_log.delete();
+    end
+
+    // the limit lowered in mid-run ends the run at once
+    set_qos(1, 8);
+    stop_forced = 1;
+    for (int k = 0; k < 16; k++) begin
+      request_t request = make_request(1'b0, k % 8, 0, k / 8);
+      request.critical = 1'b1;
+      issue(request);
+    end
+    for (int k = 0; k < 8; k++) issue(make_request(1'b0, k, 0, 2));
+    run_script(60);
+    start = cycle;
+    stop_forced = 0;
+    run(4);
+    set_qos(1, 2);
+    drain_all(400);
+    classes = read_classes(start);
+    critical_runs(classes, first, longest);
+    $display("qos_run: run limit 8 then 2, reads %s", classes);
+    expect_equal("critical run before the change", first, 4);
+    checks++;
+    if (classes.substr(5, 7) != "cco") fail("run after the change is not at the new limit");
+  endtask
+
+  // An ordinary read that a waiting write matches is scanned as critical,
+  // but only with priority on and a critical read queued.
+  task automatic test_qos_hold();
+    request_t critical_read;
+    request_t write;
+    int held_cycle;
+    int other_cycle;
+    int start;
+
+    critical_read = make_request(1'b0, 0, 0, 0);
+    critical_read.critical = 1'b1;
+    write = make_request(1'b1, 2, 0, 1);
+    for (int phase = 0; phase < 3; phase++) begin
+      apply_reset(2);
+      push_log.delete();
+      set_qos(phase != 2, 4);
+      stop_forced = 1;
+      if (phase == 1) issue(make_request(1'b0, 3, 0, 0));
+      else issue(critical_read);
+      issue(make_request(1'b0, 1, 0, 0));
+      issue(make_request(1'b0, 2, 0, 1));
+      issue(write);
+      run(8);
+      expect_equal("write held", held_valid, 1);
+      start = cycle;
+      stop_forced = 0;
+      run(20);
+      expect_equal("write taken", held_valid, 0);
+      held_cycle  = find_push(1'b0, 2, 0, 1, start);
+      other_cycle = find_push(1'b0, 1, 0, 0, start);
+      expect_pushed("read that holds the write", held_cycle);
+      expect_pushed("other ordinary read", other_cycle);
+      checks++;
+      if (phase == 0 && held_cycle > other_cycle) fail("read that holds a write not boosted");
+      if (phase != 0 && held_cycle < other_cycle) begin
+        fail($sformatf("read boosted %s", phase == 1 ? "with no critical read" : "with priority off"));
+      end
+      drain_all(200);
+    end
+  endtask
+
+  // mostly critical traffic, writes to queued reads and settings changed often
+  task automatic test_qos_random();
+    set_config(24, 8, $urandom_range(60, 600), $urandom_range(2, 16), $urandom_range(1, 6));
+    random_requests = 1;
+    request_percent = $urandom_range(60, 95);
+    write_percent = $urandom_range(20, 40);
+    critical_percent = $urandom_range(30, 90);
+    war_percent = $urandom_range(30, 70);
+    pinned_percent = 50;
+    full_percent = 50;
+    rows_per_bank = 2;
+    row_stride = 16'h0101;
+    banks_used = $urandom_range(2, NUM_BANKS);
+    fill_delay_max = 3;
+    pop_percent = $urandom_range(20, 80);
+    clear_percent = 5;
+    block_percent = 10;
+    stop_percent = 2;
+    draw_qos();
+    $display("qos_random: %0d%% critical, %0d%% writes to queued reads, %0d banks",
+             critical_percent, war_percent, banks_used);
+    run_drawing_qos(6000);
+    drain_all(20000);
+  endtask
+
   task automatic run_test(string name);
     case (name)
       "random": test_random();
@@ -497,6 +735,10 @@
       "cancel": test_cancel();
       "refused": test_refused();
       "no_guard": test_no_guard();
+      "qos_pointers": test_qos_pointers();
+      "qos_run": test_qos_run();
+      "qos_hold": test_qos_hold();
+      "qos_random": test_qos_random();
       default: fail({"unknown test ", name});
     endcase
   endtask
