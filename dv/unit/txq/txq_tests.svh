@@ -550,6 +550,8 @@
   // time, so entry 2 goes only if the ordinary pointer keeps its place.
   task automatic test_qos_pointers();
     int limits[3] = '{1, 4, 15};
+    int critical_issued;
+    int first_issued;
     request_t critical_read;
 
     critical_read = make_request(1'b0, 0, 1, 0);
@@ -569,10 +571,19 @@
       expect_equal("column of entry 2", model.queue[ReadQueue][2].addr.col, 2);
       start = cycle;
       stop_forced = 0;
+      critical_issued = 1;
+      first_issued = 1;
+
+      // refills follow the pushes seen at the port, not the model
       for (int k = 0; k < 80; k++) begin
         if (script.size() == 0 && !held_valid) begin
-          if (!model.queue[ReadQueue][0].valid) issue(critical_read);
-          else if (!model.queue[ReadQueue][1].valid) issue(make_request(1'b0, 1, 2, 1));
+          if (count_pushes(1'b0, 0, 1, 0) == critical_issued) begin
+            issue(critical_read);
+            critical_issued++;
+          end else if (count_pushes(1'b0, 1, 2, 1) == first_issued) begin
+            issue(make_request(1'b0, 1, 2, 1));
+            first_issued++;
+          end
         end
         @(cycle_done);
       end
