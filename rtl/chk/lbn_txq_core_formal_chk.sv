@@ -14,9 +14,11 @@ module lbn_txq_core_formal_chk #(
     input logic clk,
     input logic rst_n,
     input logic [5:0] cfg_drain_max,
+    input logic cfg_qos_en,
 
     input logic                    ins_valid,
     input logic                    ins_write,
+    input logic                    ins_critical,
     input logic [       ROW_W-1:0] ins_row,
     input logic [   BankWidth-1:0] ins_bank,
     input logic [       COL_W-1:0] ins_col,
@@ -28,6 +30,7 @@ module lbn_txq_core_formal_chk #(
     input logic [       ROW_W-1:0] lookup_row,
     input logic [   BankWidth-1:0] lookup_bank,
     input logic [       COL_W-1:0] lookup_col,
+    input logic                    lookup_write,
     input logic [    RQ_DEPTH-1:0] read_match,
     input logic [    WQ_DEPTH-1:0] write_match,
     input logic                    write_match_granted,
@@ -77,6 +80,9 @@ module lbn_txq_core_formal_chk #(
   localparam int unsigned WritePassWidth = unsigned'($clog2(WQ_DEPTH + 1));
   localparam int unsigned WaitWidth = 16;
   localparam int unsigned TwoBankWaitBound = 2;
+  localparam int unsigned RunMaxLimit = 15;
+  localparam int unsigned ClassPassBound = RQ_DEPTH * (RunMaxLimit + 1);
+  localparam int unsigned ClassPassWidth = unsigned'($clog2(ClassPassBound + 1));
 
   default clocking @(posedge clk);
   endclocking
@@ -362,21 +368,69 @@ module lbn_txq_core_formal_chk #(
         !admitted_q[push_bank] |-> push_valid);
   end
 
-  // round-robin passes
+  // read classes, as each read is scanned
+  logic [RQ_DEPTH-1:0] class_critical_q;
+  logic                critical_queued_q;
+  logic [RQ_DEPTH-1:0] scanned_critical;
+  logic [RQ_DEPTH-1:0] scanned_critical_q;
+  logic [RQ_DEPTH-1:0] class_changed;
+  logic                critical_scan_grant;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      class_critical_q <= '0;
+    end else if (ins_valid && !ins_write) begin
+      class_critical_q[read_insert_index] <= ins_critical;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      critical_queued_q  <= 1'b0;
+      scanned_critical_q <= '0;
+    end else begin
+      critical_queued_q <= |(read_valid & class_critical_q) ||
+          (ins_valid && !ins_write && ins_critical);
+      scanned_critical_q <= scanned_critical;
+    end
+  end
+
+  assign scanned_critical = {RQ_DEPTH{cfg_qos_en}} &
+      (class_critical_q | (read_match & {RQ_DEPTH{lookup_write && critical_queued_q}}));
+  assign class_changed = scanned_critical ^ scanned_critical_q;
+  assign critical_scan_grant = |(read_granted & scanned_critical);
+
+  // Round-robin passes. Each scan passes an entry of its own class fewer than
+  // RQ_DEPTH times. The other scan may add up to the run limit for each of
+  // those grants, so every read grant together stays below ClassPassBound.
+  // A change of the entry's class starts both counts again.
   for (genvar entry = 0; entry < RQ_DEPTH; entry++) begin : g_read_passes
-    logic [ReadPassWidth-1:0] passes_q;
+    logic [ ReadPassWidth-1:0] passes_q;
+    logic [ClassPassWidth-1:0] all_passes_q;
+    logic                      own_scan_grant;
+
+    assign own_scan_grant = critical_scan_grant == scanned_critical[entry];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        passes_q <= '0;
+        passes_q     <= '0;
+        all_passes_q <= '0;
+      end else if (class_changed[entry]) begin
+        passes_q     <= '0;
+        all_passes_q <= '0;
       end else if (read_grant) begin
         passes_q <= read_granted[entry] || !read_eligible[entry] ? '0 :
-            passes_q + ReadPassWidth'(passes_q != ReadPassWidth'(RQ_DEPTH));
+            passes_q + ReadPassWidth'(own_scan_grant && passes_q != ReadPassWidth'(RQ_DEPTH));
+        all_passes_q <= read_granted[entry] || !read_eligible[entry] ? '0 :
+            all_passes_q + ClassPassWidth'(all_passes_q != ClassPassWidth'(ClassPassBound));
       end
     end
 
     read_passes_a :
     assert property (passes_q < ReadPassWidth'(RQ_DEPTH));
+
+    read_class_passes_a :
+    assert property (all_passes_q < ClassPassWidth'(ClassPassBound));
   end
 
   for (genvar entry = 0; entry < WQ_DEPTH; entry++) begin : g_write_passes
@@ -399,6 +453,7 @@ module lbn_txq_core_formal_chk #(
   logic [          5:0] drain_max_q;
   logic                 drain_max_stable;
   logic [WaitWidth-1:0] read_wait_bound;
+  logic [WaitWidth-1:0] class_wait_bound;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -410,6 +465,7 @@ module lbn_txq_core_formal_chk #(
 
   assign drain_max_stable = drain_max_q == cfg_drain_max;
   assign read_wait_bound  = WaitWidth'(RQ_DEPTH * (32'(cfg_drain_max) + 1));
+  assign class_wait_bound = WaitWidth'(ClassPassBound * (32'(cfg_drain_max) + 1));
 
   // writes granted in a row while a read is eligible
   logic [6:0] write_run_q;
@@ -426,22 +482,29 @@ module lbn_txq_core_formal_chk #(
   write_run_a :
   assert property (drain_max_stable |-> write_run_q <= 7'(cfg_drain_max));
 
-  // cycles eligible without a grant
+  // Cycles eligible without a grant. The bound without classes holds only
+  // while no critical read has been queued since the wait began.
   for (genvar entry = 0; entry < RQ_DEPTH; entry++) begin : g_read_wait
     logic [WaitWidth-1:0] wait_q;
+    logic                 critical_seen_q;
+    logic                 waits_on;
+
+    assign waits_on = read_eligible[entry] && !stop && !read_granted[entry] && drain_max_stable &&
+        !class_changed[entry];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        wait_q <= '0;
+        wait_q          <= '0;
+        critical_seen_q <= 1'b0;
       end else begin
-        wait_q <= read_eligible[entry] && !stop && !read_granted[entry] && drain_max_stable ?
-            wait_q + WaitWidth'(wait_q != '1) : '0;
+        wait_q          <= waits_on ? wait_q + WaitWidth'(wait_q != '1) : '0;
+        critical_seen_q <= waits_on && (critical_seen_q || critical_queued_q);
       end
     end
 
     read_wait_a :
     assert property (read_eligible[entry] && !stop && drain_max_stable |->
-        wait_q < read_wait_bound);
+        wait_q < (critical_seen_q || critical_queued_q ? class_wait_bound : read_wait_bound));
 
     if (NUM_BANKS == 2) begin : g_two_banks
       read_wait_two_banks_a :
@@ -482,8 +545,10 @@ bind lbn_txq_core lbn_txq_core_formal_chk #(
     .clk                 (clk),
     .rst_n               (rst_n),
     .cfg_drain_max       (cfg_drain_max),
+    .cfg_qos_en          (cfg_qos_en),
     .ins_valid           (ing_txq_ins_valid_s1),
     .ins_write           (ing_txq_ins_write_s1),
+    .ins_critical        (ing_txq_ins_critical_s1),
     .ins_row             (ing_txq_ins_row_s1),
     .ins_bank            (ing_txq_ins_bank_s1),
     .ins_col             (ing_txq_ins_col_s1),
@@ -495,6 +560,7 @@ bind lbn_txq_core lbn_txq_core_formal_chk #(
     .lookup_row          (ing_txq_lookup_row_s1),
     .lookup_bank         (ing_txq_lookup_bank_s1),
     .lookup_col          (ing_txq_lookup_col_s1),
+    .lookup_write        (ing_txq_lookup_write_s1),
     .read_match          (txq_ing_rd_match_s1),
     .write_match         (txq_ing_wr_match_s1),
     .write_match_granted (txq_ing_wr_granted_s1),
