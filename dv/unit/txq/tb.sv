@@ -166,7 +166,6 @@ module tb;
   int       release_due     [$];
   int       release_line    [$];
   int       next_tag;
-  bit       tag_critical    [64];
 
   // class settings waiting for the next cycle
   bit       qos_pending;
@@ -297,7 +296,6 @@ module tb;
       in.insert.critical = request.critical;
       in.insert.addr = request.addr;
       in.insert.tag = tag_t'(next_tag);
-      tag_critical[next_tag % 64] = request.critical;
       next_tag++;
       if (match >= 0) begin
         in.insert.link_valid = 1'b1;
@@ -699,6 +697,7 @@ module tb;
             "qos_pointers",
             "qos_run",
             "qos_hold",
+            "qos_stream",
             "qos_random",
             "random"
         };
@@ -713,6 +712,7 @@ module tb;
             "drain_limit",
             "qos_pointers",
             "qos_run",
+            "qos_stream",
             "qos_random",
             "random"
         };

@@ -518,12 +518,13 @@
     drain_all(200);
   endtask
 
-  // classes of the read pushes since a cycle, one letter each
+  // Classes of the read pushes since a cycle, one letter each. The class
+  // cases send critical reads to columns 2 and 3 and ordinary reads below.
   function automatic string read_classes(int after);
     string classes = "";
     foreach (push_log[k]) begin
       if (push_log[k].cycle < after || push_log[k].entry.kind != TXN_READ) continue;
-      classes = {classes, tag_critical[int'(push_log[k].entry.tag)] ? "c" : "o"};
+      classes = {classes, push_log[k].entry.addr.col >= 2 ? "c" : "o"};
     end
     return classes;
   endfunction
@@ -623,11 +624,11 @@
       set_qos(1, limits[n]);
       stop_forced = 1;
       for (int k = 0; k < 16; k++) begin
-        request_t request = make_request(1'b0, k % 8, 0, k / 8);
+        request_t request = make_request(1'b0, k % 8, 0, 2 + k / 8);
         request.critical = 1'b1;
         issue(request);
       end
-      for (int k = 0; k < 8; k++) issue(make_request(1'b0, k, 0, 2));
+      for (int k = 0; k < 8; k++) issue(make_request(1'b0, k, 0, 0));
       run_script(60);
       start = cycle;
       stop_forced = 0;
@@ -638,7 +639,9 @@
       expect_equal("reads pushed", classes.len(), 24);
       expect_equal("first critical run", first, limit < 16 ? limit : 16);
       checks++;
-      if (longest > limit) fail($sformatf("%0d critical grants in a row at limit %0d", longest, limit));
+      if (longest > limit) begin
+        fail($sformatf("%0d critical grants in a row at limit %0d", longest, limit));
+      end
       push_log.delete();
     end
 
@@ -646,11 +649,11 @@
     set_qos(1, 8);
     stop_forced = 1;
     for (int k = 0; k < 16; k++) begin
-      request_t request = make_request(1'b0, k % 8, 0, k / 8);
+      request_t request = make_request(1'b0, k % 8, 0, 2 + k / 8);
       request.critical = 1'b1;
       issue(request);
     end
-    for (int k = 0; k < 8; k++) issue(make_request(1'b0, k, 0, 2));
+    for (int k = 0; k < 8; k++) issue(make_request(1'b0, k, 0, 0));
     run_script(60);
     start = cycle;
     stop_forced = 0;
@@ -700,7 +703,8 @@
       checks++;
       if (phase == 0 && held_cycle > other_cycle) fail("read that holds a write not boosted");
       if (phase != 0 && held_cycle < other_cycle) begin
-        fail($sformatf("read boosted %s", phase == 1 ? "with no critical read" : "with priority off"));
+        fail($sformatf("read boosted %s",
+                       phase == 1 ? "with no critical read" : "with priority off"));
       end
       drain_all(200);
     end
@@ -731,6 +735,61 @@
     drain_all(20000);
   endtask
 
+  // Ordinary reads in banks 5 to 7 under a steady stream of critical reads to
+  // banks 0 to 4, each pushed critical read sent again at once. While two or
+  // more ordinary reads wait, one of them is eligible in every cycle, so each
+  // goes after exactly the run limit of critical grants.
+  task automatic test_qos_stream();
+    int first;
+    int longest;
+    int start;
+    int sent;
+    int last;
+    int ordinary_pushed;
+    string classes;
+
+    set_qos(1, 15);
+    stop_forced = 1;
+    for (int k = 0; k < 12; k++) issue(make_request(1'b0, 5 + k % 3, 0, (k / 3) % 2));
+    for (int k = 0; k < 16; k++) begin
+      request_t request = make_request(1'b0, k % 5, 0, 2 + k % 2);
+      request.critical = 1'b1;
+      issue(request);
+    end
+    run_script(80);
+    start = cycle;
+    stop_forced = 0;
+    sent = 16;
+    for (int k = 0; k < 400; k++) begin
+      int pushed_critical = 0;
+      for (int bank = 0; bank < 5; bank++) begin
+        pushed_critical += count_pushes(1'b0, bank, 0, 2) + count_pushes(1'b0, bank, 0, 3);
+      end
+      if (script.size() == 0 && !held_valid && pushed_critical + 16 > sent) begin
+        request_t request = make_request(1'b0, sent % 5, 0, 2 + sent % 2);
+        request.critical = 1'b1;
+        issue(request);
+        sent++;
+      end
+      @(cycle_done);
+    end
+    drain_all(400);
+    classes = read_classes(start);
+    $display("qos_stream: %0d critical reads sent, reads %s", sent, classes);
+
+    // runs up to the last ordinary read, which may wait alone on its bank
+    last = classes.len() - 1;
+    while (last > 0 && classes[last] != "o") last--;
+    critical_runs(classes.substr(0, last - 1), first, longest);
+    ordinary_pushed = 0;
+    for (int bank = 5; bank < 8; bank++) begin
+      ordinary_pushed += count_pushes(1'b0, bank, 0, 0) + count_pushes(1'b0, bank, 0, 1);
+    end
+    expect_equal("ordinary reads pushed", ordinary_pushed, 12);
+    expect_equal("first critical run", first, 15);
+    expect_equal("longest critical run", longest, 15);
+  endtask
+
   task automatic run_test(string name);
     case (name)
       "random": test_random();
@@ -750,6 +809,7 @@
       "qos_run": test_qos_run();
       "qos_hold": test_qos_hold();
       "qos_random": test_qos_random();
+      "qos_stream": test_qos_stream();
       default: fail({"unknown test ", name});
     endcase
   endtask
