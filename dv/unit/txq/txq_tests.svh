@@ -551,8 +551,8 @@
   // time, so entry 2 goes only if the ordinary pointer keeps its place.
   task automatic test_qos_pointers();
     int limits[3] = '{1, 4, 15};
-    int critical_issued;
-    int first_issued;
+    int critical_sent;
+    int first_sent;
     request_t critical_read;
 
     critical_read = make_request(1'b0, 0, 1, 0);
@@ -572,18 +572,18 @@
       expect_equal("column of entry 2", model.queue[ReadQueue][2].addr.col, 2);
       start = cycle;
       stop_forced = 0;
-      critical_issued = 1;
-      first_issued = 1;
+      critical_sent = 1;
+      first_sent = 1;
 
       // refills follow the pushes seen at the port, not the model
       for (int k = 0; k < 80; k++) begin
         if (script.size() == 0 && !held_valid) begin
-          if (count_pushes(1'b0, 0, 1, 0) == critical_issued) begin
+          if (count_pushes(1'b0, 0, 1, 0) == critical_sent) begin
             issue(critical_read);
-            critical_issued++;
-          end else if (count_pushes(1'b0, 1, 2, 1) == first_issued) begin
+            critical_sent++;
+          end else if (count_pushes(1'b0, 1, 2, 1) == first_sent) begin
             issue(make_request(1'b0, 1, 2, 1));
-            first_issued++;
+            first_sent++;
           end
         end
         @(cycle_done);
