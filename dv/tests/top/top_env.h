@@ -260,7 +260,9 @@ class TopEnv {
   }
 
   UpOp from_trace(const TraceRequest& request) {
-    return request.write ? make_write(request.line, request.mask[0], request.mask[1]) : make_read(request.line);
+    UpOp op = request.write ? make_write(request.line, request.mask[0], request.mask[1]) : make_read(request.line);
+    op.critical = request.critical;
+    return op;
   }
 
   std::vector<TraceRequest> trace(const std::string& name) {

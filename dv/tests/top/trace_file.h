@@ -14,6 +14,8 @@ struct TraceRequest {
   bool write = false;
   uint32_t line = 0;
   uint64_t mask[2] = {~0ull, ~0ull};
+  // set by a test, not read from the file
+  bool critical = false;
 };
 
 // Reads "R <line>" and "W <line> [<mask1> <mask0>]" lines, hex fields, with
