@@ -1,6 +1,7 @@
 #include <algorithm>
 #include <array>
 #include <cstdio>
+#include <cstdlib>
 #include <string>
 #include <vector>
 
@@ -15,6 +16,34 @@ namespace {
 
 enum { kOrdinary = 0, kCritical = 1 };
 
+// reads accepted and not yet answered, averaged over the cycles of a run
+class InFlightMeter : public Observer {
+ public:
+  InFlightMeter(Harness& h, int channels) : h_(h), channels_(channels) {}
+
+  void start() {
+    running_ = true;
+    cycles_ = 0;
+    sum_ = 0;
+  }
+  void stop() { running_ = false; }
+  double mean() const { return cycles_ ? double(sum_) / double(cycles_ * channels_) : 0.0; }
+
+  void on_cycle_end(uint64_t cycle) override {
+    (void)cycle;
+    if (!running_) return;
+    ++cycles_;
+    for (int ch = 0; ch < channels_; ++ch) sum_ += h_.up(ch).outstanding_reads();
+  }
+
+ private:
+  Harness& h_;
+  int channels_;
+  bool running_ = false;
+  uint64_t cycles_ = 0;
+  uint64_t sum_ = 0;
+};
+
 struct ChannelFigures {
   std::array<LatencySummary, 2> latency;
   double utilization = 0.0;
@@ -25,6 +54,7 @@ struct RunFigures {
   std::array<LatencySummary, 2> pooled;
   double worst_utilization = 1.0;
   int worst_channel = 0;
+  double in_flight = 0.0;
 };
 
 // A trace with every period-th read marked critical (every read at period 1)
@@ -63,7 +93,7 @@ std::string priority_text(Harness& h, bool priority) {
 // Runs the trace on the first channels with PRIO_EN set as given and the
 // slice always ready, and collects the latency of each class from the reads
 // of this run alone.
-RunFigures run_trace(TopEnv& env, const ClassTrace& trace, int channels, bool priority) {
+RunFigures run_trace(TopEnv& env, InFlightMeter& in_flight, const ClassTrace& trace, int channels, bool priority) {
   Harness& h = env.h();
   std::string label = trace.name + ", " + priority_text(h, priority);
   uint64_t limit = static_cast<uint64_t>(h.options().get("limit", 60 * trace.requests.size() + 20000));
@@ -81,12 +111,15 @@ RunFigures run_trace(TopEnv& env, const ClassTrace& trace, int channels, bool pr
   }
 
   env.meter().start();
+  in_flight.start();
   env.feed(trace.requests, channels);
   h.wait_until([&] { return env.fed(channels) && env.quiet(); }, limit, label + " to complete");
+  in_flight.stop();
   env.finish();
   env.meter().stop();
 
   RunFigures run;
+  run.in_flight = in_flight.mean();
   std::array<std::vector<uint32_t>, 2> pooled;
   for (int ch = 0; ch < channels; ++ch) {
     ChannelFigures figures;
@@ -116,10 +149,11 @@ RunFigures run_trace(TopEnv& env, const ClassTrace& trace, int channels, bool pr
   }
 
   for (int cls = 0; cls < 2; ++cls) run.pooled[cls] = summarize_latency(pooled[cls]);
-  std::printf("RESULT qos %s: critical %s, ordinary %s (cycles, all channels), utilization %s (worst channel %d)\n",
+  std::printf("RESULT qos %s: critical %s, ordinary %s (cycles, all channels), utilization %s (worst channel %d), "
+              "%.1f reads in flight on average\n",
               label.c_str(), latency_text(run.pooled[kCritical]).c_str(),
               latency_text(run.pooled[kOrdinary]).c_str(), percent(run.worst_utilization).c_str(),
-              run.worst_channel);
+              run.worst_channel, run.in_flight);
   return run;
 }
 
@@ -198,11 +232,13 @@ void run_pair(Harness& h, const std::string& trace_name, double floor) {
   TopEnv env(h);
   int channels = static_cast<int>(h.options().get("channels", kChannels));
   int period = static_cast<int>(std::max<int64_t>(1, h.options().get("share", 8)));
+  InFlightMeter in_flight(h, channels);
+  h.add_observer(&in_flight);
   env.bring_up();
   ClassTrace trace = mark_critical(env, trace_name, period);
 
-  RunFigures off = run_trace(env, trace, channels, false);
-  RunFigures on = run_trace(env, trace, channels, true);
+  RunFigures off = run_trace(env, in_flight, trace, channels, false);
+  RunFigures on = run_trace(env, in_flight, trace, channels, true);
   check_targets(h, trace, on, off, floor);
 }
 
@@ -212,17 +248,32 @@ LBN_TEST(qos_gups) { run_pair(h, "gups", 0.60); }
 
 LBN_TEST(qos_particle) { run_pair(h, "particle", 0.0); }
 
-// One read in 32, 8 and 2 critical, then every read, each with priority on and
-// off. Only completion is checked.
+// One read in 32, 8 and 2 critical, then every read, each with priority off
+// and on, or the shares given by +shares (32,8 for example). Only completion
+// is checked.
 LBN_TEST(qos_share_sweep) {
   TopEnv env(h);
   int channels = static_cast<int>(h.options().get("channels", kChannels));
   std::string trace_name = h.options().get_string("trace", "gups");
+  std::vector<int> periods;
+  std::string shares = h.options().get_string("shares", "32,8,2,1");
+  for (size_t start = 0; start < shares.size();) {
+    size_t end = std::min(shares.find(',', start), shares.size());
+    int period = std::atoi(shares.substr(start, end - start).c_str());
+    if (period < 1) {
+      h.error("+shares=" + shares + " holds a share that is not a whole number of reads of at least 1");
+      return;
+    }
+    periods.push_back(period);
+    start = end + 1;
+  }
+  InFlightMeter in_flight(h, channels);
+  h.add_observer(&in_flight);
   env.bring_up();
 
-  for (int period : {32, 8, 2, 1}) {
+  for (int period : periods) {
     ClassTrace trace = mark_critical(env, trace_name, period);
-    run_trace(env, trace, channels, false);
-    run_trace(env, trace, channels, true);
+    run_trace(env, in_flight, trace, channels, false);
+    run_trace(env, in_flight, trace, channels, true);
   }
 }
