@@ -58,7 +58,7 @@ struct RunFigures {
 };
 
 // A trace with every period-th read marked critical (every read at period 1)
-// and its read count per class.
+// and its read count per class. +reads_only drops the writes of the trace.
 struct ClassTrace {
   std::string name;
   std::vector<TraceRequest> requests;
@@ -67,8 +67,14 @@ struct ClassTrace {
 
 ClassTrace mark_critical(TopEnv& env, const std::string& trace, int period) {
   ClassTrace out;
-  out.name = trace + (period == 1 ? " all reads" : " 1/" + std::to_string(period));
+  bool reads_only = env.h().options().has("reads_only");
+  out.name = trace + (reads_only ? " reads only" : "") + (period == 1 ? " all reads" : " 1/" + std::to_string(period));
   out.requests = env.trace(trace);
+  if (reads_only) {
+    out.requests.erase(std::remove_if(out.requests.begin(), out.requests.end(),
+                                      [](const TraceRequest& request) { return request.write; }),
+                       out.requests.end());
+  }
   uint64_t count = 0;
   for (TraceRequest& request : out.requests) {
     if (request.write) continue;
