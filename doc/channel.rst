@@ -230,9 +230,9 @@ The bank engine, scheduler and timing engine miss their line of 4,000 cells (``m
 
 The transaction queues take the largest share. Their entry flops alone (bank, hit, age, dependency and status bits, the read columns and signatures, and the write line addresses that the exact lookup needs) come to about 3,300 cells, so the queue budget of 5,000 cannot hold them together with the 64 lookup compares and the per-entry eligibility. The datapath is over its line by its eight encoders and eight decoders (about 3,500 cells) and the two 512-bit write multiplexers. Savings not taken: one set of check-bit trees shared by the encoder and the syndrome generator (about 700 cells), which needs the drain's RAM read and a read beat's arrival never to fall in the same cycle, and bank-queue entries without row, tag and link, which needs the line start to read them from the queues' slot memory.
 
-The figures of this section were taken before the read classes were added. The classes add to the transaction queues the 32 class flops and their flag, a second read scan with its pointer and the select, the 4-bit run counter with its compare, and the hold boost, which were counted at about 500 cells against an allowance of 600 cells per channel. Their synthesized figures are to be measured on this tree and on the tree before the classes (commit 4be13cd). The places for them are marked in the table below.
+The figures of this section were taken before the read classes were added. The classes add to the transaction queues the 32 class flops and their flag, a second read scan with its pointer and the select, the 4-bit run counter with its compare, and the hold boost, which were counted at about 500 cells against an allowance of 600 cells per channel. The table gives each figure on this tree and on the tree before the classes (commit 4be13cd). The queues alone gained 78 flops, and in the other four builds the channel grew by 410 (no ECC), 676 (no guard), 656 (no RFM) and 636 (no counters) cells on the same two trees.
 
-.. list-table:: Read classes in synthesis (to be measured)
+.. list-table:: Read classes in synthesis
    :header-rows: 1
 
    * - run
@@ -240,21 +240,21 @@ The figures of this section were taken before the read classes were added. The c
      - with the classes
      - change
    * - ``make synth TOP=lbn_txn_queue``, cells
-     - *to be measured*
-     - *to be measured*
-     - *to be measured*
+     - 11,063
+     - 11,463
+     - +400
    * - ``make synth TOP=lbn_channel``, cells
-     - *to be measured*
-     - *to be measured*
-     - *to be measured*
+     - 29,870
+     - 30,164
+     - +294
    * - ``make synth TOP=lbn_channel``, worst setup slack
-     - *to be measured*
-     - *to be measured*
-     - *to be measured*
+     - +159.5 ps
+     - +221.0 ps
+     - +61.5 ps
    * - ``make synth TOP=lbn_group``, worst setup slack
-     - *to be measured*
-     - *to be measured*
-     - *to be measured*
+     - +127.9 ps
+     - +43.6 ps
+     - -84.3 ps
 
 Layout
 ------
@@ -495,25 +495,25 @@ Synthesis aims at 0.9 of the period and every report times the full 2,222 ps. At
      - cells
      - worst setup slack
    * - ``default``
-     - 29,870
-     - +159.5 ps
+     - 30,164
+     - +221.0 ps
    * - ``no_ecc``
-     - 25,332
-     - +179.1 ps
+     - 25,742
+     - +171.7 ps
    * - ``no_guard``
-     - 28,694
-     - +267.0 ps
+     - 29,370
+     - +197.7 ps
    * - ``no_rfm``
-     - 28,891
-     - +283.4 ps
+     - 29,547
+     - +253.3 ps
    * - ``no_counters``
-     - 28,958
-     - +232.8 ps
+     - 29,594
+     - +254.3 ps
    * - group (``make synth TOP=lbn_group``), aim 0.85
-     - 240,483
-     - +127.9 ps
+     - 244,974
+     - +43.6 ps
 
-The table was measured before the read classes were added, which put the read compare of the hold boost and the select between the two read picks on the scan path. Their figures are to be measured (see Cell budget). The worst path of the channel runs inside the timing engine, through the rest timer of bank 2. The group is synthesized at an aim of 0.85 of the period, because at 0.9 it missed the clock by 34.6 ps in release 1.1 on a path inside the timing engine of one channel that had over 200 ps in the channel alone, its wires being estimated over the whole die. Its worst path now runs from the rest timer of bank 0 to that of bank 2 in the timing engine of one channel. A first version of the turnaround hold, which read the heads' requests of the same cycle, left the group 102.4 ps short on the path from a bank queue's head pointer through the head decode and the hold into the line pick, so the hold takes the waiting heads from the previous cycle. The layout places one channel at a time, and the routed channel keeps the setup slack given under Layout.
+The table was measured with the read classes, which put the read compare of the hold boost and the select between the two read picks on the scan path. The worst path of the default channel runs inside the timing engine, into the command counter, and that of the build without the guard from the scan into the registered bank of the grant. The group is synthesized at an aim of 0.85 of the period, because at 0.9 it missed the clock by 34.6 ps in release 1.1 on a path inside the timing engine of one channel that had over 200 ps in the channel alone, its wires being estimated over the whole die. With the read classes its worst path runs in the ingress of one channel, from the lookup address through the read-queue compare and the hazard decision into the enable of the skid register, whose compare outputs the hold boost now also loads. A first version of the turnaround hold, which read the heads' requests of the same cycle, left the group 102.4 ps short on the path from a bank queue's head pointer through the head decode and the hold into the line pick, so the hold takes the waiting heads from the previous cycle. The layout places one channel at a time, and the routed channel keeps the setup slack given under Layout.
 
 Datapath implementation
 -----------------------

@@ -266,31 +266,31 @@ The plan of the channel was reviewed before any RTL by reviewers who had no part
      - With one round-robin pointer for both classes, every critical grant moves the pointer back to the low entries that new reads keep taking, because a read takes the lowest free entry. With a critical read at entry 0 and ordinary reads at entries 1 and 2, the grants go to entry 0, entry 1, a new critical read at entry 0, a new ordinary read at entry 1 and so on, and the ordinary read at entry 2 waits until its epoch is urgent (at least ``wq_age_max``, 512 cycles) instead of one round. The scan-progress proof fails on this pattern.
      - serious
      - Each class has its own pointer, moved only by a grant from its own scan.
-     - ``top_qos_pointer_pattern``, a directed case of the pattern in the ``txq_*`` unit runs, and ``make formal`` with the class input free and scan progress stated per class (each to be run at integration)
+     - ``top_qos_dr43_pointer`` (the read at entry 2 granted after at most 4 lines, 171 cycles, against 17 lines and 411 cycles), the case ``qos_pointers`` of the ``txq_*`` unit runs (with one pointer shared by both scans, entry 2 was never granted while entry 1 took 26 grants), and ``make formal`` with the class input free and scan progress stated per class
    * - DR44
      - The plan's per-bank class mask made the streak counter see critical reads only. A critical client reading row X of bank 3 keeps a critical hit ready, the ordinary miss to row Y of bank 3 is masked, the streak counter is cleared every cycle, and when the run limit asks for an ordinary read the miss is not eligible, so it waits for its epoch.
      - serious
      - No per-bank class mask. Bank admission, the guard, the streak counter and the page-policy hints do not see the class, so every miss keeps its streak bound.
-     - ``top_qos_hits_and_miss``, a stream of critical hits to one bank with an ordinary miss to another row of that bank, against the streak bound (to be run at integration)
+     - ``top_qos_dr44_streak``, a stream of critical hits to one bank with an ordinary miss to another row of that bank (the miss started after 5 lines and 44 cycles, against ``streak_max`` + 3 = 7 lines and 381 cycles)
    * - DR45
      - The plan paused a drain for a critical read, which is then pushed into its bank queue mid-drain. The column pick keeps starting the writes of the other banks as the oldest ready heads, and the read is not ready until tWTR after the last of them, so it gains nothing. Each pause that is forced through idles the data bus for about 20 cycles for two cycles of data, which breaks the utilization of the 44%-write particle mix.
      - serious
      - The drain is not paused for a critical read. Software shortens drains with ``drain_max`` and the watermarks.
-     - ``top_qos_particle``, the particle mix with one read in eight critical, priority on and off, against the latency and utilization targets (to be run at integration)
+     - ``top_qos_particle``, the particle mix with one read in eight critical, priority on and off. Utilization is 1.3 points lower with priority on, within the 2 points allowed. The latency targets are missed, because the reads of this mix wait in the bank engine rather than in the read queue (see ``known_issues.rst``)
    * - DR46
      - With the plan's minimum drain length of 0, every write turn lets a ready critical read win and each such read clears the drain count. Under a stream of critical reads no write is granted, the write buffer fills and a read that took over a write's dependency never becomes ready.
      - serious (hang)
      - Removed with the drain pause (DR45). The drain count and the write turn do not see the class.
-     - ``top_qos_all_critical_writes``, a saturating stream of critical reads with writes, each write's completion checked against the wait bound (to be run at integration)
+     - ``top_qos_dr46_writes``, a saturating stream of critical reads with writes, each write's response and WR checked against the wait bound (7,100 writes, slowest response 279 cycles, slowest request to WR 1,191 cycles), ``top_rand_*`` rows with every read critical in each build
    * - DR47
      - Counted at two cells per flop, the planned read classes with per-bank critical summaries, a minimum drain length and two performance counters came to about 1,550 cells per channel against an allowance of 600.
      - serious
      - The per-bank class logic, the drain setting and the counters were left out. What is built is 32 class flops, a second read pointer and scan with its select, the run counter and the hold boost, counted at about 500 cells.
-     - ``make synth TOP=lbn_channel`` against the tree before the classes and ``make synth TOP=lbn_txn_queue`` (places marked in ``channel.rst``, to be measured)
+     - ``make synth TOP=lbn_channel``: 29,870 cells before the classes (commit 4be13cd) and 30,164 with them, 294 more. ``make synth TOP=lbn_txn_queue``: 11,063 and 11,463, 400 more
    * - DR48
      - The column pick starts the oldest ready head, and a read head is not ready until tWTR after the last write line. A read pushed to one bank while the slice streams writes to the other seven at one line per two cycles, the column-bus rate, is never ready while the writes last, and in read mode the queues grant writes whenever no read is eligible, so nothing ends the stream. A write head behind a read stream waits in the same way. The time at the bank head in the wait bound left this out.
      - serious (hang)
      - Once ``turn_max`` lines of one direction have started while an older head of the other direction waited at its open row, no line of that direction younger than such a head starts until the oldest of them has started. ``turn_max`` is a field of ``SCHED_CTRL`` (0 acts as 1). The time at the bank head in the wait bound adds ``turn_max`` lines and one turnaround.
      - ``top_turn_read_in_writes``, ``top_turn_read_in_writes_random_rows``, ``top_turn_write_in_reads``, ``top_turn_read_in_writes_limit0``, ``top_turn_read_in_writes_limit31`` (each failed before the limit was built), ``lbn_cmd_sched_chk`` (turnaround bound) in every test
 
-The review of the read classes also found that priority stretches the write-after-read hold. A write held at the ingress for a read in the read queue waits for a read that priority may defer, and the hold stops every request behind the write, critical reads included. The reads that hold a write are therefore scanned as critical while a critical read is queued (see Scan and grant in the specification). The test planned for it is ``top_qos_war_hold`` (to be run at integration).
+The review of the read classes also found that priority stretches the write-after-read hold. A write held at the ingress for a read in the read queue waits for a read that priority may defer, and the hold stops every request behind the write, critical reads included. The reads that hold a write are therefore scanned as critical while a critical read is queued (see Scan and grant in the specification). ``top_qos_war_hold`` runs the hold under a saturating critical stream, and the case ``qos_hold`` of the ``txq_*`` unit runs checks that the held read is granted by the critical scan.

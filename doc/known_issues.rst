@@ -14,21 +14,33 @@ Missed targets
      - make target
      - reason
    * - at most 20,000 cells per channel with every feature built in, macros excluded
-     - 29,870 cells
+     - 30,164 cells
      - ``make synth TOP=lbn_channel``
-     - Every unit but the ingress is over its budget line when synthesized alone: transaction queues 11,051 against 5,000, datapath 7,332 against 5,300, bank engine 5,467 against 4,000 at release 1.1 (5,721 with the turnaround limit), maintenance 2,189 against 1,400, channel registers 1,371 against 1,200 (1,360 in this release). The queues' entry flops alone need about 3,300 cells. The read buffer's two rows of 64x64 macros, which the layout needs, add a 512-bit row multiplexer to the datapath. Two area passes were made on each unit, and the savings not taken are listed in ``channel.rst``.
+     - Every unit but the ingress is over its budget line when synthesized alone: transaction queues 11,051 against 5,000 (11,463 with the read classes), datapath 7,332 against 5,300, bank engine 5,467 against 4,000 at release 1.1 (5,721 with the turnaround limit), maintenance 2,189 against 1,400, channel registers 1,371 against 1,200 (1,360 in this release). The queues' entry flops alone need about 3,300 cells. The read buffer's two rows of 64x64 macros, which the layout needs, add a 512-bit row multiplexer to the datapath. Two area passes were made on each unit, and the savings not taken are listed in ``channel.rst``.
    * - at most 150 cells added to a channel by frequency switching
      - 239 cells (29,538 at release 1.0, 29,777 at release 1.1)
      - ``make synth TOP=lbn_channel``, ``make synth TOP=<unit>``
      - Synthesized alone, ``lbn_maint``, which holds the channel's part of the switch, grew by 22 cells (``lbn_power`` +21, ``lbn_refresh`` +15 and ``lbn_init_seq`` +11 on their own), and ``lbn_bank_engine`` by 14 for the PREA timing check. The other 203 cells are in no unit's own growth. They come from the flat synthesis of the channel, which came out 193 cells below the sum of its units synthesized alone at release 1.0 and 10 cells above it in this release. With the units kept (``KEEP_UNITS=1``) the channel has 225 cells fewer than at release 1.0. A second run on each tree gave the same counts. The figures are in ``channel.rst``.
 
+   * - critical reads of the 44%-write particle mix with one read in eight critical: mean latency at most half of the ordinary reads' mean, 99th percentile at most three quarters of theirs
+     - 0.97 of the mean (57.4 against 59.3 cycles) and 1.03 of the 99th percentile (162 against 158 cycles) at the reset settings, 1.00 and 0.99 with ``DRAIN_MAX`` 2 or 4 and ``HIGH_MARK`` 16, the best of two attempts
+     - ``top_qos_particle``
+     - The classes act in the read scan of the transaction queues, and the reads of this mix do not wait there. Only 5.5 reads per channel are in flight on average (42.6 on the GUPS trace, where the target is met with 0.38 and 0.23). The same reads without the writes keep 45 in flight and give 0.51 and 0.30. The reads wait at the bank heads behind the write lines and their turnarounds, and the bank engine and the drain treat both classes alike by design (review rows DR45 and DR46). Shorter drains did not change the figures, because the write queue of this mix stays below its watermark. The utilization target of the mix is met (1.3 points below priority off).
+
 Failing tests
 -------------
 
-No test of ``dv/tests.list`` is known to fail.
+``top_qos_particle`` fails on the missed latency targets of the critical class given above, and it is listed in ``dv/known_fail.list``. Every other test of ``dv/tests.list`` passes.
 
 Weaknesses
 ----------
+
+- The read classes add 294 cells to the default channel but 410 (no ECC), 676 (no guard), 656 (no RFM) and 636 (no counters) to the other builds (``make synth TOP=lbn_channel BUILD_NAME=<build>`` on this tree and on commit 4be13cd). The allowance of 600 cells is measured on the default build, and the transaction queues alone grew by 400 cells, so the spread comes from the flat synthesis of the channel.
+- The group meets the clock with +43.6 ps, down from +127.9 ps in release 1.2. Its worst path runs from the ingress's lookup address through the read-queue compare and the hazard decision into the enable of the skid register. The hold boost loads that compare's outputs with one gate each.
+- The flag that a critical read is queued is registered, so a read that holds a write can be scanned as critical in the one cycle after the last critical read has been pushed. The specification states this, and the checkers follow it.
+- ``top_qos_war_hold`` cannot tell from the ports whether the read that holds the write was granted by the critical scan, because nothing enters the read queue while the write is held. The case ``qos_hold`` of the ``txq_*`` unit runs checks the boost against the testbench's model, and ``lbn_txn_queue_chk`` checks it in every run.
+- ``top_qos_dr43_pointer`` was not run on a design with one shared pointer. Its bound was worked out from the pattern, and the unit case ``qos_pointers`` was run on such a copy, where the read at entry 2 was never granted.
+- The particle runs of the read classes see 2,240 reads per channel, so the 99th percentile of the critical class comes from 280 reads, and the start cycle of a run alone moves the utilization of the mix by about one point.
 
 - ``top_turn_read_in_writes_random_rows`` failed without the turnaround limit at its seed with only 13 of 256 reads above the bound, and three channels had none, because a stream with a new row for every write leaves gaps of its own. At another seed it could pass without the limit. The whole-row tests fail firmly without it.
 - The turnaround hold takes the waiting heads from the previous cycle, so one more line of the other direction can start past a head in its first cycle of waiting. The wait bound counts this line, and ``lbn_cmd_sched_chk`` takes the waiting heads from the previous cycle as well.
