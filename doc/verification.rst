@@ -455,6 +455,87 @@ With the limit built, the five tests are no longer listed in ``dv/known_fail.lis
      - 86.3 % to 92.8 %
      - 20,601 in 19 s
 
+Read classes
+------------
+
+The read classes are checked in the queue testbench against a model of both scans, in every simulation by assertions of ``lbn_txn_queue_chk`` and ``lbn_txq_core_formal_chk``, in the proof of the queues, and at the top level by the tests below. The rule is the one of Scan and grant in the specification.
+
+The queue testbench (``dv/unit/txq``) draws a class for every request, writes included, and drives ``ing_txq_lookup_write_s1`` high while a write waits for its decision, as the ingress does, with some writes sent to lines of queued reads so that the hold boost acts. ``PRIO_EN`` and ``RUN_MAX`` (0, 1, 15 or a random value) are drawn again in mid-traffic, just after a clock edge, because a change at the edge itself raced the design's flops. Its model keeps the class of every entry, both pointers, the run counter and the flag that a critical read is queued, and it predicts every grant.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - stimulus
+   * - ``qos_pointers``
+     - a critical read at entry 0 and ordinary reads at entries 1 and 2, the critical read sent again to entry 0 after each of its pushes (review row DR43), at limits 1, 4 and 15
+   * - ``qos_run``
+     - a saturating critical stream with ordinary reads eligible, at each limit
+   * - ``qos_hold``
+     - a write held by an ordinary read while critical reads are queued, so that the held read is granted by the critical scan
+   * - ``qos_stream``
+     - a critical stream with sparse ordinary reads
+   * - ``qos_random``
+     - random classes, settings and writes to queued lines
+
+``make test TESTS='txq_*'`` passes its five rows in both simulators, and seeds 10 to 49 of ``random`` and ``qos_random`` passed as well. On a copy of the tree whose two read scans share one pointer, ``qos_pointers`` never granted entry 2 while entry 1 took 26 grants, at each limit. Four more faults, each a deliberate test bug applied to a copy, were caught: a run limit off by one, a run counter left running with priority off, a hold boost without the queued flag, and ordinary reads granted first. These runs gave the new cover points of ``lbn_txn_queue_chk`` 1,011 (critical over ordinary), 179 (run limit forced), 119 (hold boost), 1,897 and 3,083 (each pointer wrapping) hits, and every line and branch of ``lbn_txq_core.sv``.
+
+``lbn_txn_queue_chk`` keeps its own class of every entry from the insert port, its own queued flag, hold vector, pointers and run count, and asserts the following in every simulation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - assertion
+     - property
+   * - ``no_ordinary_past_critical_a``
+     - An ordinary read is granted while a read scanned as critical is eligible only with priority off, at the run limit, or when it holds a write.
+   * - ``critical_run_limit_a``
+     - While an ordinary read is eligible, no more critical reads are granted in a row than the largest limit (0 counting as 1) set since the run began.
+   * - ``critical_pointer_stable_a``, ``ordinary_pointer_stable_a``, ``critical_pointer_a``, ``ordinary_pointer_a``
+     - Each pointer moves only on a grant from its own scan, to the granted entry.
+   * - ``classless_pick_a``
+     - With priority off or no critical read queued, the grant is the pick of one round-robin scan over every eligible read from the ordinary pointer.
+   * - ``read_pick_a``
+     - Every read grant is the pick that the rule gives.
+   * - ``run_count_off_a``, ``run_count_a``
+     - The run counter is zero after a cycle with priority off, and it equals the checker's own count.
+
+``lbn_txq_core_formal_chk`` counts the passes of each read by the grants of its own scan, which stay below the queue depth, and bounds the passes by the other class through the run limit. Its cycle bounds of the read wait apply per class as well.
+
+The top-level tests run every channel at once with refresh on. ``dv/tests/top/qos_cases.cpp`` holds the directed tests. Each bound is written in the test beside its derivation from the specification's bounds: the head time T of 330 cycles, 25 cycles of an unloaded read, a grant at most every three cycles for a bank streaming hits and three lines of a bank that may start without having waited for the request. Where every read of a bank goes to one row, the order of RD commands of that bank is the order of the grants, and the tests count the lines started ahead of a request there.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - check
+   * - ``top_qos_dr43_pointer``
+     - the pointer pattern of DR43 from an empty read queue, the third read ordinary
+     - the third read returns within one round, 17 lines and 411 cycles
+   * - ``top_qos_dr44_streak``
+     - critical hits to row X of bank 3 and one ordinary read of row Y of bank 3 (DR44)
+     - the miss starts within ``streak_max`` + 3 lines and 381 cycles
+   * - ``top_qos_dr46_writes``
+     - every read critical at a saturating rate with writes mixed in (DR46)
+     - every write's response and first WR within the wait bound (twice W and three times W plus T), data checked
+   * - ``top_qos_run_limit0``, ``_limit4``, ``_limit15``, ``_limit4_long``
+     - a saturating critical stream to one bank with sparse ordinary reads, at ``RUN_MAX`` 0, 4 and 15 (768 ordinary reads in the long run)
+     - each ordinary read within ``RUN_MAX`` + 3 lines (0 counting as 1) and its cycle bound
+   * - ``top_qos_war_hold``
+     - an ordinary read of line L, then a write to L, under a saturating critical stream
+     - the write's response within one round of the held write's reads (431 cycles, 34 lines), the request behind the write measured as well
+   * - ``top_qos_toggle``
+     - ``QOS_CTRL`` written 23 times under mixed traffic with critical reads, every ``RUN_MAX`` value
+     - every request completes with its data
+   * - ``top_qos_core_reset``, ``top_qos_apb_reset``
+     - a core reset (twice) and an APB reset (three times) in mid-traffic with critical reads queued, an access in the first cycle after each
+     - the upstream port closed during the core reset, a register access in the first cycle after each reset answered, ``QOS_CTRL`` at its reset value after the core reset and unchanged by the APB reset, and the traffic after each reset completing with its data
+
+``dv/tests/top/qos_perf.cpp`` measures the targets of the classes on the committed GUPS and particle traces. A trace request carries a class, and every eighth read is critical (``+share``). Each test runs the trace with priority off, lets the channels go quiet, writes ``QOS_CTRL`` and runs the same trace with priority on. It fails on any channel whose critical mean exceeds half of the ordinary mean, whose critical 99th percentile exceeds three quarters of the ordinary one, or whose utilization is more than 2 points below priority off, on the GUPS trace also below 60 %, and when a class's count of completed reads differs from the trace. ``top_qos_sweep_*`` run the shares one in 32, 8, 2 and all reads on both traces and check only that every request completes. The figures are in the README.
+
+The random tests draw the class of each request from a generator of its own (``+critical_percent``), which draws nothing at 0 %, so the earlier random runs keep their exact stimulus. ``top_rand_mixed_classes*`` and ``top_rand_mixed_all_critical*`` run 25 % and 100 % critical requests with ``+random_ctrl``, which now also draws ``qos_en`` and ``qos_run_max``, in each of the five builds. Three rows compare the command schedule of two runs of one test: ``rand_mixed`` prints a hash of every DFI command and read beat with its cycle, and ``+schedule_same_as`` fails a run whose hash differs from the saved one. Classes with priority off, the class bit on writes alone, and every read critical each gave the schedule of the same run without classes, and 25 % classes with priority on gave another. The harness counts the cover points ``critical_read``, ``critical_write`` and ``both_classes_outstanding``.
+
 Frequency switches
 ------------------
 
