@@ -30,6 +30,7 @@ module tb;
   logic                      mnt_ing_busy;
   logic                      ing_mnt_busy;
   line_addr_t                ing_txq_lookup_s1;
+  logic                      ing_txq_lookup_write_s1;
   logic       [RQ_DEPTH-1:0] txq_ing_rd_match_s1;
   logic       [WQ_DEPTH-1:0] txq_ing_wr_match_s1;
   logic                      txq_ing_wr_dep_valid_s1;
@@ -86,6 +87,7 @@ module tb;
       .mnt_ing_busy           (mnt_ing_busy),
       .ing_mnt_busy           (ing_mnt_busy),
       .ing_txq_lookup_s1      (ing_txq_lookup_s1),
+      .ing_txq_lookup_write_s1(ing_txq_lookup_write_s1),
       .txq_ing_rd_match_s1    (txq_ing_rd_match_s1),
       .txq_ing_wr_match_s1    (txq_ing_wr_match_s1),
       .txq_ing_wr_dep_valid_s1(txq_ing_wr_dep_valid_s1),
@@ -128,6 +130,7 @@ module tb;
   typedef struct {
     int         id;
     bit         write;
+    bit         critical;
     bit         scrub;
     line_addr_t addr;
     tag_t       tag;
@@ -336,6 +339,7 @@ module tb;
     request_t request;
     request = '{default: '0};
     request.id = next_id++;
+    request.critical = request.id % 3 == 1;
     request.addr = addr;
     request.tag = tag_t'(tag);
     return request;
@@ -346,6 +350,7 @@ module tb;
     request = '{default: '0};
     request.id = next_id++;
     request.write = 1'b1;
+    request.critical = request.id % 3 == 2;
     request.addr = addr;
     request.tag = tag_t'(tag);
     request.mask[0] = mask0;
@@ -445,8 +450,9 @@ module tb;
         if (send_list[0].write ? write_credits > 0 : read_credits > 0) begin
           up_req_valid = 1'b1;
           up_req.write = send_list[0].write;
-          up_req.addr  = send_list[0].addr;
-          up_req.tag   = send_list[0].tag;
+          up_req.critical = send_list[0].critical;
+          up_req.addr = send_list[0].addr;
+          up_req.tag = send_list[0].tag;
         end
       end
     end
@@ -584,6 +590,10 @@ module tb;
     head = pending_list[0];
     if (ing_txq_lookup_s1 != head.addr)
       fail($sformatf("lookup %h, expected %h", ing_txq_lookup_s1, head.addr));
+    if (ing_txq_lookup_write_s1 != (head.write || head.scrub))
+      fail($sformatf(
+           "write lookup flag %b for a %s", ing_txq_lookup_write_s1, head.write ? "write" : "read"
+           ));
     view = make_view(head);
     expected = decide(view);
     action = dut.hz_action;
@@ -604,6 +614,7 @@ module tb;
             || ing_txq_ins_s1.tag != head.tag)
           fail("read insert fields");
         if (ing_txq_ins_s1.link_valid != (expected == HZ_READ_LINK)) fail("read link flag");
+        if (ing_txq_ins_s1.critical != head.critical) fail("read class");
         if (expected == HZ_READ_LINK) begin
           if (ing_txq_ins_s1.link_idx != wbidx_t'(line)) fail("link index");
           if (ing_txq_ins_s1.dep_valid != write_queue[line].dep_valid
@@ -623,6 +634,7 @@ module tb;
             || ing_txq_ins_s1.addr != head.addr || ing_txq_ins_s1.link_valid) begin
           fail("write insert fields");
         end
+        if (ing_txq_ins_s1.critical) fail("write inserted with the critical class");
         if (ing_txq_ins_s1.dep_valid != view.write_found
             || (view.write_found && ing_txq_ins_s1.dep_idx != wbidx_t'(line))) begin
           fail("write dependency");
