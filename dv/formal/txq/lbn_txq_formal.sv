@@ -24,13 +24,17 @@ module lbn_txq_formal #(
     input logic [9:0] cfg_wq_age_max,
     input logic [5:0] cfg_drain_max,
     input logic [3:0] cfg_streak_max,
+    input logic       cfg_qos_en,
+    input logic [3:0] cfg_qos_run_max,
 
     input logic [    ROW_W-1:0] ing_txq_lookup_row_s1,
     input logic [BankWidth-1:0] ing_txq_lookup_bank_s1,
     input logic [    COL_W-1:0] ing_txq_lookup_col_s1,
+    input logic                 ing_txq_lookup_write_s1,
 
     input logic                    ing_txq_ins_valid_s1,
     input logic                    ing_txq_ins_write_s1,
+    input logic                    ing_txq_ins_critical_s1,
     input logic [       ROW_W-1:0] ing_txq_ins_row_s1,
     input logic [   BankWidth-1:0] ing_txq_ins_bank_s1,
     input logic [       COL_W-1:0] ing_txq_ins_col_s1,
@@ -110,9 +114,12 @@ module lbn_txq_formal #(
       .cfg_wq_age_max          (cfg_wq_age_max),
       .cfg_drain_max           (cfg_drain_max),
       .cfg_streak_max          (cfg_streak_max),
+      .cfg_qos_en              (cfg_qos_en),
+      .cfg_qos_run_max         (cfg_qos_run_max),
       .ing_txq_lookup_row_s1   (ing_txq_lookup_row_s1),
       .ing_txq_lookup_bank_s1  (ing_txq_lookup_bank_s1),
       .ing_txq_lookup_col_s1   (ing_txq_lookup_col_s1),
+      .ing_txq_lookup_write_s1 (ing_txq_lookup_write_s1),
       .txq_ing_rd_match_s1     (txq_ing_rd_match_s1),
       .txq_ing_wr_match_s1     (txq_ing_wr_match_s1),
       .txq_ing_wr_dep_valid_s1 (txq_ing_wr_dep_valid_s1),
@@ -123,6 +130,7 @@ module lbn_txq_formal #(
       .txq_ing_rd_free         (txq_ing_rd_free),
       .ing_txq_ins_valid_s1    (ing_txq_ins_valid_s1),
       .ing_txq_ins_write_s1    (ing_txq_ins_write_s1),
+      .ing_txq_ins_critical_s1 (ing_txq_ins_critical_s1),
       .ing_txq_ins_row_s1      (ing_txq_ins_row_s1),
       .ing_txq_ins_bank_s1     (ing_txq_ins_bank_s1),
       .ing_txq_ins_col_s1      (ing_txq_ins_col_s1),
@@ -647,14 +655,20 @@ module lbn_txq_formal #(
   // The run bound needs settings that hold still. It is proved by k-induction
   // on its own, with the drain counter invariants below as helpers.
   if (STABLE_CONFIG) begin : g_stable_config
-    logic [31:0] config_q;
+    logic [36:0] config_q;
     logic [ 5:0] drain_count;
     logic        drain_reached;
     logic        write_mode;
 
     always_ff @(posedge clk) begin
       config_q <= {
-        cfg_wq_high_mark, cfg_wq_low_mark, cfg_wq_age_max, cfg_drain_max, cfg_streak_max
+        cfg_wq_high_mark,
+        cfg_wq_low_mark,
+        cfg_wq_age_max,
+        cfg_drain_max,
+        cfg_streak_max,
+        cfg_qos_en,
+        cfg_qos_run_max
       };
     end
 
@@ -664,8 +678,15 @@ module lbn_txq_formal #(
 
     always_comb begin
       if (started_q) begin
-        assume ({cfg_wq_high_mark, cfg_wq_low_mark, cfg_wq_age_max, cfg_drain_max, cfg_streak_max} ==
-            config_q);
+        assume ({
+          cfg_wq_high_mark,
+          cfg_wq_low_mark,
+          cfg_wq_age_max,
+          cfg_drain_max,
+          cfg_streak_max,
+          cfg_qos_en,
+          cfg_qos_run_max
+        } == config_q);
       end
       if (dut_rst_n) begin
         write_run_a : assert (write_run_q <= 7'(cfg_drain_max));
@@ -682,17 +703,7 @@ module lbn_txq_formal #(
 
   // scan passes and cycles spent eligible
   for (genvar entry = 0; entry < RQ_DEPTH; entry++) begin : g_read_progress
-    logic [ReadPassWidth-1:0] passes_q;
-    logic [    WaitWidth-1:0] wait_q;
-
-    always_ff @(posedge clk or negedge dut_rst_n) begin
-      if (!dut_rst_n) begin
-        passes_q <= '0;
-      end else if (read_grant) begin
-        passes_q <= read_granted[entry] || !read_eligible[entry] ? '0 :
-            passes_q + ReadPassWidth'(passes_q != ReadPassWidth'(RQ_DEPTH));
-      end
-    end
+    logic [WaitWidth-1:0] wait_q;
 
     always_ff @(posedge clk or negedge dut_rst_n) begin
       if (!dut_rst_n) begin
@@ -704,17 +715,11 @@ module lbn_txq_formal #(
     end
 
     always_comb begin
-      if (dut_rst_n) begin
-        read_passes_a : assert (passes_q < ReadPassWidth'(RQ_DEPTH));
-        if (NUM_BANKS == 2) begin
-          read_wait_a : assert (!read_eligible[entry] || mnt_txq_stop || wait_q < WaitBound);
-        end
+      if (dut_rst_n && NUM_BANKS == 2) begin
+        read_wait_a : assert (!read_eligible[entry] || mnt_txq_stop || wait_q < WaitBound);
       end
     end
 
-    read_passes_c :
-    cover property (@(posedge clk) dut_rst_n && read_granted[entry] &&
-        passes_q == ReadPassWidth'(RQ_DEPTH - 1));
     read_wait_c :
     cover property (@(posedge clk) dut_rst_n && read_granted[entry] && wait_q == WaitBound - 1'b1);
   end
@@ -756,6 +761,211 @@ module lbn_txq_formal #(
     write_wait_c :
     cover property (@(posedge clk) dut_rst_n && write_granted[entry] && wait_q == WaitBound - 1'b1);
   end
+
+  // read classes, taken from the inserts and the lookup
+  localparam int unsigned RunWidth = 4;
+  localparam int unsigned RunLimitMax = 2 ** RunWidth - 1;
+  localparam int unsigned ReadGrantWidth = unsigned'($clog2(RQ_DEPTH * (RunLimitMax + 1) + 1));
+
+  // The bank mask of the previous grant bounds the wait whichever class is
+  // picked, so neither class nor the run limit lengthens it at two banks.
+  localparam logic [WaitWidth-1:0] CriticalWaitBound = WaitBound;
+  localparam logic [WaitWidth-1:0] OrdinaryWaitBound = WaitBound;
+
+  // at most one ordinary grant comes before each of the RQ_DEPTH critical grants
+  localparam logic [ReadGrantWidth-1:0] CriticalGrantBound = ReadGrantWidth'(2 * RQ_DEPTH);
+
+  logic [      RQ_DEPTH-1:0] read_critical_q;
+  logic                      critical_queued_q;
+  logic [      RQ_DEPTH-1:0] read_holding;
+  logic [      RQ_DEPTH-1:0] read_scan_critical;
+  logic [      RQ_DEPTH-1:0] critical_eligible;
+  logic [      RQ_DEPTH-1:0] ordinary_eligible;
+  logic                      critical_grant;
+  logic                      ordinary_grant;
+  logic [      RunWidth-1:0] run_limit;
+  logic [      RunWidth-1:0] run_limit_q;
+  logic                      run_limit_changed;
+  logic [ReadGrantWidth-1:0] ordinary_grant_bound;
+
+  for (genvar entry = 0; entry < RQ_DEPTH; entry++) begin : g_read_class
+    always_ff @(posedge clk) begin
+      if (read_inserted[entry]) read_critical_q[entry] <= ing_txq_ins_critical_s1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge dut_rst_n) begin
+    if (!dut_rst_n) begin
+      critical_queued_q <= 1'b0;
+      run_limit_q       <= '0;
+    end else begin
+      critical_queued_q <= |(read_owned_q & read_critical_q) ||
+          (read_insert && ing_txq_ins_critical_s1);
+      run_limit_q <= run_limit;
+    end
+  end
+
+  assign read_holding = read_match_expected &
+      {RQ_DEPTH{ing_txq_lookup_write_s1 && critical_queued_q}};
+  assign read_scan_critical = {RQ_DEPTH{cfg_qos_en}} & (read_critical_q | read_holding);
+  assign critical_eligible = read_eligible & read_scan_critical;
+  assign ordinary_eligible = read_eligible & ~read_scan_critical;
+  assign critical_grant = |(read_granted & read_scan_critical);
+  assign ordinary_grant = |(read_granted & ~read_scan_critical);
+
+  assign run_limit = cfg_qos_run_max == '0 ? RunWidth'(1) : cfg_qos_run_max;
+  assign run_limit_changed = run_limit != run_limit_q;
+
+  // each ordinary grant may follow a run of run_limit critical grants
+  assign ordinary_grant_bound = ReadGrantWidth'(RQ_DEPTH) * (ReadGrantWidth'(run_limit) + 1'b1);
+
+  // scan passes per class, critical runs and cycles spent eligible
+  for (genvar entry = 0; entry < RQ_DEPTH; entry++) begin : g_class_progress
+    logic [ ReadPassWidth-1:0] critical_passes_q;
+    logic [ ReadPassWidth-1:0] ordinary_passes_q;
+    logic [      RunWidth-1:0] run_q;
+    logic [ReadGrantWidth-1:0] critical_grants_q;
+    logic [ReadGrantWidth-1:0] ordinary_grants_q;
+    logic [     WaitWidth-1:0] critical_wait_q;
+    logic [     WaitWidth-1:0] ordinary_wait_q;
+    logic                      run_passed;
+
+    always_ff @(posedge clk or negedge dut_rst_n) begin
+      if (!dut_rst_n) begin
+        critical_passes_q <= '0;
+      end else if (critical_grant) begin
+        critical_passes_q <= read_granted[entry] || !critical_eligible[entry] ? '0 :
+            critical_passes_q + ReadPassWidth'(critical_passes_q != ReadPassWidth'(RQ_DEPTH));
+      end
+    end
+
+    always_ff @(posedge clk or negedge dut_rst_n) begin
+      if (!dut_rst_n) begin
+        ordinary_passes_q <= '0;
+      end else if (ordinary_grant) begin
+        ordinary_passes_q <= read_granted[entry] || !ordinary_eligible[entry] ? '0 :
+            ordinary_passes_q + ReadPassWidth'(ordinary_passes_q != ReadPassWidth'(RQ_DEPTH));
+      end
+    end
+
+    // A cycle with PRIO_EN low ends the run, because the design clears its
+    // run counter there.
+    assign run_passed = critical_grant && ordinary_eligible[entry];
+
+    always_ff @(posedge clk or negedge dut_rst_n) begin
+      if (!dut_rst_n) begin
+        run_q <= '0;
+      end else if (!cfg_qos_en || ordinary_grant || !read_owned_q[entry]) begin
+        run_q <= '0;
+      end else if (run_passed) begin
+        run_q <= run_q + RunWidth'(run_q != '1);
+      end
+    end
+
+    // read grants of either class passed while eligible in one class
+    always_ff @(posedge clk or negedge dut_rst_n) begin
+      if (!dut_rst_n) begin
+        critical_grants_q <= '0;
+      end else if (read_grant) begin
+        critical_grants_q <= read_granted[entry] || !critical_eligible[entry] ? '0 :
+            critical_grants_q + ReadGrantWidth'(critical_grants_q != '1);
+      end
+    end
+
+    // The bound follows the run limit, so a new limit starts the count again.
+    always_ff @(posedge clk or negedge dut_rst_n) begin
+      if (!dut_rst_n) begin
+        ordinary_grants_q <= '0;
+      end else if (run_limit_changed) begin
+        ordinary_grants_q <= '0;
+      end else if (read_grant) begin
+        ordinary_grants_q <= read_granted[entry] || !ordinary_eligible[entry] ? '0 :
+            ordinary_grants_q + ReadGrantWidth'(ordinary_grants_q != '1);
+      end
+    end
+
+    always_ff @(posedge clk or negedge dut_rst_n) begin
+      if (!dut_rst_n) begin
+        critical_wait_q <= '0;
+        ordinary_wait_q <= '0;
+      end else begin
+        critical_wait_q <= critical_eligible[entry] && !mnt_txq_stop && !read_granted[entry] ?
+            critical_wait_q + WaitWidth'(critical_wait_q != '1) : '0;
+        ordinary_wait_q <= ordinary_eligible[entry] && !mnt_txq_stop && !read_granted[entry] ?
+            ordinary_wait_q + WaitWidth'(ordinary_wait_q != '1) : '0;
+      end
+    end
+
+    always_comb begin
+      if (dut_rst_n) begin
+        read_critical_passes_a : assert (critical_passes_q < ReadPassWidth'(RQ_DEPTH));
+        read_ordinary_passes_a : assert (ordinary_passes_q < ReadPassWidth'(RQ_DEPTH));
+        read_run_a : assert (!run_passed || run_q < run_limit);
+        read_critical_grants_a : assert (critical_grants_q < CriticalGrantBound);
+        read_ordinary_grants_a : assert (ordinary_grants_q < ordinary_grant_bound);
+        if (NUM_BANKS == 2) begin
+          read_critical_wait_a :
+          assert (!critical_eligible[entry] || mnt_txq_stop || critical_wait_q < CriticalWaitBound);
+          read_ordinary_wait_a :
+          assert (!ordinary_eligible[entry] || mnt_txq_stop || ordinary_wait_q < OrdinaryWaitBound);
+        end
+      end
+    end
+
+    read_critical_passes_c :
+    cover property (@(posedge clk) dut_rst_n && critical_grant && read_granted[entry] &&
+        critical_passes_q == ReadPassWidth'(RQ_DEPTH - 1));
+    read_ordinary_passes_c :
+    cover property (@(posedge clk) dut_rst_n && ordinary_grant && read_granted[entry] &&
+        ordinary_passes_q == ReadPassWidth'(RQ_DEPTH - 1));
+  end
+
+  // scan pointers as the grants move them
+  logic [RqIndexWidth-1:0] read_grant_index;
+  logic [RqIndexWidth-1:0] critical_last_q;
+  logic [RqIndexWidth-1:0] ordinary_last_q;
+  logic                    critical_moved_q;
+  logic                    ordinary_moved_q;
+
+  always_comb begin
+    read_grant_index = '0;
+    for (int index = 0; index < RQ_DEPTH; index++) begin
+      if (read_granted[index]) read_grant_index = RqIndexWidth'(index);
+    end
+  end
+
+  always_ff @(posedge clk or negedge dut_rst_n) begin
+    if (!dut_rst_n) begin
+      critical_moved_q <= 1'b0;
+      ordinary_moved_q <= 1'b0;
+    end else begin
+      critical_moved_q <= critical_moved_q || critical_grant;
+      ordinary_moved_q <= ordinary_moved_q || ordinary_grant;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (critical_grant) critical_last_q <= read_grant_index;
+    if (ordinary_grant) ordinary_last_q <= read_grant_index;
+  end
+
+  critical_over_ordinary_c :
+  cover property (@(posedge clk) dut_rst_n && critical_grant && |ordinary_eligible);
+  run_limit_reached_c :
+  cover property (@(posedge clk) dut_rst_n && ordinary_grant && |critical_eligible &&
+      run_limit > RunWidth'(1));
+  read_run_c :
+  cover property (@(posedge clk) dut_rst_n && run_limit > RunWidth'(1) &&
+      g_class_progress[0].run_passed && g_class_progress[0].run_q == run_limit - 1'b1);
+  hold_boost_c :
+  cover property (@(posedge clk) dut_rst_n && critical_grant &&
+      |(read_granted & read_holding & ~read_critical_q) && |ordinary_eligible);
+  critical_wrap_c :
+  cover property (@(posedge clk) dut_rst_n && critical_grant && critical_moved_q &&
+      read_grant_index < critical_last_q);
+  ordinary_wrap_c :
+  cover property (@(posedge clk) dut_rst_n && ordinary_grant && ordinary_moved_q &&
+      read_grant_index < ordinary_last_q);
 
   // reachability
   logic [RQ_DEPTH-1:0] read_dep_open_next;
