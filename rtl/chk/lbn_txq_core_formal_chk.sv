@@ -467,6 +467,159 @@ module lbn_txq_core_formal_chk #(
     end
   end
 
+  // Read classes. The class inputs are taken from the bound queue core by
+  // name, which keeps this block apart from the port list.
+  if (1) begin : g_read_class
+    localparam int unsigned RunWidth = 4;
+
+    logic [ RQ_DEPTH-1:0] read_critical_q;
+    logic                 critical_queued_q;
+    logic [ RQ_DEPTH-1:0] read_holding;
+    logic [ RQ_DEPTH-1:0] read_scan_critical;
+    logic [ RQ_DEPTH-1:0] critical_eligible;
+    logic [ RQ_DEPTH-1:0] ordinary_eligible;
+    logic                 critical_grant;
+    logic                 ordinary_grant;
+    logic                 qos_en;
+    logic [ RunWidth-1:0] run_limit;
+    logic [ RunWidth-1:0] run_limit_q;
+    logic                 settings_stable;
+    logic [WaitWidth-1:0] critical_wait_bound;
+    logic [WaitWidth-1:0] ordinary_wait_bound;
+
+    for (genvar entry = 0; entry < RQ_DEPTH; entry++) begin : g_shadow
+      always_ff @(posedge clk) begin
+        if (read_inserted[entry]) read_critical_q[entry] <= lbn_txq_core.ing_txq_ins_critical_s1;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        critical_queued_q <= 1'b0;
+        run_limit_q       <= '0;
+      end else begin
+        critical_queued_q <= |(read_valid & read_critical_q) ||
+            (ins_valid && !ins_write && lbn_txq_core.ing_txq_ins_critical_s1);
+        run_limit_q <= run_limit;
+      end
+    end
+
+    assign qos_en = lbn_txq_core.cfg_qos_en;
+    assign read_holding = read_match_expected &
+        {RQ_DEPTH{lbn_txq_core.ing_txq_lookup_write_s1 && critical_queued_q}};
+    assign read_scan_critical = {RQ_DEPTH{qos_en}} & (read_critical_q | read_holding);
+
+    read_scan_class_a :
+    assert property (((read_scan_critical ^ lbn_txq_core.read_scan_critical) & read_valid) == '0);
+
+    assign critical_eligible = read_eligible & read_scan_critical;
+    assign ordinary_eligible = read_eligible & ~read_scan_critical;
+    assign critical_grant = |(read_granted & read_scan_critical);
+    assign ordinary_grant = |(read_granted & ~read_scan_critical);
+    assign run_limit = lbn_txq_core.cfg_qos_run_max == '0 ? RunWidth'(1) :
+        lbn_txq_core.cfg_qos_run_max;
+    assign settings_stable = drain_max_stable && run_limit == run_limit_q;
+
+    // at most one ordinary grant before each of the RQ_DEPTH critical grants
+    assign critical_wait_bound = WaitWidth'(2 * RQ_DEPTH * (32'(cfg_drain_max) + 1));
+
+    // a run of run_limit critical grants before each of the RQ_DEPTH ordinary grants
+    assign ordinary_wait_bound =
+        WaitWidth'(RQ_DEPTH * (32'(run_limit) + 1) * (32'(cfg_drain_max) + 1));
+
+    for (genvar entry = 0; entry < RQ_DEPTH; entry++) begin : g_entry
+      logic [ReadPassWidth-1:0] critical_passes_q;
+      logic [ReadPassWidth-1:0] ordinary_passes_q;
+      logic [     RunWidth-1:0] run_q;
+      logic                     run_passed;
+      logic                     ordinary_passed_q;
+      logic [    WaitWidth-1:0] critical_wait_q;
+      logic [    WaitWidth-1:0] ordinary_wait_q;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          critical_passes_q <= '0;
+        end else if (critical_grant) begin
+          critical_passes_q <= read_granted[entry] || !critical_eligible[entry] ? '0 :
+              critical_passes_q + ReadPassWidth'(critical_passes_q != ReadPassWidth'(RQ_DEPTH));
+        end
+      end
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          ordinary_passes_q <= '0;
+        end else if (ordinary_grant) begin
+          ordinary_passes_q <= read_granted[entry] || !ordinary_eligible[entry] ? '0 :
+              ordinary_passes_q + ReadPassWidth'(ordinary_passes_q != ReadPassWidth'(RQ_DEPTH));
+        end
+      end
+
+      assign run_passed = critical_grant && ordinary_eligible[entry];
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          run_q <= '0;
+        end else if (!qos_en || ordinary_grant || !read_valid[entry]) begin
+          run_q <= '0;
+        end else if (run_passed) begin
+          run_q <= run_q + RunWidth'(run_q != '1);
+        end
+      end
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          ordinary_passed_q <= 1'b0;
+        end else if (read_grant) begin
+          ordinary_passed_q <= ordinary_grant && critical_eligible[entry];
+        end
+      end
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          critical_wait_q <= '0;
+          ordinary_wait_q <= '0;
+        end else begin
+          critical_wait_q <= critical_eligible[entry] && !stop && !read_granted[entry] &&
+              settings_stable ? critical_wait_q + WaitWidth'(critical_wait_q != '1) : '0;
+          ordinary_wait_q <= ordinary_eligible[entry] && !stop && !read_granted[entry] &&
+              settings_stable ? ordinary_wait_q + WaitWidth'(ordinary_wait_q != '1) : '0;
+        end
+      end
+
+      read_critical_passes_a :
+      assert property (critical_passes_q < ReadPassWidth'(RQ_DEPTH));
+
+      read_ordinary_passes_a :
+      assert property (ordinary_passes_q < ReadPassWidth'(RQ_DEPTH));
+
+      read_run_a :
+      assert property (run_passed |-> run_q < run_limit);
+
+      read_ordinary_once_a :
+      assert property (read_grant && critical_eligible[entry] && ordinary_passed_q |->
+          critical_grant);
+
+      read_critical_wait_a :
+      assert property (critical_eligible[entry] && !stop && settings_stable |->
+          critical_wait_q < critical_wait_bound);
+
+      read_ordinary_wait_a :
+      assert property (ordinary_eligible[entry] && !stop && settings_stable |->
+          ordinary_wait_q < ordinary_wait_bound);
+
+      // the bank mask alone bounds it, so the class and the run limit do not lengthen it
+      if (NUM_BANKS == 2) begin : g_two_banks
+        read_critical_wait_two_banks_a :
+        assert property (critical_eligible[entry] && !stop |->
+            critical_wait_q < WaitWidth'(TwoBankWaitBound));
+
+        read_ordinary_wait_two_banks_a :
+        assert property (ordinary_eligible[entry] && !stop |->
+            ordinary_wait_q < WaitWidth'(TwoBankWaitBound));
+      end
+    end
+  end
+
 endmodule
 
 bind lbn_txq_core lbn_txq_core_formal_chk #(
