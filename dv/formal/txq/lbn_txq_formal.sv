@@ -764,29 +764,22 @@ module lbn_txq_formal #(
 
   // read classes, taken from the inserts and the lookup
   localparam int unsigned RunWidth = 4;
-  localparam int unsigned RunLimitMax = 2 ** RunWidth - 1;
-  localparam int unsigned ReadGrantWidth = unsigned'($clog2(RQ_DEPTH * (RunLimitMax + 1) + 1));
 
   // The bank mask of the previous grant bounds the wait whichever class is
   // picked, so neither class nor the run limit lengthens it at two banks.
   localparam logic [WaitWidth-1:0] CriticalWaitBound = WaitBound;
   localparam logic [WaitWidth-1:0] OrdinaryWaitBound = WaitBound;
 
-  // at most one ordinary grant comes before each of the RQ_DEPTH critical grants
-  localparam logic [ReadGrantWidth-1:0] CriticalGrantBound = ReadGrantWidth'(2 * RQ_DEPTH);
-
-  logic [      RQ_DEPTH-1:0] read_critical_q;
-  logic                      critical_queued_q;
-  logic [      RQ_DEPTH-1:0] read_holding;
-  logic [      RQ_DEPTH-1:0] read_scan_critical;
-  logic [      RQ_DEPTH-1:0] critical_eligible;
-  logic [      RQ_DEPTH-1:0] ordinary_eligible;
-  logic                      critical_grant;
-  logic                      ordinary_grant;
-  logic [      RunWidth-1:0] run_limit;
-  logic [      RunWidth-1:0] run_limit_q;
-  logic                      run_limit_changed;
-  logic [ReadGrantWidth-1:0] ordinary_grant_bound;
+  logic [RQ_DEPTH-1:0] read_critical_q;
+  logic                critical_queued_q;
+  logic [RQ_DEPTH-1:0] read_holding;
+  logic [RQ_DEPTH-1:0] read_scan_critical;
+  logic [RQ_DEPTH-1:0] scan_critical;
+  logic [RQ_DEPTH-1:0] critical_eligible;
+  logic [RQ_DEPTH-1:0] ordinary_eligible;
+  logic                critical_grant;
+  logic                ordinary_grant;
+  logic [RunWidth-1:0] run_limit;
 
   for (genvar entry = 0; entry < RQ_DEPTH; entry++) begin : g_read_class
     always_ff @(posedge clk) begin
@@ -797,38 +790,46 @@ module lbn_txq_formal #(
   always_ff @(posedge clk or negedge dut_rst_n) begin
     if (!dut_rst_n) begin
       critical_queued_q <= 1'b0;
-      run_limit_q       <= '0;
     end else begin
       critical_queued_q <= |(read_owned_q & read_critical_q) ||
           (read_insert && ing_txq_ins_critical_s1);
-      run_limit_q <= run_limit;
     end
   end
 
   assign read_holding = read_match_expected &
       {RQ_DEPTH{ing_txq_lookup_write_s1 && critical_queued_q}};
   assign read_scan_critical = {RQ_DEPTH{cfg_qos_en}} & (read_critical_q | read_holding);
-  assign critical_eligible = read_eligible & read_scan_critical;
-  assign ordinary_eligible = read_eligible & ~read_scan_critical;
-  assign critical_grant = |(read_granted & read_scan_critical);
-  assign ordinary_grant = |(read_granted & ~read_scan_critical);
+
+  // The progress counters take the class from the core, which keeps the row
+  // shadow out of their cone. The class itself is checked here against the inserts.
+  assign scan_critical = u_core.read_scan_critical;
+
+  always_comb begin
+    if (dut_rst_n) begin
+      read_scan_class_a : assert (((read_scan_critical ^ scan_critical) & read_owned_q) == '0);
+    end
+  end
+
+  assign critical_eligible = read_eligible & scan_critical;
+  assign ordinary_eligible = read_eligible & ~scan_critical;
+  assign critical_grant = |(read_granted & scan_critical);
+  assign ordinary_grant = |(read_granted & ~scan_critical);
 
   assign run_limit = cfg_qos_run_max == '0 ? RunWidth'(1) : cfg_qos_run_max;
-  assign run_limit_changed = run_limit != run_limit_q;
 
-  // each ordinary grant may follow a run of run_limit critical grants
-  assign ordinary_grant_bound = ReadGrantWidth'(RQ_DEPTH) * (ReadGrantWidth'(run_limit) + 1'b1);
-
-  // scan passes per class, critical runs and cycles spent eligible
+  // Scan passes per class, critical runs and cycles spent eligible. Fewer than
+  // RQ_DEPTH ordinary grants pass an ordinary read, each after at most
+  // run_limit critical grants, so it is granted within RQ_DEPTH (run_limit + 1)
+  // read grants. Fewer than RQ_DEPTH critical grants pass a critical read, each
+  // after at most one ordinary grant, which gives 2 RQ_DEPTH read grants.
   for (genvar entry = 0; entry < RQ_DEPTH; entry++) begin : g_class_progress
-    logic [ ReadPassWidth-1:0] critical_passes_q;
-    logic [ ReadPassWidth-1:0] ordinary_passes_q;
-    logic [      RunWidth-1:0] run_q;
-    logic [ReadGrantWidth-1:0] critical_grants_q;
-    logic [ReadGrantWidth-1:0] ordinary_grants_q;
-    logic [     WaitWidth-1:0] critical_wait_q;
-    logic [     WaitWidth-1:0] ordinary_wait_q;
-    logic                      run_passed;
+    logic [ReadPassWidth-1:0] critical_passes_q;
+    logic [ReadPassWidth-1:0] ordinary_passes_q;
+    logic [     RunWidth-1:0] run_q;
+    logic                     ordinary_passed_q;
+    logic [    WaitWidth-1:0] critical_wait_q;
+    logic [    WaitWidth-1:0] ordinary_wait_q;
+    logic                     run_passed;
 
     always_ff @(posedge clk or negedge dut_rst_n) begin
       if (!dut_rst_n) begin
@@ -862,25 +863,12 @@ module lbn_txq_formal #(
       end
     end
 
-    // read grants of either class passed while eligible in one class
+    // the last read grant was ordinary and passed this read as critical
     always_ff @(posedge clk or negedge dut_rst_n) begin
       if (!dut_rst_n) begin
-        critical_grants_q <= '0;
+        ordinary_passed_q <= 1'b0;
       end else if (read_grant) begin
-        critical_grants_q <= read_granted[entry] || !critical_eligible[entry] ? '0 :
-            critical_grants_q + ReadGrantWidth'(critical_grants_q != '1);
-      end
-    end
-
-    // The bound follows the run limit, so a new limit starts the count again.
-    always_ff @(posedge clk or negedge dut_rst_n) begin
-      if (!dut_rst_n) begin
-        ordinary_grants_q <= '0;
-      end else if (run_limit_changed) begin
-        ordinary_grants_q <= '0;
-      end else if (read_grant) begin
-        ordinary_grants_q <= read_granted[entry] || !ordinary_eligible[entry] ? '0 :
-            ordinary_grants_q + ReadGrantWidth'(ordinary_grants_q != '1);
+        ordinary_passed_q <= ordinary_grant && critical_eligible[entry];
       end
     end
 
@@ -901,8 +889,8 @@ module lbn_txq_formal #(
         read_critical_passes_a : assert (critical_passes_q < ReadPassWidth'(RQ_DEPTH));
         read_ordinary_passes_a : assert (ordinary_passes_q < ReadPassWidth'(RQ_DEPTH));
         read_run_a : assert (!run_passed || run_q < run_limit);
-        read_critical_grants_a : assert (critical_grants_q < CriticalGrantBound);
-        read_ordinary_grants_a : assert (ordinary_grants_q < ordinary_grant_bound);
+        read_ordinary_once_a :
+        assert (!(read_grant && critical_eligible[entry] && ordinary_passed_q) || critical_grant);
         if (NUM_BANKS == 2) begin
           read_critical_wait_a :
           assert (!critical_eligible[entry] || mnt_txq_stop || critical_wait_q < CriticalWaitBound);
