@@ -906,6 +906,12 @@ module lbn_txq_formal #(
     read_ordinary_passes_c :
     cover property (@(posedge clk) dut_rst_n && ordinary_grant && read_granted[entry] &&
         ordinary_passes_q == ReadPassWidth'(RQ_DEPTH - 1));
+    read_critical_wait_c :
+    cover property (@(posedge clk) dut_rst_n && read_granted[entry] && critical_eligible[entry] &&
+        critical_wait_q == CriticalWaitBound - 1'b1);
+    read_ordinary_wait_c :
+    cover property (@(posedge clk) dut_rst_n && read_granted[entry] && ordinary_eligible[entry] &&
+        ordinary_wait_q == OrdinaryWaitBound - 1'b1);
   end
 
   // scan pointers as the grants move them
