@@ -817,6 +817,49 @@ module lbn_txq_formal #(
 
   assign run_limit = cfg_qos_run_max == '0 ? RunWidth'(1) : cfg_qos_run_max;
 
+  // Scan pointers, each moved by the grants of its own class to the granted
+  // entry. The first scan after reset starts at entry 0, so both start at the
+  // last entry.
+  logic [RqIndexWidth-1:0] read_grant_index;
+  logic [RqIndexWidth-1:0] critical_pointer_q;
+  logic [RqIndexWidth-1:0] ordinary_pointer_q;
+  logic                    critical_moved_q;
+  logic                    ordinary_moved_q;
+
+  always_comb begin
+    read_grant_index = '0;
+    for (int index = 0; index < RQ_DEPTH; index++) begin
+      if (read_granted[index]) read_grant_index = RqIndexWidth'(index);
+    end
+  end
+
+  always_ff @(posedge clk or negedge dut_rst_n) begin
+    if (!dut_rst_n) begin
+      critical_pointer_q <= RqIndexWidth'(RQ_DEPTH - 1);
+      ordinary_pointer_q <= RqIndexWidth'(RQ_DEPTH - 1);
+      critical_moved_q   <= 1'b0;
+      ordinary_moved_q   <= 1'b0;
+    end else begin
+      if (critical_grant) critical_pointer_q <= read_grant_index;
+      if (ordinary_grant) ordinary_pointer_q <= read_grant_index;
+      critical_moved_q <= critical_moved_q || critical_grant;
+      ordinary_moved_q <= ordinary_moved_q || ordinary_grant;
+    end
+  end
+
+  // entries that a scan from the pointer meets before the given one
+  function automatic logic [RqIndexWidth-1:0] scan_distance(logic [RqIndexWidth-1:0] pointer,
+                                                            int unsigned entry);
+    return RqIndexWidth'((entry + RQ_DEPTH - 1 - 32'(pointer)) % RQ_DEPTH);
+  endfunction
+
+  always_comb begin
+    if (dut_rst_n) begin
+      read_critical_pointer_a : assert (u_core.u_critical_scan.pointer_q == critical_pointer_q);
+      read_ordinary_pointer_a : assert (u_core.u_read_scan.pointer_q == ordinary_pointer_q);
+    end
+  end
+
   // Scan passes per class, critical runs and cycles spent eligible. Fewer than
   // RQ_DEPTH ordinary grants pass an ordinary read, each after at most
   // run_limit critical grants, so it is granted within RQ_DEPTH (run_limit + 1)
@@ -830,6 +873,8 @@ module lbn_txq_formal #(
     logic [    WaitWidth-1:0] critical_wait_q;
     logic [    WaitWidth-1:0] ordinary_wait_q;
     logic                     run_passed;
+    logic [ RqIndexWidth-1:0] critical_distance;
+    logic [ RqIndexWidth-1:0] ordinary_distance;
 
     always_ff @(posedge clk or negedge dut_rst_n) begin
       if (!dut_rst_n) begin
@@ -848,6 +893,10 @@ module lbn_txq_formal #(
             ordinary_passes_q + ReadPassWidth'(ordinary_passes_q != ReadPassWidth'(RQ_DEPTH));
       end
     end
+
+    // Every pass moves the pointer of its class closer to this entry.
+    assign critical_distance = scan_distance(critical_pointer_q, entry);
+    assign ordinary_distance = scan_distance(ordinary_pointer_q, entry);
 
     // A cycle with PRIO_EN low ends the run, because the design clears its
     // run counter there.
@@ -888,6 +937,10 @@ module lbn_txq_formal #(
       if (dut_rst_n) begin
         read_critical_passes_a : assert (critical_passes_q < ReadPassWidth'(RQ_DEPTH));
         read_ordinary_passes_a : assert (ordinary_passes_q < ReadPassWidth'(RQ_DEPTH));
+        read_critical_approach_a :
+        assert (32'(critical_passes_q) + 32'(critical_distance) < RQ_DEPTH);
+        read_ordinary_approach_a :
+        assert (32'(ordinary_passes_q) + 32'(ordinary_distance) < RQ_DEPTH);
         read_run_a : assert (!run_passed || run_q < run_limit);
         read_ordinary_once_a :
         assert (!(read_grant && critical_eligible[entry] && ordinary_passed_q) || critical_grant);
@@ -914,35 +967,6 @@ module lbn_txq_formal #(
         ordinary_wait_q == OrdinaryWaitBound - 1'b1);
   end
 
-  // scan pointers as the grants move them
-  logic [RqIndexWidth-1:0] read_grant_index;
-  logic [RqIndexWidth-1:0] critical_last_q;
-  logic [RqIndexWidth-1:0] ordinary_last_q;
-  logic                    critical_moved_q;
-  logic                    ordinary_moved_q;
-
-  always_comb begin
-    read_grant_index = '0;
-    for (int index = 0; index < RQ_DEPTH; index++) begin
-      if (read_granted[index]) read_grant_index = RqIndexWidth'(index);
-    end
-  end
-
-  always_ff @(posedge clk or negedge dut_rst_n) begin
-    if (!dut_rst_n) begin
-      critical_moved_q <= 1'b0;
-      ordinary_moved_q <= 1'b0;
-    end else begin
-      critical_moved_q <= critical_moved_q || critical_grant;
-      ordinary_moved_q <= ordinary_moved_q || ordinary_grant;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (critical_grant) critical_last_q <= read_grant_index;
-    if (ordinary_grant) ordinary_last_q <= read_grant_index;
-  end
-
   critical_over_ordinary_c :
   cover property (@(posedge clk) dut_rst_n && critical_grant && |ordinary_eligible);
   run_limit_reached_c :
@@ -956,10 +980,10 @@ module lbn_txq_formal #(
       |(read_granted & read_holding & ~read_critical_q) && |ordinary_eligible);
   critical_wrap_c :
   cover property (@(posedge clk) dut_rst_n && critical_grant && critical_moved_q &&
-      read_grant_index < critical_last_q);
+      read_grant_index < critical_pointer_q);
   ordinary_wrap_c :
   cover property (@(posedge clk) dut_rst_n && ordinary_grant && ordinary_moved_q &&
-      read_grant_index < ordinary_last_q);
+      read_grant_index < ordinary_pointer_q);
 
   // reachability
   logic [RQ_DEPTH-1:0] read_dep_open_next;
