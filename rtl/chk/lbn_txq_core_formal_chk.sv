@@ -472,20 +472,29 @@ module lbn_txq_core_formal_chk #(
   if (1) begin : g_read_class
     localparam int unsigned RunWidth = 4;
 
-    logic [ RQ_DEPTH-1:0] read_critical_q;
-    logic                 critical_queued_q;
-    logic [ RQ_DEPTH-1:0] read_holding;
-    logic [ RQ_DEPTH-1:0] read_scan_critical;
-    logic [ RQ_DEPTH-1:0] critical_eligible;
-    logic [ RQ_DEPTH-1:0] ordinary_eligible;
-    logic                 critical_grant;
-    logic                 ordinary_grant;
-    logic                 qos_en;
-    logic [ RunWidth-1:0] run_limit;
-    logic [ RunWidth-1:0] run_limit_q;
-    logic                 settings_stable;
-    logic [WaitWidth-1:0] critical_wait_bound;
-    logic [WaitWidth-1:0] ordinary_wait_bound;
+    logic [    RQ_DEPTH-1:0] read_critical_q;
+    logic                    critical_queued_q;
+    logic [    RQ_DEPTH-1:0] read_holding;
+    logic [    RQ_DEPTH-1:0] read_scan_critical;
+    logic [    RQ_DEPTH-1:0] critical_eligible;
+    logic [    RQ_DEPTH-1:0] ordinary_eligible;
+    logic                    critical_grant;
+    logic                    ordinary_grant;
+    logic                    qos_en;
+    logic [    RunWidth-1:0] run_limit;
+    logic [    RunWidth-1:0] run_limit_q;
+    logic                    settings_stable;
+    logic [   WaitWidth-1:0] critical_wait_bound;
+    logic [   WaitWidth-1:0] ordinary_wait_bound;
+    logic [RqIndexWidth-1:0] read_grant_index;
+    logic [RqIndexWidth-1:0] critical_pointer_q;
+    logic [RqIndexWidth-1:0] ordinary_pointer_q;
+
+    // entries that a scan from the pointer meets before the given one
+    function automatic logic [RqIndexWidth-1:0] scan_distance(logic [RqIndexWidth-1:0] pointer,
+                                                              int unsigned entry);
+      return RqIndexWidth'((entry + RQ_DEPTH - 1 - 32'(pointer)) % RQ_DEPTH);
+    endfunction
 
     for (genvar entry = 0; entry < RQ_DEPTH; entry++) begin : g_shadow
       always_ff @(posedge clk) begin
@@ -520,6 +529,30 @@ module lbn_txq_core_formal_chk #(
         lbn_txq_core.cfg_qos_run_max;
     assign settings_stable = drain_max_stable && run_limit == run_limit_q;
 
+    always_comb begin
+      read_grant_index = '0;
+      for (int index = 0; index < RQ_DEPTH; index++) begin
+        if (read_granted[index]) read_grant_index = RqIndexWidth'(index);
+      end
+    end
+
+    // each pointer moves on the grants of its own class, to the granted entry
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        critical_pointer_q <= RqIndexWidth'(RQ_DEPTH - 1);
+        ordinary_pointer_q <= RqIndexWidth'(RQ_DEPTH - 1);
+      end else begin
+        if (critical_grant) critical_pointer_q <= read_grant_index;
+        if (ordinary_grant) ordinary_pointer_q <= read_grant_index;
+      end
+    end
+
+    read_critical_pointer_a :
+    assert property (lbn_txq_core.u_critical_scan.pointer_q == critical_pointer_q);
+
+    read_ordinary_pointer_a :
+    assert property (lbn_txq_core.u_read_scan.pointer_q == ordinary_pointer_q);
+
     // at most one ordinary grant before each of the RQ_DEPTH critical grants
     assign critical_wait_bound = WaitWidth'(2 * RQ_DEPTH * (32'(cfg_drain_max) + 1));
 
@@ -533,6 +566,8 @@ module lbn_txq_core_formal_chk #(
       logic [     RunWidth-1:0] run_q;
       logic                     run_passed;
       logic                     ordinary_passed_q;
+      logic [ RqIndexWidth-1:0] critical_distance;
+      logic [ RqIndexWidth-1:0] ordinary_distance;
       logic [    WaitWidth-1:0] critical_wait_q;
       logic [    WaitWidth-1:0] ordinary_wait_q;
 
@@ -554,6 +589,8 @@ module lbn_txq_core_formal_chk #(
         end
       end
 
+      assign critical_distance = scan_distance(critical_pointer_q, entry);
+      assign ordinary_distance = scan_distance(ordinary_pointer_q, entry);
       assign run_passed = critical_grant && ordinary_eligible[entry];
 
       always_ff @(posedge clk or negedge rst_n) begin
@@ -591,6 +628,12 @@ module lbn_txq_core_formal_chk #(
 
       read_ordinary_passes_a :
       assert property (ordinary_passes_q < ReadPassWidth'(RQ_DEPTH));
+
+      read_critical_approach_a :
+      assert property (32'(critical_passes_q) + 32'(critical_distance) < RQ_DEPTH);
+
+      read_ordinary_approach_a :
+      assert property (32'(ordinary_passes_q) + 32'(ordinary_distance) < RQ_DEPTH);
 
       read_run_a :
       assert property (run_passed |-> run_q < run_limit);
