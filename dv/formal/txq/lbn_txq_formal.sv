@@ -898,8 +898,7 @@ module lbn_txq_formal #(
     assign critical_distance = scan_distance(critical_pointer_q, entry);
     assign ordinary_distance = scan_distance(ordinary_pointer_q, entry);
 
-    // A cycle with PRIO_EN low ends the run, because the design clears its
-    // run counter there.
+    // A cycle with PRIO_EN low ends the run, as it clears the run counter.
     assign run_passed = critical_grant && ordinary_eligible[entry];
 
     always_ff @(posedge clk or negedge dut_rst_n) begin
