@@ -764,11 +764,15 @@ module lbn_txq_formal #(
 
   // read classes, taken from the inserts and the lookup
   localparam int unsigned RunWidth = 4;
+  localparam int unsigned ReadGrantWidth = 7;
 
   // The bank mask of the previous grant bounds the wait whichever class is
   // picked, so neither class nor the run limit lengthens it at two banks.
   localparam logic [WaitWidth-1:0] CriticalWaitBound = WaitBound;
   localparam logic [WaitWidth-1:0] OrdinaryWaitBound = WaitBound;
+
+  // at most one ordinary grant comes before each of the RQ_DEPTH critical grants
+  localparam int unsigned CriticalGrantBound = 2 * RQ_DEPTH;
 
   logic [RQ_DEPTH-1:0] read_critical_q;
   logic                critical_queued_q;
@@ -780,6 +784,9 @@ module lbn_txq_formal #(
   logic                critical_grant;
   logic                ordinary_grant;
   logic [RunWidth-1:0] run_limit;
+  logic [RunWidth-1:0] run_limit_q;
+  logic                qos_en_q;
+  logic                class_settings_changed;
 
   for (genvar entry = 0; entry < RQ_DEPTH; entry++) begin : g_read_class
     always_ff @(posedge clk) begin
@@ -816,6 +823,18 @@ module lbn_txq_formal #(
   assign ordinary_grant = |(read_granted & ~scan_critical);
 
   assign run_limit = cfg_qos_run_max == '0 ? RunWidth'(1) : cfg_qos_run_max;
+
+  always_ff @(posedge clk or negedge dut_rst_n) begin
+    if (!dut_rst_n) begin
+      run_limit_q <= '0;
+      qos_en_q    <= 1'b0;
+    end else begin
+      run_limit_q <= run_limit;
+      qos_en_q    <= cfg_qos_en;
+    end
+  end
+
+  assign class_settings_changed = run_limit != run_limit_q || cfg_qos_en != qos_en_q;
 
   // Scan pointers, each moved by the grants of its own class to the granted
   // entry. The first scan after reset starts at entry 0, so both start at the
@@ -866,15 +885,17 @@ module lbn_txq_formal #(
   // read grants. Fewer than RQ_DEPTH critical grants pass a critical read, each
   // after at most one ordinary grant, which gives 2 RQ_DEPTH read grants.
   for (genvar entry = 0; entry < RQ_DEPTH; entry++) begin : g_class_progress
-    logic [ReadPassWidth-1:0] critical_passes_q;
-    logic [ReadPassWidth-1:0] ordinary_passes_q;
-    logic [     RunWidth-1:0] run_q;
-    logic                     ordinary_passed_q;
-    logic [    WaitWidth-1:0] critical_wait_q;
-    logic [    WaitWidth-1:0] ordinary_wait_q;
-    logic                     run_passed;
-    logic [ RqIndexWidth-1:0] critical_distance;
-    logic [ RqIndexWidth-1:0] ordinary_distance;
+    logic [ ReadPassWidth-1:0] critical_passes_q;
+    logic [ ReadPassWidth-1:0] ordinary_passes_q;
+    logic [      RunWidth-1:0] run_q;
+    logic                      ordinary_passed_q;
+    logic [     WaitWidth-1:0] critical_wait_q;
+    logic [     WaitWidth-1:0] ordinary_wait_q;
+    logic                      run_passed;
+    logic [  RqIndexWidth-1:0] critical_distance;
+    logic [  RqIndexWidth-1:0] ordinary_distance;
+    logic [ReadGrantWidth-1:0] critical_grants_q;
+    logic [      RunWidth-1:0] limit_run_q;
 
     always_ff @(posedge clk or negedge dut_rst_n) begin
       if (!dut_rst_n) begin
@@ -920,6 +941,29 @@ module lbn_txq_formal #(
       end
     end
 
+    // read grants of either class that passed this read while it was eligible
+    // in one class
+    always_ff @(posedge clk or negedge dut_rst_n) begin
+      if (!dut_rst_n) begin
+        critical_grants_q <= '0;
+      end else if (read_grant) begin
+        critical_grants_q <= read_granted[entry] || !critical_eligible[entry] ? '0 :
+            critical_grants_q + ReadGrantWidth'(critical_grants_q != '1);
+      end
+    end
+
+    // the run under one setting of the run limit and PRIO_EN
+    always_ff @(posedge clk or negedge dut_rst_n) begin
+      if (!dut_rst_n) begin
+        limit_run_q <= '0;
+      end else if (class_settings_changed) begin
+        limit_run_q <= '0;
+      end else if (read_grant) begin
+        limit_run_q <= ordinary_grant || !read_owned_q[entry] ? '0 :
+            limit_run_q + RunWidth'(run_passed && limit_run_q != '1);
+      end
+    end
+
     always_ff @(posedge clk or negedge dut_rst_n) begin
       if (!dut_rst_n) begin
         critical_wait_q <= '0;
@@ -943,6 +987,13 @@ module lbn_txq_formal #(
         read_run_a : assert (!run_passed || run_q < run_limit);
         read_ordinary_once_a :
         assert (!(read_grant && critical_eligible[entry] && ordinary_passed_q) || critical_grant);
+        read_critical_grant_count_a :
+        assert (32'(critical_grants_q) <= 2 * 32'(critical_passes_q) + 32'(ordinary_passed_q));
+        read_critical_grants_a : assert (32'(critical_grants_q) < CriticalGrantBound);
+        read_run_count_a : assert (limit_run_q <= u_core.run_count_q);
+        if (!class_settings_changed) begin
+          read_run_limit_a : assert (limit_run_q <= run_limit);
+        end
         if (NUM_BANKS == 2) begin
           read_critical_wait_a :
           assert (!critical_eligible[entry] || mnt_txq_stop || critical_wait_q < CriticalWaitBound);
