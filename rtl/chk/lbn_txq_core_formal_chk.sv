@@ -483,6 +483,8 @@ module lbn_txq_core_formal_chk #(
     logic                    qos_en;
     logic [    RunWidth-1:0] run_limit;
     logic [    RunWidth-1:0] run_limit_q;
+    logic                    qos_en_q;
+    logic                    class_settings_stable;
     logic                    settings_stable;
     logic [   WaitWidth-1:0] critical_wait_bound;
     logic [   WaitWidth-1:0] ordinary_wait_bound;
@@ -506,10 +508,12 @@ module lbn_txq_core_formal_chk #(
       if (!rst_n) begin
         critical_queued_q <= 1'b0;
         run_limit_q       <= '0;
+        qos_en_q          <= 1'b0;
       end else begin
         critical_queued_q <= |(read_valid & read_critical_q) ||
             (ins_valid && !ins_write && lbn_txq_core.ing_txq_ins_critical_s1);
         run_limit_q <= run_limit;
+        qos_en_q <= qos_en;
       end
     end
 
@@ -527,7 +531,12 @@ module lbn_txq_core_formal_chk #(
     assign ordinary_grant = |(read_granted & ~read_scan_critical);
     assign run_limit = lbn_txq_core.cfg_qos_run_max == '0 ? RunWidth'(1) :
         lbn_txq_core.cfg_qos_run_max;
-    assign settings_stable = drain_max_stable && run_limit == run_limit_q;
+
+    // A cycle with PRIO_EN low clears the run counter, which lets a further
+    // run pass, so the ordinary bounds count again after a change of either
+    // class setting.
+    assign class_settings_stable = run_limit == run_limit_q && qos_en == qos_en_q;
+    assign settings_stable = drain_max_stable && class_settings_stable;
 
     always_comb begin
       read_grant_index = '0;
@@ -570,6 +579,9 @@ module lbn_txq_core_formal_chk #(
       logic [ RqIndexWidth-1:0] ordinary_distance;
       logic [    WaitWidth-1:0] critical_wait_q;
       logic [    WaitWidth-1:0] ordinary_wait_q;
+      logic [    WaitWidth-1:0] critical_grants_q;
+      logic [    WaitWidth-1:0] ordinary_grants_q;
+      logic [     RunWidth-1:0] limit_run_q;
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -611,6 +623,32 @@ module lbn_txq_core_formal_chk #(
         end
       end
 
+      // read grants of either class that passed this read while it was
+      // eligible in one class
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          critical_grants_q <= '0;
+        end else if (read_grant) begin
+          critical_grants_q <= read_granted[entry] || !critical_eligible[entry] ? '0 :
+              critical_grants_q + WaitWidth'(critical_grants_q != '1);
+        end
+      end
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          ordinary_grants_q <= '0;
+          limit_run_q       <= '0;
+        end else if (!class_settings_stable) begin
+          ordinary_grants_q <= '0;
+          limit_run_q       <= '0;
+        end else if (read_grant) begin
+          ordinary_grants_q <= read_granted[entry] || !ordinary_eligible[entry] ? '0 :
+              ordinary_grants_q + WaitWidth'(ordinary_grants_q != '1);
+          limit_run_q <= ordinary_grant || !read_valid[entry] ? '0 :
+              limit_run_q + RunWidth'(run_passed && limit_run_q != '1);
+        end
+      end
+
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           critical_wait_q <= '0;
@@ -641,6 +679,27 @@ module lbn_txq_core_formal_chk #(
       read_ordinary_once_a :
       assert property (read_grant && critical_eligible[entry] && ordinary_passed_q |->
           critical_grant);
+
+      read_run_count_a :
+      assert property (limit_run_q <= lbn_txq_core.run_count_q);
+
+      read_run_limit_a :
+      assert property (class_settings_stable |-> limit_run_q <= run_limit);
+
+      read_critical_grant_count_a :
+      assert property (32'(critical_grants_q) <=
+          2 * 32'(critical_passes_q) + 32'(ordinary_passed_q));
+
+      read_ordinary_grant_count_a :
+      assert property (class_settings_stable |-> 32'(ordinary_grants_q) <=
+          (32'(run_limit) + 1) * 32'(ordinary_passes_q) + 32'(limit_run_q));
+
+      read_critical_grants_a :
+      assert property (32'(critical_grants_q) < 2 * RQ_DEPTH);
+
+      read_ordinary_grants_a :
+      assert property (class_settings_stable |->
+          32'(ordinary_grants_q) < RQ_DEPTH * (32'(run_limit) + 1));
 
       read_critical_wait_a :
       assert property (critical_eligible[entry] && !stop && settings_stable |->
