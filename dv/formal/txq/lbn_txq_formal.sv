@@ -24,13 +24,17 @@ module lbn_txq_formal #(
     input logic [9:0] cfg_wq_age_max,
     input logic [5:0] cfg_drain_max,
     input logic [3:0] cfg_streak_max,
+    input logic       cfg_qos_en,
+    input logic [3:0] cfg_qos_run_max,
 
     input logic [    ROW_W-1:0] ing_txq_lookup_row_s1,
     input logic [BankWidth-1:0] ing_txq_lookup_bank_s1,
     input logic [    COL_W-1:0] ing_txq_lookup_col_s1,
+    input logic                 ing_txq_lookup_write_s1,
 
     input logic                    ing_txq_ins_valid_s1,
     input logic                    ing_txq_ins_write_s1,
+    input logic                    ing_txq_ins_critical_s1,
     input logic [       ROW_W-1:0] ing_txq_ins_row_s1,
     input logic [   BankWidth-1:0] ing_txq_ins_bank_s1,
     input logic [       COL_W-1:0] ing_txq_ins_col_s1,
@@ -110,9 +114,12 @@ module lbn_txq_formal #(
       .cfg_wq_age_max          (cfg_wq_age_max),
       .cfg_drain_max           (cfg_drain_max),
       .cfg_streak_max          (cfg_streak_max),
+      .cfg_qos_en              (cfg_qos_en),
+      .cfg_qos_run_max         (cfg_qos_run_max),
       .ing_txq_lookup_row_s1   (ing_txq_lookup_row_s1),
       .ing_txq_lookup_bank_s1  (ing_txq_lookup_bank_s1),
       .ing_txq_lookup_col_s1   (ing_txq_lookup_col_s1),
+      .ing_txq_lookup_write_s1 (ing_txq_lookup_write_s1),
       .txq_ing_rd_match_s1     (txq_ing_rd_match_s1),
       .txq_ing_wr_match_s1     (txq_ing_wr_match_s1),
       .txq_ing_wr_dep_valid_s1 (txq_ing_wr_dep_valid_s1),
@@ -123,6 +130,7 @@ module lbn_txq_formal #(
       .txq_ing_rd_free         (txq_ing_rd_free),
       .ing_txq_ins_valid_s1    (ing_txq_ins_valid_s1),
       .ing_txq_ins_write_s1    (ing_txq_ins_write_s1),
+      .ing_txq_ins_critical_s1 (ing_txq_ins_critical_s1),
       .ing_txq_ins_row_s1      (ing_txq_ins_row_s1),
       .ing_txq_ins_bank_s1     (ing_txq_ins_bank_s1),
       .ing_txq_ins_col_s1      (ing_txq_ins_col_s1),
@@ -647,14 +655,20 @@ module lbn_txq_formal #(
   // The run bound needs settings that hold still. It is proved by k-induction
   // on its own, with the drain counter invariants below as helpers.
   if (STABLE_CONFIG) begin : g_stable_config
-    logic [31:0] config_q;
+    logic [36:0] config_q;
     logic [ 5:0] drain_count;
     logic        drain_reached;
     logic        write_mode;
 
     always_ff @(posedge clk) begin
       config_q <= {
-        cfg_wq_high_mark, cfg_wq_low_mark, cfg_wq_age_max, cfg_drain_max, cfg_streak_max
+        cfg_wq_high_mark,
+        cfg_wq_low_mark,
+        cfg_wq_age_max,
+        cfg_drain_max,
+        cfg_streak_max,
+        cfg_qos_en,
+        cfg_qos_run_max
       };
     end
 
@@ -664,8 +678,15 @@ module lbn_txq_formal #(
 
     always_comb begin
       if (started_q) begin
-        assume ({cfg_wq_high_mark, cfg_wq_low_mark, cfg_wq_age_max, cfg_drain_max, cfg_streak_max} ==
-            config_q);
+        assume ({
+          cfg_wq_high_mark,
+          cfg_wq_low_mark,
+          cfg_wq_age_max,
+          cfg_drain_max,
+          cfg_streak_max,
+          cfg_qos_en,
+          cfg_qos_run_max
+        } == config_q);
       end
       if (dut_rst_n) begin
         write_run_a : assert (write_run_q <= 7'(cfg_drain_max));
@@ -682,17 +703,7 @@ module lbn_txq_formal #(
 
   // scan passes and cycles spent eligible
   for (genvar entry = 0; entry < RQ_DEPTH; entry++) begin : g_read_progress
-    logic [ReadPassWidth-1:0] passes_q;
-    logic [    WaitWidth-1:0] wait_q;
-
-    always_ff @(posedge clk or negedge dut_rst_n) begin
-      if (!dut_rst_n) begin
-        passes_q <= '0;
-      end else if (read_grant) begin
-        passes_q <= read_granted[entry] || !read_eligible[entry] ? '0 :
-            passes_q + ReadPassWidth'(passes_q != ReadPassWidth'(RQ_DEPTH));
-      end
-    end
+    logic [WaitWidth-1:0] wait_q;
 
     always_ff @(posedge clk or negedge dut_rst_n) begin
       if (!dut_rst_n) begin
@@ -704,17 +715,11 @@ module lbn_txq_formal #(
     end
 
     always_comb begin
-      if (dut_rst_n) begin
-        read_passes_a : assert (passes_q < ReadPassWidth'(RQ_DEPTH));
-        if (NUM_BANKS == 2) begin
-          read_wait_a : assert (!read_eligible[entry] || mnt_txq_stop || wait_q < WaitBound);
-        end
+      if (dut_rst_n && NUM_BANKS == 2) begin
+        read_wait_a : assert (!read_eligible[entry] || mnt_txq_stop || wait_q < WaitBound);
       end
     end
 
-    read_passes_c :
-    cover property (@(posedge clk) dut_rst_n && read_granted[entry] &&
-        passes_q == ReadPassWidth'(RQ_DEPTH - 1));
     read_wait_c :
     cover property (@(posedge clk) dut_rst_n && read_granted[entry] && wait_q == WaitBound - 1'b1);
   end
@@ -756,6 +761,279 @@ module lbn_txq_formal #(
     write_wait_c :
     cover property (@(posedge clk) dut_rst_n && write_granted[entry] && wait_q == WaitBound - 1'b1);
   end
+
+  // read classes, taken from the inserts and the lookup
+  localparam int unsigned RunWidth = 4;
+  localparam int unsigned ReadGrantWidth = 7;
+
+  // The bank mask of the previous grant bounds the wait whichever class is
+  // picked, so neither class nor the run limit lengthens it at two banks.
+  localparam logic [WaitWidth-1:0] CriticalWaitBound = WaitBound;
+  localparam logic [WaitWidth-1:0] OrdinaryWaitBound = WaitBound;
+
+  // at most one ordinary grant comes before each of the RQ_DEPTH critical grants
+  localparam int unsigned CriticalGrantBound = 2 * RQ_DEPTH;
+
+  logic [RQ_DEPTH-1:0] read_critical_q;
+  logic                critical_queued_q;
+  logic [RQ_DEPTH-1:0] read_holding;
+  logic [RQ_DEPTH-1:0] read_scan_critical;
+  logic [RQ_DEPTH-1:0] scan_critical;
+  logic [RQ_DEPTH-1:0] critical_eligible;
+  logic [RQ_DEPTH-1:0] ordinary_eligible;
+  logic                critical_grant;
+  logic                ordinary_grant;
+  logic [RunWidth-1:0] run_limit;
+  logic [RunWidth-1:0] run_limit_q;
+  logic                qos_en_q;
+  logic                class_settings_changed;
+
+  for (genvar entry = 0; entry < RQ_DEPTH; entry++) begin : g_read_class
+    always_ff @(posedge clk) begin
+      if (read_inserted[entry]) read_critical_q[entry] <= ing_txq_ins_critical_s1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge dut_rst_n) begin
+    if (!dut_rst_n) begin
+      critical_queued_q <= 1'b0;
+    end else begin
+      critical_queued_q <= |(read_owned_q & read_critical_q) ||
+          (read_insert && ing_txq_ins_critical_s1);
+    end
+  end
+
+  assign read_holding = read_match_expected &
+      {RQ_DEPTH{ing_txq_lookup_write_s1 && critical_queued_q}};
+  assign read_scan_critical = {RQ_DEPTH{cfg_qos_en}} & (read_critical_q | read_holding);
+
+  // The progress counters take the class from the core, which keeps the row
+  // shadow out of their cone. The class itself is checked here against the inserts.
+  assign scan_critical = u_core.read_scan_critical;
+
+  always_comb begin
+    if (dut_rst_n) begin
+      read_scan_class_a : assert (((read_scan_critical ^ scan_critical) & read_owned_q) == '0);
+    end
+  end
+
+  assign critical_eligible = read_eligible & scan_critical;
+  assign ordinary_eligible = read_eligible & ~scan_critical;
+  assign critical_grant = |(read_granted & scan_critical);
+  assign ordinary_grant = |(read_granted & ~scan_critical);
+
+  assign run_limit = cfg_qos_run_max == '0 ? RunWidth'(1) : cfg_qos_run_max;
+
+  always_ff @(posedge clk or negedge dut_rst_n) begin
+    if (!dut_rst_n) begin
+      run_limit_q <= '0;
+      qos_en_q    <= 1'b0;
+    end else begin
+      run_limit_q <= run_limit;
+      qos_en_q    <= cfg_qos_en;
+    end
+  end
+
+  assign class_settings_changed = run_limit != run_limit_q || cfg_qos_en != qos_en_q;
+
+  // Scan pointers, each moved by the grants of its own class to the granted
+  // entry. The first scan after reset starts at entry 0, so both start at the
+  // last entry.
+  logic [RqIndexWidth-1:0] read_grant_index;
+  logic [RqIndexWidth-1:0] critical_pointer_q;
+  logic [RqIndexWidth-1:0] ordinary_pointer_q;
+  logic                    critical_moved_q;
+  logic                    ordinary_moved_q;
+
+  always_comb begin
+    read_grant_index = '0;
+    for (int index = 0; index < RQ_DEPTH; index++) begin
+      if (read_granted[index]) read_grant_index = RqIndexWidth'(index);
+    end
+  end
+
+  always_ff @(posedge clk or negedge dut_rst_n) begin
+    if (!dut_rst_n) begin
+      critical_pointer_q <= RqIndexWidth'(RQ_DEPTH - 1);
+      ordinary_pointer_q <= RqIndexWidth'(RQ_DEPTH - 1);
+      critical_moved_q   <= 1'b0;
+      ordinary_moved_q   <= 1'b0;
+    end else begin
+      if (critical_grant) critical_pointer_q <= read_grant_index;
+      if (ordinary_grant) ordinary_pointer_q <= read_grant_index;
+      critical_moved_q <= critical_moved_q || critical_grant;
+      ordinary_moved_q <= ordinary_moved_q || ordinary_grant;
+    end
+  end
+
+  // entries that a scan from the pointer meets before the given one
+  function automatic logic [RqIndexWidth-1:0] scan_distance(logic [RqIndexWidth-1:0] pointer,
+                                                            int unsigned entry);
+    return RqIndexWidth'((entry + RQ_DEPTH - 1 - 32'(pointer)) % RQ_DEPTH);
+  endfunction
+
+  always_comb begin
+    if (dut_rst_n) begin
+      read_critical_pointer_a : assert (u_core.u_critical_scan.pointer_q == critical_pointer_q);
+      read_ordinary_pointer_a : assert (u_core.u_read_scan.pointer_q == ordinary_pointer_q);
+    end
+  end
+
+  // Scan passes per class, critical runs and cycles spent eligible. Fewer than
+  // RQ_DEPTH ordinary grants pass an ordinary read, each after at most
+  // run_limit critical grants, so it is granted within RQ_DEPTH (run_limit + 1)
+  // read grants. Fewer than RQ_DEPTH critical grants pass a critical read, each
+  // after at most one ordinary grant, which gives 2 RQ_DEPTH read grants.
+  for (genvar entry = 0; entry < RQ_DEPTH; entry++) begin : g_class_progress
+    logic [ ReadPassWidth-1:0] critical_passes_q;
+    logic [ ReadPassWidth-1:0] ordinary_passes_q;
+    logic [      RunWidth-1:0] run_q;
+    logic                      ordinary_passed_q;
+    logic [     WaitWidth-1:0] critical_wait_q;
+    logic [     WaitWidth-1:0] ordinary_wait_q;
+    logic                      run_passed;
+    logic [  RqIndexWidth-1:0] critical_distance;
+    logic [  RqIndexWidth-1:0] ordinary_distance;
+    logic [ReadGrantWidth-1:0] critical_grants_q;
+    logic [      RunWidth-1:0] limit_run_q;
+
+    always_ff @(posedge clk or negedge dut_rst_n) begin
+      if (!dut_rst_n) begin
+        critical_passes_q <= '0;
+      end else if (critical_grant) begin
+        critical_passes_q <= read_granted[entry] || !critical_eligible[entry] ? '0 :
+            critical_passes_q + ReadPassWidth'(critical_passes_q != ReadPassWidth'(RQ_DEPTH));
+      end
+    end
+
+    always_ff @(posedge clk or negedge dut_rst_n) begin
+      if (!dut_rst_n) begin
+        ordinary_passes_q <= '0;
+      end else if (ordinary_grant) begin
+        ordinary_passes_q <= read_granted[entry] || !ordinary_eligible[entry] ? '0 :
+            ordinary_passes_q + ReadPassWidth'(ordinary_passes_q != ReadPassWidth'(RQ_DEPTH));
+      end
+    end
+
+    // Every pass moves the pointer of its class closer to this entry.
+    assign critical_distance = scan_distance(critical_pointer_q, entry);
+    assign ordinary_distance = scan_distance(ordinary_pointer_q, entry);
+
+    // A cycle with PRIO_EN low ends the run, as it clears the run counter.
+    assign run_passed = critical_grant && ordinary_eligible[entry];
+
+    always_ff @(posedge clk or negedge dut_rst_n) begin
+      if (!dut_rst_n) begin
+        run_q <= '0;
+      end else if (!cfg_qos_en || ordinary_grant || !read_owned_q[entry]) begin
+        run_q <= '0;
+      end else if (run_passed) begin
+        run_q <= run_q + RunWidth'(run_q != '1);
+      end
+    end
+
+    // the last read grant was ordinary and passed this read as critical
+    always_ff @(posedge clk or negedge dut_rst_n) begin
+      if (!dut_rst_n) begin
+        ordinary_passed_q <= 1'b0;
+      end else if (read_grant) begin
+        ordinary_passed_q <= ordinary_grant && critical_eligible[entry];
+      end
+    end
+
+    // read grants of either class that passed this read while it was eligible
+    // in one class
+    always_ff @(posedge clk or negedge dut_rst_n) begin
+      if (!dut_rst_n) begin
+        critical_grants_q <= '0;
+      end else if (read_grant) begin
+        critical_grants_q <= read_granted[entry] || !critical_eligible[entry] ? '0 :
+            critical_grants_q + ReadGrantWidth'(critical_grants_q != '1);
+      end
+    end
+
+    // the run under one setting of the run limit and PRIO_EN
+    always_ff @(posedge clk or negedge dut_rst_n) begin
+      if (!dut_rst_n) begin
+        limit_run_q <= '0;
+      end else if (class_settings_changed) begin
+        limit_run_q <= '0;
+      end else if (read_grant) begin
+        limit_run_q <= ordinary_grant || !read_owned_q[entry] ? '0 :
+            limit_run_q + RunWidth'(run_passed && limit_run_q != '1);
+      end
+    end
+
+    always_ff @(posedge clk or negedge dut_rst_n) begin
+      if (!dut_rst_n) begin
+        critical_wait_q <= '0;
+        ordinary_wait_q <= '0;
+      end else begin
+        critical_wait_q <= critical_eligible[entry] && !mnt_txq_stop && !read_granted[entry] ?
+            critical_wait_q + WaitWidth'(critical_wait_q != '1) : '0;
+        ordinary_wait_q <= ordinary_eligible[entry] && !mnt_txq_stop && !read_granted[entry] ?
+            ordinary_wait_q + WaitWidth'(ordinary_wait_q != '1) : '0;
+      end
+    end
+
+    always_comb begin
+      if (dut_rst_n) begin
+        read_critical_passes_a : assert (critical_passes_q < ReadPassWidth'(RQ_DEPTH));
+        read_ordinary_passes_a : assert (ordinary_passes_q < ReadPassWidth'(RQ_DEPTH));
+        read_critical_approach_a :
+        assert (32'(critical_passes_q) + 32'(critical_distance) < RQ_DEPTH);
+        read_ordinary_approach_a :
+        assert (32'(ordinary_passes_q) + 32'(ordinary_distance) < RQ_DEPTH);
+        read_run_a : assert (!run_passed || run_q < run_limit);
+        read_ordinary_once_a :
+        assert (!(read_grant && critical_eligible[entry] && ordinary_passed_q) || critical_grant);
+        read_critical_grant_count_a :
+        assert (32'(critical_grants_q) <= 2 * 32'(critical_passes_q) + 32'(ordinary_passed_q));
+        read_critical_grants_a : assert (32'(critical_grants_q) < CriticalGrantBound);
+        read_run_count_a : assert (limit_run_q <= u_core.run_count_q);
+        if (!class_settings_changed) begin
+          read_run_limit_a : assert (limit_run_q <= run_limit);
+        end
+        if (NUM_BANKS == 2) begin
+          read_critical_wait_a :
+          assert (!critical_eligible[entry] || mnt_txq_stop || critical_wait_q < CriticalWaitBound);
+          read_ordinary_wait_a :
+          assert (!ordinary_eligible[entry] || mnt_txq_stop || ordinary_wait_q < OrdinaryWaitBound);
+        end
+      end
+    end
+
+    read_critical_passes_c :
+    cover property (@(posedge clk) dut_rst_n && critical_grant && read_granted[entry] &&
+        critical_passes_q == ReadPassWidth'(RQ_DEPTH - 1));
+    read_ordinary_passes_c :
+    cover property (@(posedge clk) dut_rst_n && ordinary_grant && read_granted[entry] &&
+        ordinary_passes_q == ReadPassWidth'(RQ_DEPTH - 1));
+    read_critical_wait_c :
+    cover property (@(posedge clk) dut_rst_n && read_granted[entry] && critical_eligible[entry] &&
+        critical_wait_q == CriticalWaitBound - 1'b1);
+    read_ordinary_wait_c :
+    cover property (@(posedge clk) dut_rst_n && read_granted[entry] && ordinary_eligible[entry] &&
+        ordinary_wait_q == OrdinaryWaitBound - 1'b1);
+  end
+
+  critical_over_ordinary_c :
+  cover property (@(posedge clk) dut_rst_n && critical_grant && |ordinary_eligible);
+  run_limit_reached_c :
+  cover property (@(posedge clk) dut_rst_n && ordinary_grant && |critical_eligible &&
+      run_limit > RunWidth'(1));
+  read_run_c :
+  cover property (@(posedge clk) dut_rst_n && run_limit > RunWidth'(1) &&
+      g_class_progress[0].run_passed && g_class_progress[0].run_q == run_limit - 1'b1);
+  hold_boost_c :
+  cover property (@(posedge clk) dut_rst_n && critical_grant &&
+      |(read_granted & read_holding & ~read_critical_q) && |ordinary_eligible);
+  critical_wrap_c :
+  cover property (@(posedge clk) dut_rst_n && critical_grant && critical_moved_q &&
+      read_grant_index < critical_pointer_q);
+  ordinary_wrap_c :
+  cover property (@(posedge clk) dut_rst_n && ordinary_grant && ordinary_moved_q &&
+      read_grant_index < ordinary_pointer_q);
 
   // reachability
   logic [RQ_DEPTH-1:0] read_dep_open_next;
