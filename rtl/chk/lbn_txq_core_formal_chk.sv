@@ -536,7 +536,7 @@ module lbn_txq_core_formal_chk #(
     localparam int unsigned RunWidth = 4;
 
     logic [    RQ_DEPTH-1:0] read_critical_q;
-    logic                    critical_queued_q;
+    logic                    critical_class_queued_q;
     logic [    RQ_DEPTH-1:0] read_holding;
     logic [    RQ_DEPTH-1:0] read_scan_critical;
     logic [    RQ_DEPTH-1:0] critical_eligible;
@@ -569,11 +569,11 @@ module lbn_txq_core_formal_chk #(
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        critical_queued_q <= 1'b0;
-        run_limit_q       <= '0;
-        qos_en_q          <= 1'b0;
+        critical_class_queued_q <= 1'b0;
+        run_limit_q             <= '0;
+        qos_en_q                <= 1'b0;
       end else begin
-        critical_queued_q <= |(read_valid & read_critical_q) ||
+        critical_class_queued_q <= |(read_valid & read_critical_q) ||
             (ins_valid && !ins_write && lbn_txq_core.ing_txq_ins_critical_s1);
         run_limit_q <= run_limit;
         qos_en_q <= qos_en;
@@ -582,7 +582,7 @@ module lbn_txq_core_formal_chk #(
 
     assign qos_en = lbn_txq_core.cfg_qos_en;
     assign read_holding = read_match_expected &
-        {RQ_DEPTH{lbn_txq_core.ing_txq_lookup_write_s1 && critical_queued_q}};
+        {RQ_DEPTH{lbn_txq_core.ing_txq_lookup_write_s1 && critical_class_queued_q}};
     assign read_scan_critical = {RQ_DEPTH{qos_en}} & (read_critical_q | read_holding);
 
     read_scan_class_a :
