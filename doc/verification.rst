@@ -826,18 +826,30 @@ The wrapper assertion names are listed with their counterparts in simulation. Na
    * - With the guard, a miss is granted only when its bank queue was empty and not pushed in the previous cycle, and a row miss is pushed only into an empty bank queue.
      - ``*_miss_grant_empty_a``, ``miss_push_empty_a``
      - ``*_miss_to_empty_a`` (``lbn_txn_queue_chk``), ``miss_push_empty_a``
-   * - An entry that is eligible at every grant of its queue is passed over at most ``DEPTH`` - 1 times.
-     - ``*_passes_a``
-     - ``*_passes_a``
-   * - At two banks, an entry that stays eligible is granted within two cycles.
-     - ``*_wait_a``
-     - ``*_wait_two_banks_a``
+   * - A write that is eligible at every grant of its queue is passed over at most ``DEPTH`` - 1 times.
+     - ``write_passes_a``
+     - ``write_passes_a``
+   * - Every read is scanned in the class that its insert and the hold boost give it, and each read pointer moves only on a grant of its own scan, to the granted entry.
+     - ``read_scan_class_a``, ``read_critical_pointer_a``, ``read_ordinary_pointer_a``
+     - the same names, and ``critical_pointer_a``, ``ordinary_pointer_a`` (``lbn_txn_queue_chk``)
+   * - A read that is eligible at every grant of its own scan is passed over by at most ``DEPTH`` - 1 grants of that scan, and each such pass brings the pointer closer to it.
+     - ``read_critical_passes_a``, ``read_ordinary_passes_a``, ``read_*_approach_a``
+     - the same names, and ``read_passes_a``, ``read_class_passes_a``
+   * - While an ordinary read is eligible, at most the run limit (0 counting as 1) of critical reads are granted in a row, and while a critical read is eligible at most one ordinary read comes between two critical grants.
+     - ``read_run_a``, ``read_ordinary_once_a``, ``read_run_count_a``, ``read_run_limit_a``
+     - the same names, and ``critical_run_limit_a`` (``lbn_txn_queue_chk``)
+   * - A critical read that is eligible at every read grant is granted within 2 ``DEPTH`` read grants, an ordinary one within ``DEPTH`` (run limit + 1).
+     - ``read_critical_grants_a`` (the ordinary count follows from the passes, approach and run properties)
+     - ``read_critical_grants_a``, ``read_ordinary_grants_a``
+   * - At two banks, an entry of either queue and either read class that stays eligible is granted within two cycles.
+     - ``*_wait_a``, ``read_critical_wait_a``, ``read_ordinary_wait_a``
+     - ``*_wait_two_banks_a``, ``read_*_wait_two_banks_a``
    * - With a read eligible, at most ``drain_max`` writes are granted in a row.
      - ``write_run_a``
      - ``write_run_a``
-   * - A read that stays eligible is granted within ``RQ_DEPTH`` (``drain_max`` + 1) cycles.
-     - follows from ``*_passes_a``, ``work_conserving_a`` and ``write_run_a``
-     - ``read_wait_a``
+   * - A read that stays eligible is granted within ``RQ_DEPTH`` (``drain_max`` + 1) cycles while no critical read has been queued, a critical read within 2 ``RQ_DEPTH`` (``drain_max`` + 1) and an ordinary read within ``RQ_DEPTH`` (run limit + 1) (``drain_max`` + 1) cycles.
+     - follows from the passes, ``work_conserving_a`` and ``write_run_a``
+     - ``read_wait_a``, ``read_critical_wait_a``, ``read_ordinary_wait_a``
 
 Progress bounds
 ~~~~~~~~~~~~~~~
@@ -845,6 +857,8 @@ Progress bounds
 The scan picks the first eligible entry at or above its pointer, wrapping, and moves the pointer past the pick. While an entry is eligible, every other pick of its queue lies between the pointer and the entry, so each one shortens that distance by at least one. The distance starts below the queue depth, so an entry that is eligible at every grant of its queue is granted at the latest on the queue's ``DEPTH``-th grant. This holds at every bank count and every setting.
 
 The cycle bound is counted over cycles without ``mnt_txq_stop``, because a stop holds every grant. In a cycle in which an entry is eligible some entry is granted. If that is another entry of the same bank, the bank is masked in the next cycle and the entry is no longer eligible. If it is an entry of the other bank, that bank is masked in the next cycle, so the next grant goes to the entry's own bank. An entry that stays eligible is therefore granted in its first or second eligible cycle, and N = 2 at two banks. The bound comes from the mask of the bank granted in the previous cycle and does not hold at more banks.
+
+The read classes keep this argument for each read scan. Each scan has its own pointer and searches only the eligible reads of its class, so a read that is eligible at every grant of its own scan is passed at most ``DEPTH`` - 1 times by that scan, and ``read_*_approach_a`` states that each pass brings the pointer closer. The other scan adds at most the run limit of critical grants between two ordinary grants, and at most one ordinary grant between two critical grants, because an ordinary grant clears the run counter and the limit is at least 1. The class inputs, ``ing_txq_lookup_write_s1``, ``qos_en`` and ``qos_run_max`` are free in every cycle, and the full range of the run limit is proved. A read's class counts change from the cycle in which its scanned class changes, which the hold boost can do. On a copy of the tree with one pointer for both read scans, ``read_ordinary_passes_a`` failed after 19 cycles with free inputs and after 21 in the shape of review row DR43, and ``read_ordinary_pointer_a`` after 5. The ordinary read's count of read grants, ``DEPTH`` (run limit + 1), was not decided within 15 minutes, so it is asserted in simulation only, and in the proof it follows from the passes, approach and run properties.
 
 For reads there is a bound at every bank count. While a read is eligible, a write is granted only on a write turn, and each such write raises the drain count, so at most ``drain_max`` writes follow one another before a read is granted. Each read grant is a pass or the grant of the entry itself. A read that stays eligible with fixed settings is granted within N = ``RQ_DEPTH`` (``drain_max`` + 1) cycles, which is 544 cycles at the reset settings. Writes have no such bound at more than two banks, because outside a drain the reads keep priority until the write count reaches ``wq_high_mark`` or the write queue is urgent (see the wait bound of the transaction queues).
 
@@ -886,32 +900,32 @@ Proof runs
      - ``GUARD_EN`` = 1, settings free
      - ``abc pdr``
      - unbounded, every property except the drain run
-     - 148 s
+     - 217 s
    * - ``txq_prove_no_guard``
      - ``GUARD_EN`` = 0, settings free
      - ``abc pdr``
      - unbounded, as above without the guard properties
-     - 126 s
+     - 170 s
    * - ``txq_prove_drain``
      - ``GUARD_EN`` = 1, settings fixed after reset
      - ``smtbmc yices``, k-induction of depth 4
      - unbounded, ``write_run_a`` with three invariants of the drain counter
-     - 3 s
+     - 2 s
    * - ``txq_cover``
      - ``GUARD_EN`` = 1, settings fixed after reset
      - ``smtbmc yices``, 24 cycles
-     - all 28 cover statements reached
-     - 69 s
+     - all 49 cover statements reached
+     - 72 s
    * - ``grp_tset_prove``
      - sets of 3-bit seeds, limits 0 to 3
      - ``abc pdr``
      - unbounded, every property
-     - 78 s
+     - 17 s
    * - ``grp_tset_cover``
      - as above
      - ``smtbmc yices``, 72 cycles
      - all 8 cover statements reached
-     - 44 s
+     - 17 s
 
 The drain run is proved on its own by k-induction, because ``abc pdr`` did not decide it within ten minutes with free or with fixed settings. The cover statements of the queues show that the properties are exercised and that the environment rules leave the cases of interest reachable:
 
@@ -920,6 +934,8 @@ The drain run is proved on its own by k-induction, because ``abc pdr`` did not d
 * a dependency cleared by a push, and one already met in the insert cycle
 * a drain ended at its limit, and an urgent write queue
 * a run of exactly ``drain_max`` writes, and for every entry a grant after ``DEPTH`` - 1 passes and one after a cycle of waiting
+* a critical read granted over an eligible ordinary read, an ordinary grant forced by the run limit, a read of ordinary class granted by the critical scan because it holds a write, and each read pointer wrapping
+* for the reads of each class, a grant after ``DEPTH`` - 1 passes of its own scan, a run of exactly the limit, and a grant after a cycle of waiting
 
 The last two items reach each progress bound exactly, so none of the bounds can be tightened.
 
@@ -931,7 +947,7 @@ Simulation
 Mutants
 -------
 
-A mutant is a one-line fault placed in the RTL on purpose to show that a unit test can fail. The mutants are deliberate test bugs. The table holds the 30 rows of release 1.0, four rows drawn from the lines added for frequency switching and three drawn from the lines of the turnaround limit. Each mutant is applied to a copy of the tree in ``build/mutants/<id>/``, never to the design itself, and is run against the one test that is meant to catch it. Mutants are drawn and run per unit, so they do not wait for the top level.
+A mutant is a one-line fault placed in the RTL on purpose to show that a unit test can fail. The mutants are deliberate test bugs. The table holds the 30 rows of release 1.0, four rows drawn from the lines added for frequency switching, three drawn from the lines of the turnaround limit and four drawn from the lines of the read classes. Each mutant is applied to a copy of the tree in ``build/mutants/<id>/``, never to the design itself, and is run against the one test that is meant to catch it. Mutants are drawn and run per unit, so they do not wait for the top level.
 
 Table
 ~~~~~
@@ -1029,6 +1045,10 @@ A share is drawn once ``make test`` passes on the tests of its unit.
      - the lines of ``lbn_cmd_sched`` added since release 1.1
      - 3
      - ``sched_fourstate``
+   * - read classes
+     - the lines of ``lbn_txq_core``, ``lbn_grp_regs`` and ``lbn_ingress`` added since release 1.2
+     - 4
+     - ``txq_fourstate``
 
 The maintenance files had no data lines in release 1.0, so that share is all control. The frequency-switch share was drawn from the tree in which both of its tests first passed:
 
@@ -1048,6 +1068,13 @@ The turnaround share was drawn from the lines of ``lbn_cmd_sched.sv`` that diffe
 
    python3 scripts/mutants_draw rtl/lbn_cmd_sched.sv -n 3 --added-since 0bd3d57 \
        --test rtl/lbn_cmd_sched.sv=sched_fourstate
+
+The read-class share was drawn from the lines that differ from the release 1.2 tree (``4be13cd``) in the three files that the classes changed. All four rows fell in ``lbn_txq_core.sv``, and none on a data line:
+
+.. code-block:: sh
+
+   python3 scripts/mutants_draw -n 4 --added-since 4be13cd rtl/lbn_txq_core.sv rtl/lbn_grp_regs.sv \
+       rtl/lbn_ingress.sv --test rtl/lbn_txq_core.sv=txq_fourstate --test rtl/lbn_grp_regs.sv=apb_fourstate
 
 Running
 ~~~~~~~
@@ -1102,55 +1129,55 @@ Results
      - ``txq_fourstate``
      - killed
    * - m004
-     - ``lbn_txq_core.sv:635``
+     - ``lbn_txq_core.sv:720``
      - ``off_by_one``
      - control
      - ``txq_fourstate``
      - killed
    * - m005
-     - ``lbn_txn_queue.sv:143``
+     - ``lbn_txn_queue.sv:148``
      - ``off_by_one``
      - data
      - ``txq_fourstate``
      - killed
    * - m006
-     - ``lbn_txn_queue.sv:145``
+     - ``lbn_txn_queue.sv:150``
      - ``off_by_one``
      - data
      - ``txq_fourstate``
      - killed
    * - m007
-     - ``lbn_txn_queue.sv:146``
+     - ``lbn_txn_queue.sv:151``
      - ``off_by_one``
      - data
      - ``txq_fourstate``
      - killed
    * - m008
-     - ``lbn_ingress.sv:138``
+     - ``lbn_ingress.sv:139``
      - ``off_by_one``
      - control
      - ``ingress_fourstate``
      - killed
    * - m009
-     - ``lbn_ingress.sv:262``
+     - ``lbn_ingress.sv:267``
      - ``off_by_one``
      - control
      - ``ingress_fourstate``
      - killed
    * - m010
-     - ``lbn_ingress.sv:143``
+     - ``lbn_ingress.sv:145``
      - ``off_by_one``
      - control
      - ``ingress_fourstate``
      - killed
    * - m011
-     - ``lbn_ingress.sv:290``
+     - ``lbn_ingress.sv:295``
      - ``off_by_one``
      - data
      - ``ingress_fourstate``
      - killed
    * - m012
-     - ``lbn_ingress.sv:300``
+     - ``lbn_ingress.sv:305``
      - ``off_by_one``
      - data
      - ``ingress_fourstate``
@@ -1210,7 +1237,7 @@ Results
      - ``apb_fourstate``
      - killed in release 1.0
    * - m025
-     - ``lbn_grp_regs.sv:523``
+     - ``lbn_grp_regs.sv:533``
      - ``off_by_one``
      - data
      - ``apb_fourstate``
@@ -1282,13 +1309,13 @@ Results
      - ``apb_fourstate``
      - killed
    * - m040
-     - ``lbn_grp_regs.sv:377``
+     - ``lbn_grp_regs.sv:387``
      - ``off_by_one``
      - control
      - ``apb_fourstate``
      - killed
    * - m041
-     - ``lbn_grp_regs.sv:395``
+     - ``lbn_grp_regs.sv:405``
      - ``off_by_one``
      - data
      - ``apb_fourstate``
@@ -1317,6 +1344,30 @@ Results
      - control
      - ``sched_fourstate``
      - killed by ``sched_fourstate``
+   * - m046
+     - ``lbn_txq_core.sv:610``
+     - ``off_by_one``
+     - control
+     - ``txq_fourstate``
+     - killed by ``txq_fourstate``
+   * - m047
+     - ``lbn_txq_core.sv:556``
+     - ``off_by_one``
+     - control
+     - ``txq_fourstate``
+     - killed by ``txq_fourstate``
+   * - m048
+     - ``lbn_txq_core.sv:575``
+     - ``off_by_one``
+     - control
+     - ``txq_fourstate``
+     - killed by ``txq_fourstate``
+   * - m049
+     - ``lbn_txq_core.sv:615``
+     - ``invert_condition``
+     - control
+     - ``txq_fourstate``
+     - killed by ``txq_fourstate``
 
 The outcomes that name no release are those of the release 1.1 tree. There the rows were last run with ``make mutants IDS=... JOBS=3``, naming the four new rows of that release and every row whose line had moved (m001, m004 to m013, m015 to m018, m020, m022, m025 to m027, m029 to m031, m036 and m039 to m042). Each of these 28 rows was killed but m016 and m018, which were proved equivalent again, and m027, which is waived. The run took 367 s with three jobs while a build of the harness shared the machine. m023, m024, m034, m035, m037 and m038 were not run in that tree. Their lines had not changed since release 1.0, where m023, m024 and m038 were killed, and no run of m034, m035 and m037 is recorded.
 
