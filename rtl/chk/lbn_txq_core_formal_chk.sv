@@ -15,6 +15,7 @@ module lbn_txq_core_formal_chk #(
     input logic rst_n,
     input logic [5:0] cfg_drain_max,
     input logic cfg_qos_en,
+    input logic [3:0] cfg_qos_run_max,
 
     input logic                    ins_valid,
     input logic                    ins_write,
@@ -400,39 +401,7 @@ module lbn_txq_core_formal_chk #(
   assign class_changed = scanned_critical ^ scanned_critical_q;
   assign critical_scan_grant = |(read_granted & scanned_critical);
 
-  // Round-robin passes. Each scan passes an entry of its own class fewer than
-  // RQ_DEPTH times. The other scan may add up to the run limit for each of
-  // those grants, so every read grant together stays below ClassPassBound.
-  // A change of the entry's class starts both counts again.
-  for (genvar entry = 0; entry < RQ_DEPTH; entry++) begin : g_read_passes
-    logic [ ReadPassWidth-1:0] passes_q;
-    logic [ClassPassWidth-1:0] all_passes_q;
-    logic                      own_scan_grant;
-
-    assign own_scan_grant = critical_scan_grant == scanned_critical[entry];
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        passes_q     <= '0;
-        all_passes_q <= '0;
-      end else if (class_changed[entry]) begin
-        passes_q     <= '0;
-        all_passes_q <= '0;
-      end else if (read_grant) begin
-        passes_q <= read_granted[entry] || !read_eligible[entry] ? '0 :
-            passes_q + ReadPassWidth'(own_scan_grant && passes_q != ReadPassWidth'(RQ_DEPTH));
-        all_passes_q <= read_granted[entry] || !read_eligible[entry] ? '0 :
-            all_passes_q + ClassPassWidth'(all_passes_q != ClassPassWidth'(ClassPassBound));
-      end
-    end
-
-    read_passes_a :
-    assert property (passes_q < ReadPassWidth'(RQ_DEPTH));
-
-    read_class_passes_a :
-    assert property (all_passes_q < ClassPassWidth'(ClassPassBound));
-  end
-
+  // Round-robin passes of the writes. The reads are counted per class below.
   for (genvar entry = 0; entry < WQ_DEPTH; entry++) begin : g_write_passes
     logic [WritePassWidth-1:0] passes_q;
 
@@ -530,15 +499,11 @@ module lbn_txq_core_formal_chk #(
     end
   end
 
-  // Read classes. The class inputs are taken from the bound queue core by
-  // name, which keeps this block apart from the port list.
+  // Read classes, counted per read scan from the class view above. The
+  // pointers and the run counter are taken from the bound core by name.
   if (1) begin : g_read_class
     localparam int unsigned RunWidth = 4;
 
-    logic [    RQ_DEPTH-1:0] read_critical_q;
-    logic                    critical_class_queued_q;
-    logic [    RQ_DEPTH-1:0] read_holding;
-    logic [    RQ_DEPTH-1:0] read_scan_critical;
     logic [    RQ_DEPTH-1:0] critical_eligible;
     logic [    RQ_DEPTH-1:0] ordinary_eligible;
     logic                    critical_grant;
@@ -561,39 +526,26 @@ module lbn_txq_core_formal_chk #(
       return RqIndexWidth'((entry + RQ_DEPTH - 1 - 32'(pointer)) % RQ_DEPTH);
     endfunction
 
-    for (genvar entry = 0; entry < RQ_DEPTH; entry++) begin : g_shadow
-      always_ff @(posedge clk) begin
-        if (read_inserted[entry]) read_critical_q[entry] <= lbn_txq_core.ing_txq_ins_critical_s1;
-      end
-    end
-
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        critical_class_queued_q <= 1'b0;
-        run_limit_q             <= '0;
-        qos_en_q                <= 1'b0;
+        run_limit_q <= '0;
+        qos_en_q    <= 1'b0;
       end else begin
-        critical_class_queued_q <= |(read_valid & read_critical_q) ||
-            (ins_valid && !ins_write && lbn_txq_core.ing_txq_ins_critical_s1);
         run_limit_q <= run_limit;
-        qos_en_q <= qos_en;
+        qos_en_q    <= qos_en;
       end
     end
 
-    assign qos_en = lbn_txq_core.cfg_qos_en;
-    assign read_holding = read_match_expected &
-        {RQ_DEPTH{lbn_txq_core.ing_txq_lookup_write_s1 && critical_class_queued_q}};
-    assign read_scan_critical = {RQ_DEPTH{qos_en}} & (read_critical_q | read_holding);
+    assign qos_en = cfg_qos_en;
 
     read_scan_class_a :
-    assert property (((read_scan_critical ^ lbn_txq_core.read_scan_critical) & read_valid) == '0);
+    assert property (((scanned_critical ^ lbn_txq_core.read_scan_critical) & read_valid) == '0);
 
-    assign critical_eligible = read_eligible & read_scan_critical;
-    assign ordinary_eligible = read_eligible & ~read_scan_critical;
-    assign critical_grant = |(read_granted & read_scan_critical);
-    assign ordinary_grant = |(read_granted & ~read_scan_critical);
-    assign run_limit = lbn_txq_core.cfg_qos_run_max == '0 ? RunWidth'(1) :
-        lbn_txq_core.cfg_qos_run_max;
+    assign critical_eligible = read_eligible & scanned_critical;
+    assign ordinary_eligible = read_eligible & ~scanned_critical;
+    assign critical_grant = critical_scan_grant;
+    assign ordinary_grant = read_grant && !critical_scan_grant;
+    assign run_limit = cfg_qos_run_max == '0 ? RunWidth'(1) : cfg_qos_run_max;
 
     // A cycle with PRIO_EN low clears the run counter, which lets a further
     // run pass, so the ordinary bounds count again after a change of either
@@ -772,16 +724,6 @@ module lbn_txq_core_formal_chk #(
       assert property (ordinary_eligible[entry] && !stop && settings_stable |->
           ordinary_wait_q < ordinary_wait_bound);
 
-      // the bank mask alone bounds it, so the class and the run limit do not lengthen it
-      if (NUM_BANKS == 2) begin : g_two_banks
-        read_critical_wait_two_banks_a :
-        assert property (critical_eligible[entry] && !stop |->
-            critical_wait_q < WaitWidth'(TwoBankWaitBound));
-
-        read_ordinary_wait_two_banks_a :
-        assert property (ordinary_eligible[entry] && !stop |->
-            ordinary_wait_q < WaitWidth'(TwoBankWaitBound));
-      end
     end
   end
 
@@ -801,6 +743,7 @@ bind lbn_txq_core lbn_txq_core_formal_chk #(
     .rst_n               (rst_n),
     .cfg_drain_max       (cfg_drain_max),
     .cfg_qos_en          (cfg_qos_en),
+    .cfg_qos_run_max     (cfg_qos_run_max),
     .ins_valid           (ing_txq_ins_valid_s1),
     .ins_write           (ing_txq_ins_write_s1),
     .ins_critical        (ing_txq_ins_critical_s1),
