@@ -64,7 +64,7 @@ Weaknesses
 - A read atom lost inside the PHY while ``dfi_rddata_valid`` keeps its pattern, with the later atoms moving up by half a beat, cannot be seen by the channel, because every word keeps its own check byte and no beat is missing until the stream ends. The lost-beat tests drop whole beats, which leave a gap in ``dfi_rddata_valid``.
 - The elaboration check reports races on register groups clocked through ``lbn_clock_gate``, because the gate is a black box there. Both simulators run these groups as intended.
 - The ordering cover points of the harness are taken at the ports, so ``order_link`` and ``order_waw_dependency`` also count cases that the queues decide otherwise (see the verification notes).
-- At a load average of about 35 the unbounded proof of the queues without the guard (``make formal``, task ``prove_no_guard``) took 585 s of its 900 s limit, with 183 s of process time, so a busier machine can end it in a timeout.
+- The unbounded proofs of the queues take 170 s to 217 s alone and took 620 s and 659 s beside the coverage runs and the mutants of a clean CI run. Their limit is 1,800 s, raised from 900 s with the read classes, so a much busier machine can still end them in a timeout.
 - The proof of ``lbn_apb_bridge`` runs with the control rule off, because the bridge has both clocks, so glitches and clock crossings are not checked there.
 - ``make gls`` runs the synthesized group of the default build only, and without the bound checkers, whose modules the netlist no longer has. Its harness ties off the view of the timing-set handshake, so a gate-level test applies no timing set.
 - The ports of every laid-out unit are timed from the unit's earliest and latest flip-flop, which stands for a neighbour whose port registers are flip-flops behind a tree like the unit's own. The tree of the routed channel reaches its register-file macros up to 216.3 ps before its first flip-flop at WC and 116.6 ps at BC (``make pnr-layout``), so a port that a neighbour launched or captured at such a macro would be checked optimistically by up to that figure.

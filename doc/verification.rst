@@ -834,7 +834,7 @@ The wrapper assertion names are listed with their counterparts in simulation. Na
      - the same names, and ``critical_pointer_a``, ``ordinary_pointer_a`` (``lbn_txn_queue_chk``)
    * - A read that is eligible at every grant of its own scan is passed over by at most ``DEPTH`` - 1 grants of that scan, and each such pass brings the pointer closer to it.
      - ``read_critical_passes_a``, ``read_ordinary_passes_a``, ``read_*_approach_a``
-     - the same names, and ``read_passes_a``, ``read_class_passes_a``
+     - the same names
    * - While an ordinary read is eligible, at most the run limit (0 counting as 1) of critical reads are granted in a row, and while a critical read is eligible at most one ordinary read comes between two critical grants.
      - ``read_run_a``, ``read_ordinary_once_a``, ``read_run_count_a``, ``read_run_limit_a``
      - the same names, and ``critical_run_limit_a`` (``lbn_txn_queue_chk``)
@@ -843,7 +843,7 @@ The wrapper assertion names are listed with their counterparts in simulation. Na
      - ``read_critical_grants_a``, ``read_ordinary_grants_a``
    * - At two banks, an entry of either queue and either read class that stays eligible is granted within two cycles.
      - ``*_wait_a``, ``read_critical_wait_a``, ``read_ordinary_wait_a``
-     - ``*_wait_two_banks_a``, ``read_*_wait_two_banks_a``
+     - ``*_wait_two_banks_a``
    * - With a read eligible, at most ``drain_max`` writes are granted in a row.
      - ``write_run_a``
      - ``write_run_a``
@@ -886,7 +886,7 @@ The clock source is not reset with the group, so a change it took before a reset
 Proof runs
 ~~~~~~~~~~
 
-``make formal`` runs every task of every ``.sby`` file under ``dv/formal/`` into ``build/formal/<job>_<task>/`` with the log beside it. The tasks run side by side, one core each and at most ``JOBS`` at a time, and each prints its result line when it ends. The target fails unless every task ends in PASS, so a counterexample, an unknown result and a timeout all fail it. The timeout is 900 s in each ``.sby`` file. The run times below are wall-clock times on the shared eight-core build machine at a load average of 4 to 15. They change by a factor of two or more with the load. ``txq_prove_no_guard`` took 126 s in one run and 340 s (131 s of process time) in another, and a full ``make formal`` took 8 to 15 minutes.
+``make formal`` runs every task of every ``.sby`` file under ``dv/formal/`` into ``build/formal/<job>_<task>/`` with the log beside it. The tasks run side by side, one core each and at most ``JOBS`` at a time, and each prints its result line when it ends. The target fails unless every task ends in PASS, so a counterexample, an unknown result and a timeout all fail it. The timeout is 1,800 s for the queues and 900 s for the apply sequencer, set in each ``.sby`` file, and ``make formal`` stops a task after 2,100 s. The run times below are wall-clock times of ``make formal`` alone on the shared eight-core build machine. They change by a factor of two or more with the load. In the clean CI run of this tree, beside the coverage runs and the mutants, ``txq_prove_guard`` took 659 s and ``txq_prove_no_guard`` 620 s, which is why the queues' timeout was raised from 900 s with the read classes.
 
 .. list-table::
    :header-rows: 1

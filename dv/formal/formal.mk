@@ -1,6 +1,6 @@
 FORMAL_JOBS := $(wildcard dv/formal/*/*.sby)
 FORMAL_OUT := $(abspath $(BUILD)/formal)
-FORMAL_SECONDS ?= 1200
+FORMAL_SECONDS ?= 2100
 
 # every task of every job as job/task, read only when the proofs run
 FORMAL_TASKS = $(foreach job,$(FORMAL_JOBS),$(addprefix $(basename $(notdir $(job)))/,\

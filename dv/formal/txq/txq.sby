@@ -10,7 +10,9 @@ drain: mode prove
 drain: depth 4
 cover: mode cover
 cover: depth 24
-timeout 900
+# The read classes doubled the prove tasks' run time. prove_guard took 659 s beside the
+# coverage runs and the mutants of a clean CI run, so the limit leaves room for a busier machine.
+timeout 1800
 multiclock on
 
 [engines]
