@@ -1371,7 +1371,7 @@ Results
 
 The outcomes that name no release are those of the release 1.1 tree. There the rows were last run with ``make mutants IDS=... JOBS=3``, naming the four new rows of that release and every row whose line had moved (m001, m004 to m013, m015 to m018, m020, m022, m025 to m027, m029 to m031, m036 and m039 to m042). Each of these 28 rows was killed but m016 and m018, which were proved equivalent again, and m027, which is waived. The run took 367 s with three jobs while a build of the harness shared the machine. m023, m024, m034, m035, m037 and m038 were not run in that tree. Their lines had not changed since release 1.0, where m023, m024 and m038 were killed, and no run of m034, m035 and m037 is recorded.
 
-In this tree the whole table (37 rows) was run by ``make mutants`` on a clean clone: 33 killed, m016 and m018 equivalent, m027 and m044 waived, none survived. m043 and m045 were killed by ``sched_fourstate``, and m044 survived and is waived (see ``dv/mutants/waived.tsv``). The turnaround limit moved the lines of m013, m016 to m018, m025, m040 and m041 without changing them, and the table gives their numbers in the current tree, as it does for m027, m034 and m035, whose lines moved late in release 1.1.
+In this tree the whole table (41 rows) was run by ``make mutants`` in a clean CI run: 37 killed, m016 and m018 equivalent, m027 and m044 waived, none survived, in 305 s beside the coverage runs and the proofs. m046 to m049 were killed by ``txq_fourstate``. The read classes moved the lines of m004 to m012, m025, m040 and m041, and the realignment of the request fields changed the spacing of m008's line. The table gives their lines in the current tree, and m008 its realigned text, which is the same fault.
 
 m016 and m018 set the auto-precharge flag on the first and second atom of a line, and the flag is read only on the fourth, so the netlists are equal. m027 fills the unused fields of a scrub admission (tag, write-buffer line and link) with ones. The bank engine is the only reader of ``mnt_bke_adm`` and keeps only the kind and the address of a scrub line, so no output of the channel shows the change, and a proof over the whole channel did not finish within 10 minutes.
 
@@ -1539,12 +1539,41 @@ The scheduler checker counts the turnaround limit with the two required points b
      - ``lbn_cmd_sched_chk``
      - a write head waits with a count of read lines at the limit or above
 
-The directed turnaround cases of the scheduler testbench are written to reach both, with a stream of each direction held at the limit. No run of ``make coverage`` has counted them yet.
+The directed turnaround cases of the scheduler testbench are written to reach both, with a stream of each direction held at the limit. In the clean CI run of release 1.3 ``cov_turn_limit_writes`` was counted 52,607 times and ``cov_turn_limit_reads`` 49,671 times.
+
+The read classes add five required points of ``lbn_txn_queue_chk`` and three of the harness.
+
+.. list-table::
+   :header-rows: 1
+
+   * - point
+     - where
+     - counted when
+   * - ``cov_critical_over_ordinary``
+     - ``lbn_txn_queue_chk``
+     - a critical read is granted while an ordinary read is eligible
+   * - ``cov_run_limit_forced``
+     - ``lbn_txn_queue_chk``
+     - an ordinary read is granted while a read scanned as critical is eligible
+   * - ``cov_hold_boost``
+     - ``lbn_txn_queue_chk``
+     - the critical scan grants a read of ordinary class, because it holds a write
+   * - ``cov_critical_pointer_wrap``, ``cov_ordinary_pointer_wrap``
+     - ``lbn_txn_queue_chk``
+     - a scan grants an entry at or below its pointer
+   * - ``critical_read``, ``critical_write``
+     - harness
+     - a request with the class bit set is accepted
+   * - ``both_classes_outstanding``
+     - harness
+     - reads of both classes are outstanding on one channel
+
+In the clean CI run of this tree they were counted 78,847, 4,434, 6,928, 116,189 and 692,731 times, and the harness points 452,846, 48,865 and 492,517 times.
 
 Results
 ~~~~~~~
 
-On this release ``make coverage`` over every test of ``dv/tests.list`` gave lines 97.9% (683 of 698 points) and branches 99.9% (817 of 818), with seven points excluded, and every line and branch of ``lbn_grp_tset``, ``lbn_power``, ``lbn_refresh``, ``lbn_init_seq`` and ``lbn_grp_regs`` covered. That run predates the turnaround limit, so the lines that the limit added to ``lbn_cmd_sched`` and its two cover points are not in these figures. The per-file table below is from release 1.0. There ``make coverage`` on a clean clone after ``make test``, with every test of ``dv/tests.list`` but ``top_cov_long_idle``, gave the figures below. A point is a Verilator block or branch, merged over the default, no-ECC and no-guard builds of the harness and over the unit testbenches. The six exclusions are the default arms of two state machines and of four register-index decoders, which no index or state can reach. Every file not listed is at 100% in both.
+On this release ``make coverage`` over every test of ``dv/tests.list``, in a clean CI run, gave lines 97.9% (700 of 715 points) and branches 99.9% (853 of 854), with seven points excluded and no problem, and every line and branch of ``lbn_txq_core``, ``lbn_txq_scan``, ``lbn_ingress``, ``lbn_cmd_sched``, ``lbn_grp_regs``, ``lbn_grp_tset``, ``lbn_power``, ``lbn_refresh`` and ``lbn_init_seq`` covered. The points not covered are five in ``lbn_bank_engine`` (one branch and four lines of one case) and eleven lines in ``lbn_chan_regs``. The per-file table below is from release 1.0. There ``make coverage`` on a clean clone after ``make test``, with every test of ``dv/tests.list`` but ``top_cov_long_idle``, gave the figures below. A point is a Verilator block or branch, merged over the default, no-ECC and no-guard builds of the harness and over the unit testbenches. The six exclusions are the default arms of two state machines and of four register-index decoders, which no index or state can reach. Every file not listed is at 100% in both.
 
 .. list-table::
    :header-rows: 1

@@ -90,8 +90,8 @@ Measured in this tree with refresh on at the default rate and the default timing
 | cells that the read classes add to a channel | at most 600 | 294, from 29,870 at release 1.2 (commit 4be13cd) to 30,164, with the transaction queues alone from 11,063 to 11,463 (+400). The other builds grew by 410 (no ECC) to 676 (no guard), see below | `make synth TOP=lbn_channel`, `make synth TOP=lbn_txn_queue`, `make synth TOP=lbn_channel BUILD_NAME=<build>` |
 | frequency switch from set A (code 0, 450 MHz) to set B (code 1, 225 MHz) and back, idle channels, APPLY write to BUSY low | no figure set | 2,210 ns and 1,880 ns | `top_freq_switch_perf` |
 | data-bus utilization, full-row streaming reads at set B after a switch | no figure set | 99.3% | `top_freq_switch_perf` |
-| line and branch coverage of the RTL over the test runs | at least 90% each | lines 97.9%, branches 99.9% | `make coverage` |
-| time of `.ci/run` on a clean clone, eight cores | aim of 30 minutes | 1,677 s (28 minutes), of which `make test` 1,307 s; release 1.1 took 3,626 s. In that run mutant m040 timed out at the limit of 300 s, which is now 900 s, and `make mutants` alone then passed in 422 s (33 killed, 2 equivalent, 2 waived) | `.ci/run` |
+| line and branch coverage of the RTL over the test runs | at least 90% each | lines 97.9% (700 of 715 points), branches 99.9% (853 of 854), every line and branch of `lbn_txq_core` and `lbn_ingress` | `make coverage` |
+| time of `.ci/run` on a clean clone, eight cores | aim of 30 minutes | 1,197 s (20 minutes), of which `make test` 863 s (285 tests passed and the known failure), with the proofs and all 41 mutant rows (37 killed, 2 equivalent, 2 waived) run beside the coverage; release 1.2 took 1,677 s | `.ci/run` |
 | layout on ASAP7 at the slow and fast corners, channel and group-level units | every net routed, no router violation, no negative setup or hold slack | met by every unit, the apply sequencer included, the channel (35,358 cells, 178 hold buffers) with setup slack +386.1 ps at WC and +691.3 ps at BC, hold slack +62.0 ps at WC and +29.3 ps at BC | `make pnr-layout` |
 
 Synthesis aims at 0.9 of the clock period and reports against the full period (see `tools/synth.tcl` and the synthesis timing section of `doc/channel.rst`).
