@@ -39,7 +39,7 @@ Weaknesses
 - The group meets the clock with +43.6 ps, down from +127.9 ps in release 1.2. Its worst path runs from the ingress's lookup address through the read-queue compare and the hazard decision into the enable of the skid register. The hold boost loads that compare's outputs with one gate each.
 - The flag that a critical read is queued is registered, so a read that holds a write can be scanned as critical in the one cycle after the last critical read has been pushed. The specification states this, and the checkers follow it.
 - ``top_qos_war_hold`` cannot tell from the ports whether the read that holds the write was granted by the critical scan, because nothing enters the read queue while the write is held. The case ``qos_hold`` of the ``txq_*`` unit runs checks the boost against the testbench's model, and ``lbn_txn_queue_chk`` checks it in every run.
-- The queue testbench run in the four-state simulator at seed 2 (``make sim TB=dv/unit/txq SIM=fourstate SEED=2``) fails a check of the drain watermarks with 19 writes granted before a read, on this tree and on the release 1.2 tree alike. That combination is not in ``dv/tests.list`` and was not investigated.
+- The queue testbench run in the four-state simulator at seed 2 (``make sim TB=dv/unit/txq SIM=fourstate SEED=2 OUT=$PWD/build/sim/txq_seed2``) fails its case ``drain_marks``, which reports a drain from 24 to 8 writes that pushed 19 writes before a read. The release 1.2 tree (commit 4be13cd) fails in the same way at the same cycle, so it predates the read classes. That seed is not in ``dv/tests.list``, and whether the testbench's count or the drain is at fault was not investigated. The proof's ``write_run_a`` (at most ``drain_max`` writes granted in a row while a read is eligible) passes. A direct ``make sim`` in the four-state simulator needs an absolute ``OUT``, because its build runs in that folder.
 - ``top_qos_dr43_pointer`` was not run on a design with one shared pointer. Its bound was worked out from the pattern, and the unit case ``qos_pointers`` was run on such a copy, where the read at entry 2 was never granted.
 - The particle runs of the read classes see 2,240 reads per channel, so the 99th percentile of the critical class comes from 280 reads, and the start cycle of a run alone moves the utilization of the mix by about one point.
 
