@@ -83,7 +83,6 @@ module lbn_txq_core_formal_chk #(
   localparam int unsigned TwoBankWaitBound = 2;
   localparam int unsigned RunMaxLimit = 15;
   localparam int unsigned ClassPassBound = RQ_DEPTH * (RunMaxLimit + 1);
-  localparam int unsigned ClassPassWidth = unsigned'($clog2(ClassPassBound + 1));
 
   default clocking @(posedge clk);
   endclocking
@@ -508,7 +507,6 @@ module lbn_txq_core_formal_chk #(
     logic [    RQ_DEPTH-1:0] ordinary_eligible;
     logic                    critical_grant;
     logic                    ordinary_grant;
-    logic                    qos_en;
     logic [    RunWidth-1:0] run_limit;
     logic [    RunWidth-1:0] run_limit_q;
     logic                    qos_en_q;
@@ -532,11 +530,9 @@ module lbn_txq_core_formal_chk #(
         qos_en_q    <= 1'b0;
       end else begin
         run_limit_q <= run_limit;
-        qos_en_q    <= qos_en;
+        qos_en_q    <= cfg_qos_en;
       end
     end
-
-    assign qos_en = cfg_qos_en;
 
     read_scan_class_a :
     assert property (((scanned_critical ^ lbn_txq_core.read_scan_critical) & read_valid) == '0);
@@ -550,7 +546,7 @@ module lbn_txq_core_formal_chk #(
     // A cycle with PRIO_EN low clears the run counter, which lets a further
     // run pass, so the ordinary bounds count again after a change of either
     // class setting.
-    assign class_settings_stable = run_limit == run_limit_q && qos_en == qos_en_q;
+    assign class_settings_stable = run_limit == run_limit_q && cfg_qos_en == qos_en_q;
     assign settings_stable = drain_max_stable && class_settings_stable;
 
     always_comb begin
@@ -623,7 +619,7 @@ module lbn_txq_core_formal_chk #(
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           run_q <= '0;
-        end else if (!qos_en || ordinary_grant || !read_valid[entry]) begin
+        end else if (!cfg_qos_en || ordinary_grant || !read_valid[entry]) begin
           run_q <= '0;
         end else if (run_passed) begin
           run_q <= run_q + RunWidth'(run_q != '1);
