@@ -3,6 +3,7 @@ lbn_ecc_pkg.sv
 lbn_clock_gate.sv
 lbn_slot_timer.sv
 lbn_timing.sv
+lbn_sched_class.sv
 lbn_cmd_sched.sv
 lbn_bank_engine.sv
 lbn_sync.sv

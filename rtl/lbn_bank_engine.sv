@@ -73,6 +73,7 @@ module lbn_bank_engine
     lcol_t col;
     logic [InfoWidth-1:0] info;
     logic same_row;
+    logic critical;
   } queue_entry_t;
 
   typedef logic [1:0] count_t;
@@ -83,6 +84,7 @@ module lbn_bank_engine
     result.row = entry.addr.row;
     result.col = entry.addr.col;
     result.same_row = same_row;
+    result.critical = entry.kind == TXN_READ && entry.critical;
     case (entry.kind)
       TXN_READ:  result.info = {entry.tag, entry.link_valid, entry.link_idx};
       TXN_WRITE: result.info = InfoWidth'({OTHER_WRITE, entry.wr_line});
@@ -135,6 +137,7 @@ module lbn_bank_engine
   logic [NUM_BANKS-1:0] bank_open;
   logic [NUM_BANKS-1:0] col_req;
   logic [NUM_BANKS-1:0] col_write;
+  logic [NUM_BANKS-1:0] col_critical;
   logic [NUM_BANKS-1:0] ap_policy;
   lcol_t [NUM_BANKS-1:0] col_lcol;
 
@@ -265,6 +268,7 @@ module lbn_bank_engine
       col_req[bank] = head_hit[bank] && !hold_q
           && ((read_phase[bank] && !rd_block_q) || write_phase[bank]);
       col_write[bank] = !read_phase[bank];
+      col_critical[bank] = has_head[bank] && head[bank].critical;
       col_lcol[bank] = head[bank].col;
       // auto-precharge when nothing queued hits the row and a miss waits
       ap_policy[bank] = !head_hit[bank] && txq_bke_pend_miss[bank] && !txq_bke_pend_hit[bank];
@@ -319,11 +323,14 @@ module lbn_bank_engine
       .eng_sch_open         (bank_open),
       .eng_sch_col_req      (col_req),
       .eng_sch_col_write    (col_write),
+      .eng_sch_col_critical (col_critical),
       .eng_sch_ap_policy    (ap_policy),
       .eng_sch_col_lcol     (col_lcol),
       .eng_sch_idle_hold    (idle_hold),
       .eng_sch_idle_close   (grp_chn_cfg.page_idle_close),
       .eng_sch_turn_max     (grp_chn_cfg.turn_max),
+      .eng_sch_qos_en       (grp_chn_cfg.qos_en),
+      .eng_sch_qos_run_max  (grp_chn_cfg.qos_run_max),
       .eng_sch_hold         (mnt_bke_hold),
       .eng_sch_act_stop     (act_stop),
       .eng_sch_rd_block     (dp_bke_rd_block),

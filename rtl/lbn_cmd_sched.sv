@@ -25,11 +25,14 @@ module lbn_cmd_sched
     input logic  [NUM_BANKS-1:0] eng_sch_open,
     input logic  [NUM_BANKS-1:0] eng_sch_col_req,
     input logic  [NUM_BANKS-1:0] eng_sch_col_write,
+    input logic  [NUM_BANKS-1:0] eng_sch_col_critical,
     input logic  [NUM_BANKS-1:0] eng_sch_ap_policy,
     input lcol_t [NUM_BANKS-1:0] eng_sch_col_lcol,
     input logic  [NUM_BANKS-1:0] eng_sch_idle_hold,
     input logic  [          7:0] eng_sch_idle_close,
     input logic  [TurnWidth-1:0] eng_sch_turn_max,
+    input logic                  eng_sch_qos_en,
+    input logic  [          3:0] eng_sch_qos_run_max,
 
     // late stops, applied to the picks
     input logic                 eng_sch_hold,
@@ -158,26 +161,8 @@ module lbn_cmd_sched
       .tim_sch_idle_done     (sch_eng_idle_done)
   );
 
-  // admission order: older_q[i][j] for i < j is set when bank i's head is older
-  logic [NUM_BANKS-1:0][NUM_BANKS-1:0] older_q;
-
-  function automatic logic is_older(input logic [NUM_BANKS-1:0][NUM_BANKS-1:0] order,
-                                    input int first, input int second);
-    return (first < second) ? order[first][second] : !order[second][first];
-  endfunction
-
-  function automatic logic [NUM_BANKS-1:0] oldest(input logic [NUM_BANKS-1:0] request,
-                                                  input logic [NUM_BANKS-1:0][NUM_BANKS-1:0] order);
-    logic [NUM_BANKS-1:0] pick;
-    pick = request;
-    for (int first = 0; first < NUM_BANKS; first++) begin
-      for (int second = 0; second < NUM_BANKS; second++) begin
-        if (first != second && request[second] && !is_older(order, first, second))
-          pick[first] = 1'b0;
-      end
-    end
-    return pick;
-  endfunction
+  // admission order of the heads
+  bank_order_t older_q;
 
   // Banks whose heads change in the same cycle are ordered by index.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -300,7 +285,7 @@ module lbn_cmd_sched
       act_cand1[bank] = eng_sch_act_req[bank] && act_ok[bank][1];
     end
 
-    act_oldest = oldest(act_cand1, older_q);
+    act_oldest = bank_oldest(act_cand1, older_q);
     act_from_push = !(|act_cand1);
     act_valid = !maint_valid && !asleep && (act_from_push ? push_ok[1] : act_channel_ok[1]);
     act_slot = act_from_push ? !push_ok[0] : !(act_channel_ok[0] && |(act_oldest & act_cand0));
@@ -433,7 +418,7 @@ module lbn_cmd_sched
       older_read[bank]  = 1'b0;
       older_write[bank] = 1'b0;
       for (int other = 0; other < NUM_BANKS; other++) begin
-        if (other != bank && is_older(older_q, other, bank)) begin
+        if (other != bank && bank_older(older_q, other, bank)) begin
           older_read[bank]  = older_read[bank] || wait_read[other];
           older_write[bank] = older_write[bank] || wait_write[other];
         end
@@ -445,9 +430,11 @@ module lbn_cmd_sched
 
   // line start: oldest ready head, in p0 if it can go there
   logic [1:0] col_free;
+  logic [NUM_BANKS-1:0] hold_class;
   logic [NUM_BANKS-1:0] line_cand0;
   logic [NUM_BANKS-1:0] line_cand1;
   logic line_pick_valid;
+  logic [NUM_BANKS-1:0] age_pick;
   logic [NUM_BANKS-1:0] line_pick;
   bank_t line_bank;
   lcol_t line_lcol;
@@ -457,12 +444,35 @@ module lbn_cmd_sched
     col_free[1] = col_left_q <= 2'd1;
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       line_cand0[bank] = eng_sch_col_req[bank] && col_free[0] && (eng_sch_col_write[bank]
-          ? wr_ok[bank][0] && !hold_write[bank] : rd_ok[bank][0] && !hold_read[bank]);
+          ? wr_ok[bank][0] && !hold_write[bank] && !hold_class[bank]
+          : rd_ok[bank][0] && !hold_read[bank]);
       line_cand1[bank] = eng_sch_col_req[bank] && col_free[1] && (eng_sch_col_write[bank]
-          ? wr_ok[bank][1] && !hold_write[bank] : rd_ok[bank][1] && !hold_read[bank]);
+          ? wr_ok[bank][1] && !hold_write[bank] && !hold_class[bank]
+          : rd_ok[bank][1] && !hold_read[bank]);
     end
     line_pick_valid = |line_cand1;
-    line_pick = oldest(line_cand1, older_q);
+    age_pick = bank_oldest(line_cand1, older_q);
+  end
+
+  // read classes: younger writes held, critical reads first
+  lbn_sched_class u_class (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .sch_cls_qos_en       (eng_sch_qos_en),
+      .sch_cls_run_max      (eng_sch_qos_run_max),
+      .sch_cls_older        (older_q),
+      .sch_cls_head_critical(eng_sch_col_critical),
+      .sch_cls_wait_read    (wait_read),
+      .sch_cls_urgent       (eng_sch_ref_urgent),
+      .sch_cls_line_cand    (line_cand1),
+      .sch_cls_line_write   (eng_sch_col_write),
+      .sch_cls_age_pick     (age_pick),
+      .sch_cls_line_start   (line_valid),
+      .cls_sch_hold_write   (hold_class),
+      .cls_sch_line_pick    (line_pick)
+  );
+
+  always_comb begin
     line_slot = !(|(line_pick & line_cand0));
     line_bank = encode(line_pick);
     line_write = |(line_pick & eng_sch_col_write);

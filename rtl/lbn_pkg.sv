@@ -313,6 +313,7 @@ package lbn_pkg;
     wbidx_t     wr_line;
     logic       link_valid;
     wbidx_t     link_idx;
+    logic       critical;
   } bq_entry_t;
 
   // issued-read FIFO entry, pushed with the first RD of a line
@@ -362,5 +363,26 @@ package lbn_pkg;
     logic [5:0] rq_count;
     logic [5:0] wq_count;
   } chan_evt_t;
+
+  // Age order of the bank heads: order[i][j] for i < j is set when bank i's
+  // head is older.
+  typedef logic [NUM_BANKS-1:0][NUM_BANKS-1:0] bank_order_t;
+
+  function automatic logic bank_older(input bank_order_t order, input int first, input int second);
+    return (first < second) ? order[first][second] : !order[second][first];
+  endfunction
+
+  function automatic logic [NUM_BANKS-1:0] bank_oldest(input logic [NUM_BANKS-1:0] request,
+                                                       input bank_order_t order);
+    logic [NUM_BANKS-1:0] pick;
+    pick = request;
+    for (int first = 0; first < NUM_BANKS; first++) begin
+      for (int second = 0; second < NUM_BANKS; second++) begin
+        if (first != second && request[second] && !bank_older(order, first, second))
+          pick[first] = 1'b0;
+      end
+    end
+    return pick;
+  endfunction
 
 endpackage

@@ -44,6 +44,7 @@ module lbn_txn_queue
     tag_t   tag;
     logic   link_valid;
     wbidx_t link_idx;
+    logic   critical;
   } read_payload_t;
 
   read_payload_t insert_payload;
@@ -60,7 +61,8 @@ module lbn_txn_queue
   assign insert_payload = '{
           tag: ing_txq_ins_s1.tag,
           link_valid: ing_txq_ins_s1.link_valid,
-          link_idx: ing_txq_ins_s1.link_idx
+          link_idx: ing_txq_ins_s1.link_idx,
+          critical: ing_txq_ins_s1.critical
       };
 
   // the write tag and the scrub bit are not needed past the ingress
@@ -143,12 +145,14 @@ module lbn_txn_queue
       txq_bke_push.wr_line    = push_wr_line;
       txq_bke_push.link_valid = 1'b0;
       txq_bke_push.link_idx   = '0;
+      txq_bke_push.critical   = 1'b0;
     end else begin
       txq_bke_push.kind       = TXN_READ;
       txq_bke_push.tag        = push_payload.tag;
       txq_bke_push.wr_line    = '0;
       txq_bke_push.link_valid = push_payload.link_valid;
       txq_bke_push.link_idx   = push_payload.link_idx;
+      txq_bke_push.critical   = push_payload.critical;
     end
   end
 
