@@ -223,11 +223,11 @@ The ordering of requests that meet on one line or resource is stated in the sect
 Read classes
 ~~~~~~~~~~~~
 
-The ``critical`` bit of ``up_req`` gives the class of a read, 1 for a latency-critical read and 0 for an ordinary one. While ``QOS_CTRL.PRIO_EN`` is set, the read queue grants its eligible critical reads ahead of its eligible ordinary ones, and a run limit keeps the ordinary reads moving (see Scan and grant). The class matters for reads only. A write's class is accepted and ignored, and a forwarded read never enters the read queue, so its class has no effect.
+The ``critical`` bit of ``up_req`` gives the class of a read, 1 for a latency-critical read and 0 for an ordinary one. While ``QOS_CTRL.PRIO_EN`` is set, the read queue grants its eligible critical reads ahead of its eligible ordinary ones, and the line start of the bank engine starts critical read lines ahead of ordinary ones and holds younger write lines for them. A run limit keeps the ordinary reads moving in both places (see Scan and grant, and Line start with classes). The class matters for reads only. A write's class is accepted and ignored, and a forwarded read never enters the read queue, so its class has no effect.
 
 Both classes share the 32 read credits. A read credit comes back when the read is pushed into its bank queue, well before its data returns, so under load a critical read waits only a short time for a credit. Which of the slice's requests takes a returned credit is decided by the slice's own arbiter. Lines of reads of different classes return in any order, as lines of any two reads do.
 
-Priority changes only the order in which the read queue grants its eligible reads. It does not change which reads are eligible, bank admission, the row-hit guard, the streak limit, the page-policy hints, the choice between reads and writes, the write drain, the epoch age, the bank engine, the read return, the order of requests to one line or the credits. A critical read therefore still waits for a drain in progress, for the hits admitted ahead of a miss, for the lines already in its bank queue and for every older request to its line, and the drain is never interrupted for it. The wait bound of the transaction queues holds for both classes.
+Priority changes the order in which the read queue grants its eligible reads and the order in which head lines start their column commands. It does not change which reads are eligible, bank admission, the row-hit guard, the streak limit, the page-policy hints, the choice between reads and writes in the read queue, the write drain, the epoch age, the order of lines within a bank queue, row commands, the page policy, the read return, the order of requests to one line or the credits. A critical read therefore still waits for a drain in progress, for the hits admitted ahead of a miss, for the lines already in its bank queue and for every older request to its line, and the drain is never interrupted for it. The wait bound of the transaction queues holds for both classes, with the terms that the classes add.
 
 DFI and PHY
 -----------
@@ -1334,7 +1334,7 @@ The queues read seven fields of the controller settings. The limits are in contr
      - read-class priority enabled
    * - ``qos_run_max``
      - 4
-     - critical reads granted in a row while an ordinary read is eligible, 0 acting as 1
+     - critical reads granted in a row while an ordinary read is eligible, and critical lines started in place of an ordinary read line, 0 acting as 1
 
 Tail rows and row-hit bits
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1414,10 +1414,33 @@ Writes are still granted in read mode when no read is eligible, and reads in wri
 
 Each queue divides time into epochs. When no old entry of the queue is waiting, the entries that are waiting become old (except one being pushed) and the epoch age restarts at zero. Otherwise the age counts up each cycle, saturating at 1023, and an entry loses its age bit when it is pushed. The queue is urgent when an old entry is waiting and the age has reached ``wq_age_max``. While a queue is urgent only its old entries are ready, so new entries cannot overtake them. An urgent write queue also starts a drain. A blocked entry (fill-pending or with a dependency) does not keep an epoch open, and it joins the next epoch once it is unblocked.
 
+Line start with classes
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Each bank-queue entry keeps the class of its read. Writes, read-modify-writes, scrub reads and fill lines carry the ordinary class. The bank engine starts at most one line at a time, and in each cycle in which the column bus is free it picks the line of one head (see Wait bound for the turnaround limit). Heads are ordered by the cycle in which they reached the front of their bank queues, and heads that reached it in the same cycle by bank index. A head waits in a cycle when, in the previous cycle, its bank was open on its row and it asked for its line. A waiting read head is critical when, in the previous cycle, it was at the front of its queue with the critical class, so a head in its first cycle at the front counts as ordinary. A head is ready when it asks for its line and meets its timing in the slot, and free when it is ready and held by neither the turnaround limit nor the class hold below.
+
+While ``qos_en`` is 1 the line start follows three rules:
+
+1. A write head (a write, a fill or the write phase of a read-modify-write) does not start while a read head older than it waits as critical. A write head older than every critical read head that waits is not held by them. The write heads of a bank whose refresh or RFM is urgent are never held by the class hold, and the bank engine sees the urgency one cycle after it is raised.
+2. While a free read head is critical and the run count is below the run limit, the ordinary read heads are left out of the pick, and the oldest free head among the write heads and the critical read heads starts. Otherwise the oldest free head starts. A write therefore keeps its place by age, and the class order never picks or waits for a head that a hold stops.
+3. The run count counts the critical read lines that start while rule 2 leaves an ordinary read head out, whether that head is older or younger than the line. Every start of an ordinary read line (an ordinary read, the read phase of a read-modify-write or a scrub read) clears it, and it is held at 0 while ``qos_en`` is 0. The run limit is ``qos_run_max`` with 0 acting as 1. The compare with the limit is registered, so a new ``qos_run_max`` applies one cycle later than other settings.
+
+While ``qos_en`` is 0 neither rule acts, and the command stream on the DFI is exactly the one that the same requests without classes give. With ``qos_en`` at 1 and no critical read in the bank queues the stream is the same as well.
+
+The oldest waiting head is held by neither rule, because both hold a head only for an older waiting head of the other kind, so some line starts whenever the oldest waiting head meets its timing. A critical read head that waits at its open row starts within the lines of the heads older than it, at most one for each other bank, the queued hits of each other bank whose refresh or RFM is urgent (a second line of such a bank), one line that may start in its first waiting cycle, and one write-to-read turnaround. At the default timing this is at most :math:`2\,(2 \times 7 + 1) + 8 = 38` cycles from the cycle in which it first asks for its line.
+
 Wait bound
 ~~~~~~~~~~
 
-The bound counts from the cycle in which an entry is waiting until it is pushed. The queues are assumed to be neither stopped nor in a quiesce window. Let :math:`T` be the longest time a line holds the head of its bank queue. A head line whose bank is open on its row waits for lines of the other direction only a limited time. Once ``turn_max`` lines of one direction (at least one) have started while an older head of the other direction waited at its open row, no further line of that direction starts until the oldest such head has started, unless the line's own head is older still. A head counts as waiting from the cycle after it first asks for its line at its open row, so one more line can start past it in that first cycle. A head therefore waits for at most ``turn_max`` + 1 lines of the other direction (two cycles each) and one turnaround (8 cycles from write to read and 6 from read to write at the default timing) once it is the oldest head of its direction at its open row, and for the heads of either direction that are older than it, at most one for each other bank. With the default timing, one per-bank refresh (126 cycles), one RFM (90), a row cycle, an RMW round trip, ``turn_max`` lines of the other direction and one turnaround bound it by :math:`T = 330` cycles at the default ``turn_max`` of 8.
+The bound counts from the cycle in which an entry is waiting until it is pushed. The queues are assumed to be neither stopped nor in a quiesce window. Let :math:`T` be the longest time a line holds the head of its bank queue. A head line whose bank is open on its row waits for lines of the other direction only a limited time. Once ``turn_max`` lines of one direction (at least one) have started while an older head of the other direction waited at its open row, no further line of that direction starts until the oldest such head has started, unless the line's own head is older still. A head counts as waiting from the cycle after it first asks for its line at its open row, so one more line can start past it in that first cycle. A head therefore waits for at most ``turn_max`` + 1 lines of the other direction (two cycles each) and one turnaround (8 cycles from write to read and 6 from read to write at the default timing) once it is the oldest head of its direction at its open row, and for the heads of either direction that are older than it, at most one for each other bank. With the default timing, one per-bank refresh (126 cycles), one RFM (90), a row cycle, an RMW round trip, ``turn_max`` lines of the other direction and one turnaround bound it by :math:`T_0 = 330` cycles at the default ``turn_max`` of 8.
+
+Read classes lengthen the time at the head in two ways (see Line start with classes). An ordinary read head is passed by at most :math:`L` critical lines, where :math:`L` is the largest ``qos_run_max`` in force while it waits (0 counted as 1), between two starts of ordinary read lines. Only the ordinary read heads older than it, at most seven, and its own line end such a run, so it waits for at most :math:`8 L` critical lines of two cycles each beyond :math:`T_0`. A write head held by the class hold waits for the critical read heads older than it, which :math:`T_0` already counts, and for at most one write-to-read turnaround before each of them, at most seven of 8 cycles. So
+
+.. math::
+
+   T = T_0 + \max(16 L,\ 56)
+
+which is 394 cycles at the default ``qos_run_max`` of 4. Without a critical read in the bank queues :math:`T = T_0`.
 
 A cancelled push costs its entry one grant. An entry granted on a false hit is cancelled once and then waits as a miss, whose grant goes into an empty bank queue and is pushed unless a maintenance admission entered that bank queue in the grant cycle or the cycle before it. Its hit bit is set again only when its bank's tail row changes to a row of the same signature, which takes a miss pushed to the bank, so an entry loses at most one grant to a false hit for each miss pushed to its bank, and one to each admission. A write loses one more grant to each write that coalesces into it in its grant cycle, and each such write holds the ingress until its data is written.
 
@@ -1433,13 +1456,13 @@ cycles of the last one. This allows for one drain, one streak of hits, two lines
 
    W = 2\,(A + N G) + 1 .
 
-At the default values :math:`G = 23 \times 330 = 7590`, :math:`N G = 242880` and :math:`W = 486785` cycles (1.08 ms). A read that depends on a write waits at most the write's bound before it starts waiting, so its total bound is :math:`2W`. The time a write spends fill-pending depends on the upstream write data and is not included, and neither are maintenance admissions, which the patrol scrubber issues once per ``scrub_interval``.
+At the default values :math:`G = 23 \times 394 = 9062`, :math:`N G = 289984` and :math:`W = 580993` cycles (1.29 ms). Without critical reads :math:`T = 330`, :math:`G = 7590`, :math:`N G = 242880` and :math:`W = 486785` cycles (1.08 ms). A read that depends on a write waits at most the write's bound before it starts waiting, so its total bound is :math:`2W`. The time a write spends fill-pending depends on the upstream write data and is not included, and neither are maintenance admissions, which the patrol scrubber issues once per ``scrub_interval``.
 
-The bound holds for reads of both classes without a further term. Class priority only chooses among eligible reads, and the run limit never withholds a grant, because when it is reached the ordinary pick is granted in place of the critical one. A read is therefore granted in every cycle in which one would be granted from the same eligible entries without classes. No step of the argument above is lengthened:
+The bound holds for reads of both classes with :math:`T` as above. In the read queue, class priority only chooses among eligible reads, and the run limit never withholds a grant, because when it is reached the ordinary pick is granted in place of the critical one. A read is therefore granted in every cycle in which one would be granted from the same eligible entries without classes. No other step of the argument is lengthened:
 
 * While the read queue is urgent only its old entries are ready, whatever their class, so a critical read granted past an old ordinary read is itself the grant of an old entry, and each push of an old entry still comes within :math:`G`.
 * The drain, the streak counter, bank admission and the guard do not depend on the class, so the terms of :math:`G` are unchanged.
-* The bank engine does not see the class, so :math:`T` is unchanged.
+* The bank engine's use of the class is counted in :math:`T` above.
 
 The scans also bound the grants that can pass an eligible read of each class. Let :math:`L` be the largest ``qos_run_max`` in force while the read waits, with 0 counted as 1.
 
@@ -2310,8 +2333,8 @@ register        bits   field                reset  meaning
 ``SCRUB_CTRL``  0      ``SCRUB_EN``         0      patrol scrubber enabled
 ``SCRUB_CTRL``  31:16  ``INTERVAL``         4096   cycles between scrub reads
 ``DFI_CTRL``    31:24  ``RD_TIMEOUT``       64     cycles before a missing read is a fault
-``QOS_CTRL``    0      ``PRIO_EN``          1      critical reads granted first
-``QOS_CTRL``    11:8   ``RUN_MAX``          4      critical grants that pass an ordinary read
+``QOS_CTRL``    0      ``PRIO_EN``          1      critical reads granted and started first
+``QOS_CTRL``    11:8   ``RUN_MAX``          4      critical grants or lines that pass an ordinary read
 ``FILL_ROWS``   16:0   ``ROWS``             65536  rows filled at initialization
 ==============  =====  ===================  =====  =============================================
 

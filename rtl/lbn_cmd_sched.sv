@@ -434,7 +434,7 @@ module lbn_cmd_sched
   logic [NUM_BANKS-1:0] line_cand0;
   logic [NUM_BANKS-1:0] line_cand1;
   logic line_pick_valid;
-  logic [NUM_BANKS-1:0] age_pick;
+  logic [NUM_BANKS-1:0] pick_cand;
   logic [NUM_BANKS-1:0] line_pick;
   bank_t line_bank;
   lcol_t line_lcol;
@@ -451,7 +451,6 @@ module lbn_cmd_sched
           : rd_ok[bank][1] && !hold_read[bank]);
     end
     line_pick_valid = |line_cand1;
-    age_pick = bank_oldest(line_cand1, older_q);
   end
 
   // read classes: younger writes held, critical reads first
@@ -466,13 +465,14 @@ module lbn_cmd_sched
       .sch_cls_urgent       (eng_sch_ref_urgent),
       .sch_cls_line_cand    (line_cand1),
       .sch_cls_line_write   (eng_sch_col_write),
-      .sch_cls_age_pick     (age_pick),
+      .sch_cls_line_pick    (line_pick),
       .sch_cls_line_start   (line_valid),
       .cls_sch_hold_write   (hold_class),
-      .cls_sch_line_pick    (line_pick)
+      .cls_sch_pick_cand    (pick_cand)
   );
 
   always_comb begin
+    line_pick = bank_oldest(pick_cand, older_q);
     line_slot = !(|(line_pick & line_cand0));
     line_bank = encode(line_pick);
     line_write = |(line_pick & eng_sch_col_write);

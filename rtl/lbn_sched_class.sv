@@ -19,10 +19,10 @@ module lbn_sched_class
     // line pick
     input  logic [NUM_BANKS-1:0] sch_cls_line_cand,
     input  logic [NUM_BANKS-1:0] sch_cls_line_write,
-    input  logic [NUM_BANKS-1:0] sch_cls_age_pick,
+    input  logic [NUM_BANKS-1:0] sch_cls_line_pick,
     input  logic                 sch_cls_line_start,
     output logic [NUM_BANKS-1:0] cls_sch_hold_write,
-    output logic [NUM_BANKS-1:0] cls_sch_line_pick
+    output logic [NUM_BANKS-1:0] cls_sch_pick_cand
 );
 
   typedef logic [RunWidth-1:0] run_t;
@@ -59,24 +59,23 @@ module lbn_sched_class
   // bank closes in time under a steady stream of critical reads.
   assign cls_sch_hold_write = older_critical & ~sch_cls_urgent;
 
-  // Critical pick. It replaces the age pick only when that is an ordinary
-  // read, so writes keep their place by age and a held head is never chosen.
+  // Critical pick. While a critical read head is free and the run limit is
+  // not reached, the ordinary read heads are left out of the age pick, so a
+  // write keeps its place by age and a held head is never chosen.
   logic run_at_limit_q;
-  logic [NUM_BANKS-1:0] critical_cand;
-  logic [NUM_BANKS-1:0] critical_pick;
-  logic age_ordinary;
-  logic class_pick;
+  logic [NUM_BANKS-1:0] critical_free;
+  logic [NUM_BANKS-1:0] ordinary_free;
+  logic class_order;
 
   always_comb begin
-    critical_cand = sch_cls_line_cand & ~sch_cls_line_write & critical_q;
-    critical_pick = bank_oldest(critical_cand, sch_cls_older);
-    age_ordinary = |(sch_cls_age_pick & ~sch_cls_line_write & ~critical_q);
-    class_pick = sch_cls_qos_en && !run_at_limit_q && age_ordinary && |critical_cand;
-    cls_sch_line_pick = class_pick ? critical_pick : sch_cls_age_pick;
+    critical_free = sch_cls_line_cand & ~sch_cls_line_write & critical_q;
+    ordinary_free = sch_cls_line_cand & ~sch_cls_line_write & ~critical_q;
+    class_order = sch_cls_qos_en && !run_at_limit_q && |critical_free;
+    cls_sch_pick_cand = sch_cls_line_cand & ~(ordinary_free & {NUM_BANKS{class_order}});
   end
 
-  // Run count of critical lines started in place of an ordinary one. It is
-  // updated in the cycle after a start, in which no line starts.
+  // Run count of critical lines started while an ordinary read head was
+  // free. It is updated in the cycle after a start, in which no line starts.
   logic start_q;
   logic start_class_q;
   logic start_ordinary_q;
@@ -91,8 +90,8 @@ module lbn_sched_class
       start_ordinary_q <= 1'b0;
     end else begin
       start_q          <= sch_cls_line_start;
-      start_class_q    <= class_pick;
-      start_ordinary_q <= |(cls_sch_line_pick & ~sch_cls_line_write & ~critical_q);
+      start_class_q    <= class_order && |ordinary_free && |(sch_cls_line_pick & critical_free);
+      start_ordinary_q <= |(sch_cls_line_pick & ordinary_free);
     end
   end
 
