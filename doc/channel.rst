@@ -20,7 +20,7 @@ Units
      - read and write entries, line compare, row-hit bits, scans, guard, drain mode, dependencies, fill-pending
    * - ``u_bank_engine``
      - ``lbn_bank_engine``
-     - bank queues, bank state machines, page policy, ``lbn_cmd_sched``, ``lbn_timing``, DFI command registers
+     - bank queues, bank state machines, page policy, ``lbn_cmd_sched`` with ``lbn_sched_class`` and ``lbn_timing``, DFI command registers
    * - ``u_datapath``
      - ``lbn_datapath``
      - ``lbn_wbuf`` (write-data and write-mask RAMs), ``lbn_ecc_enc``, ``lbn_ecc_dec``, ``lbn_read_return``, ``lbn_scrub``, DFI data registers
@@ -570,7 +570,7 @@ Each bank queue holds two lines in push order. A push from the transaction queue
 
 ``bke_txq_bank_empty`` and ``bke_txq_bank_full`` are registered and include every push and every line start up to the previous cycle. ``bke_txq_bank_block[b]`` is the OR of ``mnt_bke_ref_urgent[b]``, ``mnt_bke_rfm_req[b]`` (RFM builds) and ``mnt_bke_refab_req`` as they stood in the previous cycle. It is taken from the request flops to keep the maintenance unit off the queues' grant path. The queues register the flag once more, so they see a stop raised in cycle r from cycle r + 2. Lines granted in cycles r and r + 1 are still pushed and wait in their bank queue, because the stop reaches the ACT pick in cycle r. ``bke_txq_tail_clear[b]`` is high in the cycle that carries a PRE, REFpb or RFMpb of bank b, a PREA while bank b is open, or a REFab, when the bank queue is empty after the pushes of the deciding cycle. For an auto-precharge it is high one cycle after the line's first column command.
 
-A queue entry keeps the row and line column of its line, a read flag and one field that depends on the kind. A read keeps its tag and link there. The other kinds keep their write-buffer line, if any, and their kind in two of the spare bits.
+A queue entry keeps the row and line column of its line, a read flag, the class of a read and one field that depends on the kind. A read keeps its tag and link there. The other kinds keep their write-buffer line, if any, and their kind in two of the spare bits.
 
 .. list-table::
    :header-rows: 1
@@ -654,6 +654,17 @@ The reset value of ``turn_max`` is 8. It was chosen from the sweep below, run wi
      - 98.7%
      - 208
      - 184
+
+Read classes at the line start
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The class of a read comes with its push (``txq_bke_push.critical``), which the transaction queues read from the slot memory beside the tag, so it costs no entry flop there. The bank engine keeps it in a flop of each bank-queue entry, set only for ``TXN_READ``, and gives the class of each head to the scheduler as ``eng_sch_col_critical`` (zero for an empty queue). The scheduler's ``lbn_sched_class`` registers it as ``critical_q``, so a head's class is taken from the previous cycle like its wait, and the head decode stays off the line pick.
+
+* The class hold (``cls_sch_hold_write``) is the OR over the older heads of ``wait_read & critical_q``, masked by ``eng_sch_ref_urgent``. It holds a write head in the same way as the turnaround hold, and it reads only flops.
+* The class order removes the ordinary read heads from the candidates of the age pick (``cls_sch_pick_cand``) while ``critical_free``, the free read heads whose ``critical_q`` is set, is not empty and ``run_at_limit_q`` is low. One age pick serves both cases. The class order adds the OR of ``critical_free`` and one AND level in front of it.
+* The run count (``run_count_q``, 4 bits) is updated in the cycle after a start from flags registered at the start, as the turnaround counts are. The limit flag ``run_at_limit_q`` is registered from the next count, which keeps the 4-bit compare off the line pick.
+
+A first version replaced an ordinary age pick by a second age pick over the critical heads. It needed two pick networks and a multiplexer, and with it the classes came to 726 cells over the tree before them, against 600.
 
 In the cycle that carries the first column command of a line, ``bke_dp_rd_start_valid`` with ``bke_dp_rd_start`` is high for every read phase (``TXN_READ``, the read phase of ``TXN_RMW``, ``TXN_SCRUB``), and ``bke_dp_wr_start_valid`` with ``bke_dp_wr_start_line`` and ``bke_dp_wr_start_zero`` is high for every write phase (``TXN_WRITE``, the write phase of ``TXN_RMW``, ``TXN_FILL``). ``bke_dp_rd_start`` carries the kind and line address, the tag and link of a read, and the write-buffer line of an RMW. The fields a kind does not use are 0, and so is the line of a fill. ``bke_dp_rd_start.start_p1`` is 1 when the line's first RD is in slot p1 and 0 when it is in p0. ``dp_bke_rd_block`` stops new read phases in the cycle it rises.
 
