@@ -1135,19 +1135,19 @@ Results
      - ``txq_fourstate``
      - killed
    * - m005
-     - ``lbn_txn_queue.sv:148``
+     - ``lbn_txn_queue.sv:151``
      - ``off_by_one``
      - data
      - ``txq_fourstate``
      - killed
    * - m006
-     - ``lbn_txn_queue.sv:150``
+     - ``lbn_txn_queue.sv:153``
      - ``off_by_one``
      - data
      - ``txq_fourstate``
      - killed
    * - m007
-     - ``lbn_txn_queue.sv:151``
+     - ``lbn_txn_queue.sv:154``
      - ``off_by_one``
      - data
      - ``txq_fourstate``
@@ -1183,31 +1183,31 @@ Results
      - ``ingress_fourstate``
      - killed
    * - m013
-     - ``lbn_bank_engine.sv:564``
+     - ``lbn_bank_engine.sv:571``
      - ``off_by_one``
      - control
      - ``sched_fourstate``
      - killed
    * - m015
-     - ``lbn_bank_engine.sv:299``
+     - ``lbn_bank_engine.sv:303``
      - ``drop_enable_term``
      - control
      - ``sched_mut_fourstate``
      - killed (survived ``sched_fourstate``)
    * - m016
-     - ``lbn_cmd_sched.sv:523``
+     - ``lbn_cmd_sched.sv:533``
      - ``swap_constant``
      - data
      - ``sched_fourstate``
      - equivalent
    * - m017
-     - ``lbn_cmd_sched.sv:515``
+     - ``lbn_cmd_sched.sv:525``
      - ``off_by_one``
      - data
      - ``sched_fourstate``
      - killed
    * - m018
-     - ``lbn_cmd_sched.sv:519``
+     - ``lbn_cmd_sched.sv:529``
      - ``swap_constant``
      - data
      - ``sched_fourstate``
@@ -1327,19 +1327,19 @@ Results
      - ``tset_switch_fourstate``
      - killed
    * - m043
-     - ``lbn_cmd_sched.sv:594``
+     - ``lbn_cmd_sched.sv:604``
      - ``off_by_one``
      - control
      - ``sched_fourstate``
      - killed by ``sched_fourstate``
    * - m044
-     - ``lbn_cmd_sched.sv:618``
+     - ``lbn_cmd_sched.sv:628``
      - ``swap_constant``
      - control
      - ``sched_fourstate``
      - survived, waived
    * - m045
-     - ``lbn_cmd_sched.sv:438``
+     - ``lbn_cmd_sched.sv:423``
      - ``off_by_one``
      - control
      - ``sched_fourstate``
