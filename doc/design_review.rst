@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan of the channel was reviewed before any RTL by reviewers who had no part in it and were given only the requirements and the plan. They worked concrete cases through it and reported faults shown with a failing case. A second round on the revised plan added the R rows, a review of the queue and area redesign added DR16 to DR19, a review of the rule that the first read line after reset or a recovery returns alone added DR20 to DR25, a review of the mode-register writes at a timing-set update added DR26 to DR32, a review of the queue admission from the previous cycle's bank state and of the lookup against registered entries added DR33 to DR37, a review of frequency switching added DR38 to DR42, a review of the read classes added DR43 to DR47, a check of the built bank engine made in that review added DR48, and the Murphi models of the ordering rules added the M rows. Each row gives the failing case, its severity, the fix taken and the test or run that covers it.
+The plan of the channel was reviewed before any RTL by reviewers who had no part in it and were given only the requirements and the plan. They worked concrete cases through it and reported faults shown with a failing case. A second round on the revised plan added the R rows, a review of the queue and area redesign added DR16 to DR19, a review of the rule that the first read line after reset or a recovery returns alone added DR20 to DR25, a review of the mode-register writes at a timing-set update added DR26 to DR32, a review of the queue admission from the previous cycle's bank state and of the lookup against registered entries added DR33 to DR37, a review of frequency switching added DR38 to DR42, a review of the read classes added DR43 to DR47, a check of the built bank engine made in that review added DR48, a review of the class at the line start added DR49 and DR50, and the Murphi models of the ordering rules added the M rows. Each row gives the failing case, its severity, the fix taken and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -292,5 +292,15 @@ The plan of the channel was reviewed before any RTL by reviewers who had no part
      - serious (hang)
      - Once ``turn_max`` lines of one direction have started while an older head of the other direction waited at its open row, no line of that direction younger than such a head starts until the oldest of them has started. ``turn_max`` is a field of ``SCHED_CTRL`` (0 acts as 1). The time at the bank head in the wait bound adds ``turn_max`` lines and one turnaround.
      - ``top_turn_read_in_writes``, ``top_turn_read_in_writes_random_rows``, ``top_turn_write_in_reads``, ``top_turn_read_in_writes_limit0``, ``top_turn_read_in_writes_limit31`` (each failed before the limit was built), ``lbn_cmd_sched_chk`` (turnaround bound) in every test
+   * - DR49
+     - The first plan of the class at the line start let a waiting critical read head hold every write head, older ones included. Under a steady critical stream each write line then cost a whole run of ``turn_max`` read lines and two turnarounds (12 + 2 ``turn_max`` cycles at ``turn_max`` 16), so a bank with two write hits queued and its refresh urgent was still waiting at cycle 484 against a deadline near cycle 438 at the highest refresh rate, and the time at the head in the wait bound no longer held.
+     - serious (refresh deadline)
+     - A critical read head holds only the write heads younger than itself, so the oldest waiting head is never held, and the write heads of a bank whose refresh or RFM is urgent are never held by it.
+     - ``top_qos_dr49_turn8``, ``top_qos_dr49_turn16`` (device model checks every refresh deadline at the highest refresh rate), ``lbn_cmd_sched_chk`` (class hold) in every test
+   * - DR50
+     - The first plan put critical read heads first among all ready read heads. With ``turn_max`` 1, an ordinary read O oldest, a write W younger and critical reads C1 and C2 younger still, C1 starts and fills the read count, the turnaround hold then stops C2, the class order still wants C2, O may not pass it, W is held by the write count, and no line ever starts.
+     - serious (hang)
+     - The class order chooses only among the heads that the holds leave free: while a free read head is critical, the ordinary read heads are left out of the age pick, and the pick never waits for a held head.
+     - ``top_qos_dr50_turn0_run4`` to ``top_qos_dr50_turn8_run15`` (six runs), the case ``dr50`` of the ``sched_*`` unit runs, ``lbn_cmd_sched_chk`` (line start within its bound) in every test
 
 The review of the read classes also found that priority stretches the write-after-read hold. A write held at the ingress for a read in the read queue waits for a read that priority may defer, and the hold stops every request behind the write, critical reads included. The reads that hold a write are therefore scanned as critical while a critical read is queued (see Scan and grant in the specification). ``top_qos_war_hold`` runs the hold under a saturating critical stream, and the case ``qos_hold`` of the ``txq_*`` unit runs checks that the held read is granted by the critical scan.
