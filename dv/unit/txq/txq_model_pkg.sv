@@ -212,6 +212,7 @@ package txq_model_pkg;
           push.tag = e.tag;
           push.link_valid = e.link_valid;
           push.link_idx = e.link_index;
+          push.critical = e.critical;
         end
       end
 
