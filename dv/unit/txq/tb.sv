@@ -188,6 +188,17 @@ module tb;
 
   push_record_t push_log[$];
 
+  // write count and eligibility of each cycle, for the drain checks
+  typedef struct {
+    int cycle;
+    int wq_count;
+    bit read_eligible;
+    bit write_eligible;
+  } cycle_record_t;
+
+  cycle_record_t cycle_log[$];
+  bit            log_cycles;
+
   function automatic void fail(string message);
     errors++;
     $error("%s cycle %0d: %s", test_name, cycle, message);
@@ -472,9 +483,19 @@ module tb;
     stop = in.stop;
   endfunction
 
+  function automatic void log_cycle();
+    cycle_record_t record = '{cycle: cycle, wq_count: int'(wq_count), default: 0};
+    for (int i = 0; i < Depth; i++) begin
+      record.read_eligible |= model.eligible[ReadQueue][i];
+      record.write_eligible |= model.eligible[WriteQueue][i];
+    end
+    cycle_log.push_back(record);
+  endfunction
+
   // second half: check outputs and advance the model
   function automatic void end_cycle();
     compare_outputs();
+    if (log_cycles) log_cycle();
     if (model.grant_q_valid && !model.push_valid) cancelled++;
     if (push_valid) check_push();
     for (int b = 0; b < NUM_BANKS; b++) begin
@@ -640,6 +661,8 @@ module tb;
     set_qos(int'(cfg.qos_en), int'(cfg.qos_run_max));
     quiet_environment();
     push_log.delete();
+    cycle_log.delete();
+    log_cycles = 0;
     next_tag = 0;
     next_bank = 0;
     inserted = 0;

@@ -314,10 +314,51 @@
     expect_equal("pushes", pushed, 65);
   endtask
 
+  // The logged cycles must start in read mode. Each grant is seen as a push in
+  // the next cycle, and the mode of a cycle follows from the marks and the
+  // write count of the cycle before. The drain limit and the age limit must
+  // be out of reach, so that only the marks move the mode.
+  function automatic void check_mark_turns(int start);
+    string    names    [3] = '{"nothing", "a write", "a read"};
+    int       granted  [int];
+    bit       write_mode;
+    bit       entered;
+    bit       left;
+
+    foreach (push_log[k]) granted[push_log[k].cycle] = push_log[k].entry.kind == TXN_READ ? 2 : 1;
+    write_mode = 0;
+    entered = 0;
+    left = 0;
+    for (int k = 0; k + 1 < cycle_log.size(); k++) begin
+      cycle_record_t now = cycle_log[k];
+      if (now.cycle >= start) begin
+        int expected;
+        int seen;
+        if (write_mode) expected = now.write_eligible ? 1 : now.read_eligible ? 2 : 0;
+        else expected = now.read_eligible ? 2 : now.write_eligible ? 1 : 0;
+        seen = granted.exists(now.cycle + 1) ? granted[now.cycle + 1] : 0;
+        checks++;
+        if (seen != expected) begin
+          fail($sformatf("%s mode at cycle %0d (write count %0d) granted %s, expected %s",
+                         write_mode ? "write" : "read", now.cycle, now.wq_count, names[seen],
+                         names[expected]));
+        end
+      end
+      if (write_mode) begin
+        write_mode = now.wq_count > int'(cfg.wq_low_mark);
+        if (!write_mode) left = 1;
+      end else begin
+        write_mode = now.wq_count >= int'(cfg.wq_high_mark);
+        if (write_mode) entered = 1;
+      end
+    end
+    checks++;
+    if (!entered || !left) fail($sformatf("write mode entered %0d, left %0d", entered, left));
+  endfunction
+
   // drain mode at the high and low watermarks
   task automatic test_drain_marks();
     int start;
-    int leading_writes;
     int first_write;
     int reads_before;
 
@@ -346,24 +387,21 @@
       fail($sformatf("write drained below the high mark after %0d reads", reads_before));
     drain_all(400);
 
-    // at the high mark the writes go until the low mark
+    // At the high mark the writes go until the low mark. Each mode grants the
+    // other queue only when its own has nothing eligible. The first cycle in
+    // read mode can have no eligible read, because the reads are misses and
+    // the writes of the cycle before left hits ready in their banks.
     stop_forced = 1;
+    cycle_log.delete();
+    log_cycles = 1;
     for (int k = 0; k < 24; k++) issue(make_request(1'b1, k % 8, 2, k % 4));
     for (int k = 0; k < 30; k++) issue(make_request(1'b0, k % 8, 3, k % 4));
     run_script(200);
     start = cycle;
     stop_forced = 0;
     run(150);
-    leading_writes = 0;
-    foreach (push_log[k]) begin
-      if (push_log[k].cycle < start) continue;
-      if (push_log[k].entry.kind == TXN_READ) break;
-      leading_writes++;
-    end
-    checks++;
-    if (leading_writes < 16 || leading_writes > 18) begin
-      fail($sformatf("drain from 24 to 8 pushed %0d writes before a read", leading_writes));
-    end
+    log_cycles = 0;
+    check_mark_turns(start);
     drain_all(400);
   endtask
 
