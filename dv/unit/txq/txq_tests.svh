@@ -435,6 +435,7 @@
   // a drain ends after drain_max writes while reads wait
   task automatic test_drain_limit();
     int run_length;
+    int leading_writes;
     int longest;
     int full_runs;
     int reads_seen;
@@ -491,6 +492,43 @@
     end
     checks++;
     if (reads_seen == 0) fail("drain went on while reads waited on a blocked bank");
+    drain_all(400);
+
+    // A read granted in write mode, because the write banks are blocked,
+    // clears the drain count, so the next run of writes is a whole drain.
+    // The block must come before the limit, or the read would be owed, and
+    // seven write banks keep a write eligible in every cycle after it.
+    stop_forced = 1;
+    for (int k = 0; k < 30; k++) issue(make_request(1'b1, k % 7 + 1, 6, k % 4));
+    for (int k = 0; k < 20; k++) issue(make_request(1'b0, 0, 7, k % 4));
+    run_script(200);
+    start = cycle;
+    stop_forced = 0;
+    run(3);
+    for (int b = 1; b < NUM_BANKS; b++) block_forced[b] = 1;
+    run(2);
+    for (int b = 1; b < NUM_BANKS; b++) block_forced[b] = 0;
+    run(40);
+    leading_writes = 0;
+    run_length = 0;
+    reads_seen = 0;
+    foreach (push_log[k]) begin
+      if (push_log[k].cycle < start) continue;
+      if (push_log[k].entry.kind == TXN_READ) begin
+        if (run_length > 0) break;
+        reads_seen++;
+      end else if (reads_seen == 0) begin
+        leading_writes++;
+      end else begin
+        run_length++;
+      end
+    end
+    checks++;
+    if (leading_writes == 0 || leading_writes >= 5)
+      fail($sformatf("%0d writes before the blocked read, expected 1 to 4", leading_writes));
+    checks++;
+    if (run_length != 5)
+      fail($sformatf("%0d writes after a read granted in write mode, expected 5", run_length));
     drain_all(400);
   endtask
 
