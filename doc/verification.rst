@@ -534,7 +534,7 @@ The top-level tests run every channel at once with refresh on. ``dv/tests/top/qo
 
 ``dv/tests/top/qos_perf.cpp`` measures the targets of the classes on the committed GUPS and particle traces. A trace request carries a class, and every eighth read is critical (``+share``). Each test runs the trace with priority off, lets the channels go quiet, writes ``QOS_CTRL`` and runs the same trace with priority on. It fails on any channel whose critical mean exceeds half of the ordinary mean, whose critical 99th percentile exceeds three quarters of the ordinary one, or whose utilization is more than 2 points below priority off, on the GUPS trace also below 60 %, and when a class's count of completed reads differs from the trace. ``top_qos_sweep_*`` run the shares one in 32, 8, 2 and all reads on both traces and check only that every request completes. The figures are in the README.
 
-The random tests draw the class of each request from a generator of its own (``+critical_percent``), which draws nothing at 0 %, so the earlier random runs keep their exact stimulus. ``top_rand_mixed_classes*`` and ``top_rand_mixed_all_critical*`` run 25 % and 100 % critical requests with ``+random_ctrl``, which now also draws ``qos_en`` and ``qos_run_max``, in each of the five builds. Three rows compare the command schedule of two runs of one test: ``rand_mixed`` prints a hash of every DFI command and read beat with its cycle, and ``+schedule_same_as`` fails a run whose hash differs from the saved one. Classes with priority off, the class bit on writes alone, and every read critical each gave the schedule of the same run without classes, and 25 % classes with priority on gave another. The harness counts the cover points ``critical_read``, ``critical_write`` and ``both_classes_outstanding``.
+The random tests draw the class of each request from a generator of its own (``+critical_percent``), which draws nothing at 0 %, so the earlier random runs keep their exact stimulus. ``top_rand_mixed_classes*`` and ``top_rand_mixed_all_critical*`` run 25 % and 100 % critical requests with ``+random_ctrl``, which now also draws ``qos_en`` and ``qos_run_max``, in each of the five builds. Three rows compare the command schedule of two runs of one test: ``rand_mixed`` prints a hash of every DFI command and read beat with its cycle, and ``+schedule_same_as`` fails a run whose hash differs from the saved one. Classes with priority off (``top_rand_mixed_classes_prio_off_schedule``), the class bit on writes alone (``top_rand_mixed_critical_writes_schedule``) and every read critical with priority off (``top_rand_mixed_all_critical_schedule``) each give the schedule of the same run without classes and with priority on, and 25 % classes with priority on gave another. Until the class reached the line start, ``top_rand_mixed_all_critical_schedule`` ran its critical reads with priority on, because a read queue in which every read is critical grants as one without classes. The line start now holds younger write heads for waiting critical reads, so that run differs by design, and the row compares the priority-off run instead. The harness counts the cover points ``critical_read``, ``critical_write`` and ``both_classes_outstanding``.
 
 Frequency switches
 ------------------
