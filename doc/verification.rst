@@ -71,6 +71,10 @@ Every random phase sets ``turn_max`` to 0, 1, 31 or a random value from 0 to 31,
      - 1 to 30, from the seed
      - default or 60 cycles, from the seed
 
+Every random phase also draws the read classes at its start and 16 times more: ``qos_en`` (1 three times in four), ``qos_run_max`` (0, 1, 15 or a random value, each one time in four) and the share of pushed reads that carry the class bit (0, 25, 50, 90 or 100%). Writes, RMW lines and maintenance admissions carry class 0. Between the draws ``qos_en`` falls for one to four cycles with a chance of one in 100 in each cycle, and ``qos_run_max`` is drawn again with a chance of two in 1,000. The phase ends with the default settings and no class bits, which the directed cases keep.
+
+The DR50 case follows the turnaround cases. It opens all eight banks and then pushes, in this order and each to the open row of its bank, an ordinary read to each of banks 4 to 7, an ordinary read O to bank 0, a write W to bank 1 and critical reads C1 and C2 to banks 2 and 3. The reads to banks 4 to 7 keep the column bus busy until the four heads wait. The case runs at ``turn_max`` 1, 0 and 8, each with ``qos_run_max`` 4, 15, 1 and 0. It fails when a line has not started 400 cycles after the pushes or when O starts before C1. With a run limit of 1 or a ``turn_max`` of 0 or 1, C2 must start after O, and otherwise before it. With a ``turn_max`` of 0 or 1, C2 must also start after W, because C1 takes the read count past W to its limit.
+
 .. list-table::
    :header-rows: 1
 
@@ -101,9 +105,27 @@ The bound checkers (``lbn_bank_engine_chk``, ``lbn_cmd_sched_chk``) assert bank-
    * - ``turn_bound_a``
      - While a head waits as the oldest waiting head of its direction, the lines of the other direction that start from younger heads number no more than the largest ``turn_max`` (0 counting as 1) set since its count began.
    * - ``oldest_not_held_a``
-     - When the oldest of all waiting heads is ready, its line is the one picked.
+     - When the oldest of all waiting heads is ready, its line is the one picked, unless it is an ordinary read and the pick is a critical read with ``qos_en`` at 1.
 
-The largest limit is taken because a new ``turn_max`` reaches the scheduler one cycle late. Both assertions run in every simulation that reads ``rtl/lbn_chk.f``, the unit testbench and the harness tests on RTL among them.
+The largest limit is taken because a new ``turn_max`` reaches the scheduler one cycle late.
+
+The checker holds the line start to the read classes with the assertions below. A waiting read head is critical when it was at the front of its bank queue in the previous cycle with its class bit set. A head that asks for its line for the first time does not wait, so it counts as ordinary. A free head is ready and held neither by the turnaround hold, which is taken from the scheduler, nor by the class hold of the checker's own model. The run count counts the critical lines that start while a free ordinary read head older than them waits. It is cleared by the start of an ordinary read line and in every cycle in which ``qos_en`` is 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - assertion
+     - property
+   * - ``class_hold_a``
+     - With ``qos_en`` at 1, no write line starts while a read head older than it waits as critical, unless the scheduler sees an urgent refresh or RFM of the write's bank.
+   * - ``class_run_bound_a``
+     - The run count never passes the largest run limit (``qos_run_max``, 0 counting as 1) set since it was last cleared.
+   * - ``class_order_a``
+     - A line starts when a free head exists and neither hold nor, for a read, ``dp_bke_rd_block`` stops it, and only then. It is the oldest free critical read head when the oldest free head is an ordinary read, a free critical read head exists, ``qos_en`` is 1 and the run count is below the run limit of the previous cycle. Otherwise it is the oldest free head.
+   * - ``line_progress_a``
+     - Some line starts within K consecutive cycles in which a head is ready and hold and ``dp_bke_rd_block`` are low.
+
+K is 8 (D / 2 + 3) + 2 cycles, where D is the longest of the two tRCD values, the write-to-read turnaround (WL + tWTR + 4 slots) and the read-to-write turnaround (RL + tRTRS + 4 - WL slots). The oldest waiting head is never held, so it starts at most D slots after it began to wait or after the last line started. A head older than it can begin to wait only once while no line starts, by its ACT or its RMW merge, so at most eight such waits follow each other. The cover points ``cov_class_hold_write``, ``cov_class_critical_first``, ``cov_class_run_limit`` and ``cov_class_urgent_write`` count a write held by the class hold, a critical line started in place of an ordinary age pick, an ordinary read started at the run limit, and a write of an urgent bank started past an older waiting critical read. The assertions run in every simulation that reads ``rtl/lbn_chk.f``, the unit testbench and the harness tests on RTL among them.
 
 Maintenance
 -----------

@@ -41,7 +41,14 @@ module lbn_cmd_sched_chk
     input logic     [NUM_BANKS-1:0]      eng_sch_head_load,
     input logic     [NUM_BANKS-1:0]      eng_sch_col_req,
     input logic     [NUM_BANKS-1:0]      eng_sch_col_write,
+    input logic     [NUM_BANKS-1:0]      eng_sch_col_critical,
     input logic     [          4:0]      eng_sch_turn_max,
+    input logic                          eng_sch_qos_en,
+    input logic     [          3:0]      eng_sch_qos_run_max,
+    input logic                          eng_sch_hold,
+    input logic                          eng_sch_rd_block,
+    input logic     [NUM_BANKS-1:0]      turn_hold,
+    input timing_t                       timing,
     input logic     [NUM_BANKS-1:0]      line_pick,
     input logic     [NUM_BANKS-1:0][1:0] rd_ok,
     input logic     [NUM_BANKS-1:0][1:0] wr_ok
@@ -266,10 +273,169 @@ module lbn_cmd_sched_chk
   turn_bound_a :
   assert property (passed_over == '0);
 
+  // Read classes. A waiting read head is critical when it was at the front of
+  // its queue in the previous cycle with its class set, so a head in its
+  // first cycle at the front is ordinary. A head that asks for the first time
+  // does not wait and is ordinary as well.
+  function automatic logic [NUM_BANKS-1:0] oldest_of(input logic [NUM_BANKS-1:0] heads,
+                                                   input logic [NUM_BANKS-1:0][NUM_BANKS-1:0] older);
+    logic [NUM_BANKS-1:0] pick;
+    pick = heads;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      for (int other = 0; other < NUM_BANKS; other++) begin
+        if (other != bank && heads[other] && older[other][bank]) pick[bank] = 1'b0;
+      end
+    end
+    return pick;
+  endfunction
+
+  logic [NUM_BANKS-1:0] head_load_q;
+  logic [NUM_BANKS-1:0] class_q;
+  logic [NUM_BANKS-1:0] critical_waiting;
+  logic [NUM_BANKS-1:0] older_critical;
+  logic [NUM_BANKS-1:0] class_held;
+  logic [NUM_BANKS-1:0] free;
+  logic [NUM_BANKS-1:0] free_critical;
+  logic [NUM_BANKS-1:0] free_ordinary;
+  logic [NUM_BANKS-1:0] older_ordinary_free;
+  logic [NUM_BANKS-1:0] oldest_free;
+  logic [NUM_BANKS-1:0] oldest_critical;
+  logic [NUM_BANKS-1:0] expected_line;
+  logic age_ordinary;
+  logic class_first;
+  logic expected_start;
+  logic start_critical;
+  logic start_ordinary_read;
+  logic start_passing;
+  logic [4:0] run_limit;
+  logic [4:0] run_limit_q;
+  logic [4:0] run_count_q;
+  logic [4:0] run_limit_max_q;
+  logic [4:0] run_limit_max;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_load_q <= '0;
+      class_q <= '0;
+    end else begin
+      head_load_q <= eng_sch_head_load;
+      class_q <= eng_sch_col_critical;
+    end
+  end
+
+  always_comb begin
+    critical_waiting = waiting_q & ~waiting_write_q & class_q & ~head_load_q;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      older_critical[bank] = 1'b0;
+      for (int other = 0; other < NUM_BANKS; other++) begin
+        if (other != bank && critical_waiting[other] && head_older[other][bank]) begin
+          older_critical[bank] = 1'b1;
+        end
+      end
+    end
+    class_held = eng_sch_qos_en ? eng_sch_col_write & ~eng_sch_ref_urgent & older_critical : '0;
+    free = ready & ~turn_hold & ~class_held;
+    free_critical = free & ~eng_sch_col_write & critical_waiting;
+    free_ordinary = free & ~eng_sch_col_write & ~critical_waiting;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      older_ordinary_free[bank] = 1'b0;
+      for (int other = 0; other < NUM_BANKS; other++) begin
+        if (other != bank && free_ordinary[other] && head_older[other][bank]) begin
+          older_ordinary_free[bank] = 1'b1;
+        end
+      end
+    end
+    oldest_free = oldest_of(free, head_older);
+    oldest_critical = oldest_of(free_critical, head_older);
+    age_ordinary = |(oldest_free & free_ordinary);
+    class_first = eng_sch_qos_en && age_ordinary && |free_critical && run_count_q < run_limit_q;
+    expected_line = class_first ? oldest_critical : oldest_free;
+    expected_start = |expected_line && !eng_sch_hold
+        && !(eng_sch_rd_block && !(|(expected_line & eng_sch_col_write)));
+
+    start_critical = line_valid && |(line_grant & critical_waiting & ~eng_sch_col_write);
+    start_ordinary_read = line_valid && |(line_grant & ~critical_waiting & ~eng_sch_col_write);
+    start_passing = start_critical && |(line_grant & older_ordinary_free);
+    run_limit = (eng_sch_qos_run_max == 4'd0) ? 5'd1 : {1'b0, eng_sch_qos_run_max};
+    run_limit_max = (run_limit_max_q > run_limit) ? run_limit_max_q : run_limit;
+  end
+
+  // run count of critical lines started past a free older ordinary read
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_count_q <= '0;
+      run_limit_q <= 5'd1;
+      run_limit_max_q <= 5'd1;
+    end else begin
+      run_limit_q <= run_limit;
+      if (!eng_sch_qos_en || start_ordinary_read) begin
+        run_count_q <= '0;
+        run_limit_max_q <= run_limit;
+      end else begin
+        if (start_passing && run_count_q != 5'd31) run_count_q <= run_count_q + 5'd1;
+        run_limit_max_q <= run_limit_max;
+      end
+    end
+  end
+
+  // class hold
+  class_hold_a :
+  assert property (line_valid && eng_sch_qos_en |-> !(|(line_grant & eng_sch_col_write
+      & ~eng_sch_ref_urgent & older_critical)));
+
+  // A new RUN_MAX reaches the compare one cycle late, so the run is checked
+  // against the largest limit set since it began.
+  class_run_bound_a :
+  assert property (!(start_passing && run_count_q >= run_limit_max));
+
   // The count never holds the oldest waiting head. A head older than it that
-  // has just begun to wait may go first.
+  // has just begun to wait may go first, and so may a critical read when the
+  // oldest waiting head is an ordinary read.
   oldest_not_held_a :
-  assert property (|(oldest_waiting & ready) |-> |(line_pick & (oldest_waiting | older_than_oldest)));
+  assert property (|(oldest_waiting & ready) |-> |(line_pick & (oldest_waiting | older_than_oldest))
+      || (eng_sch_qos_en && |(oldest_waiting & ~waiting_write_q & ~critical_waiting)
+      && |(line_pick & critical_waiting)));
+
+  // the pick starts unless hold, or rd_block for a read, stops it
+  class_order_a :
+  assert property (line_valid || expected_start |-> line_valid && line_grant == expected_line);
+
+  // The oldest waiting head is never held, so it starts once it meets its
+  // timing, at most the longer tRCD or turnaround after it began to wait or
+  // after the last line. Heads older than it begin to wait at most once each
+  // while no line starts, so a stall is bounded by NUM_BANKS such times and
+  // the two cycles that hold and rd_block take to reach the bank flags.
+  logic [9:0] ready_slots;
+  logic [9:0] rtw_slots;
+  logic [11:0] progress_limit;
+  logic [11:0] stall_count_q;
+  logic stalled;
+
+  always_comb begin
+    ready_slots = 10'(timing.t_rcd_rd);
+    if (10'(timing.t_rcd_wr) > ready_slots) ready_slots = 10'(timing.t_rcd_wr);
+    if (10'(timing.t_wl) + 10'(timing.t_wtr) + 10'd4 > ready_slots) begin
+      ready_slots = 10'(timing.t_wl) + 10'(timing.t_wtr) + 10'd4;
+    end
+    rtw_slots = 10'(timing.t_rl) + 10'(timing.t_rtrs) + 10'd4;
+    rtw_slots = (rtw_slots > 10'(timing.t_wl)) ? rtw_slots - 10'(timing.t_wl) : '0;
+    if (rtw_slots > ready_slots) ready_slots = rtw_slots;
+    progress_limit = 12'(NUM_BANKS) * (12'(ready_slots / 10'd2) + 12'd3) + 12'd2;
+    stalled = |ready && !eng_sch_hold && !eng_sch_rd_block && !line_valid;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stall_count_q <= '0;
+    end else if (!stalled) begin
+      stall_count_q <= '0;
+    end else if (stall_count_q != '1) begin
+      stall_count_q <= stall_count_q + 12'd1;
+    end
+  end
+
+  line_progress_a :
+  assert property (stall_count_q < progress_limit);
 
   // cover points
   logic line_seen_q;
@@ -330,51 +496,73 @@ module lbn_cmd_sched_chk
   cov_turn_limit_reads :
   cover property (|(at_limit & waiting_write_q));
 
+  // read classes at the line start
+  cov_class_hold_write :
+  cover property (|(ready & eng_sch_col_write & class_held & ~turn_hold));
+
+  cov_class_critical_first :
+  cover property (line_valid && class_first && line_grant == oldest_critical);
+
+  cov_class_run_limit :
+  cover property (line_valid && eng_sch_qos_en && age_ordinary && |free_critical
+      && run_count_q >= run_limit_q && line_grant == oldest_free);
+
+  cov_class_urgent_write :
+  cover property (line_valid && eng_sch_qos_en
+      && |(line_grant & eng_sch_col_write & eng_sch_ref_urgent & older_critical));
+
 endmodule
 
 bind lbn_cmd_sched lbn_cmd_sched_chk cmd_sched_chk (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .dfi_row_cmd_p0    (dfi_row_cmd_p0),
-    .dfi_row_cmd_p1    (dfi_row_cmd_p1),
-    .dfi_col_cmd_p0    (dfi_col_cmd_p0),
-    .dfi_col_cmd_p1    (dfi_col_cmd_p1),
-    .mnt_bke_cmd_valid (mnt_bke_cmd_valid),
-    .bke_mnt_cmd_ready (bke_mnt_cmd_ready),
-    .mnt_bke_cmd       (mnt_bke_cmd),
-    .cmd_go            (cmd_go),
-    .maint_go          (maint_go),
-    .maint_slot        (maint_slot),
-    .maint_exclusive   (maint_exclusive),
-    .act_go            (act_go),
-    .act_slot          (act_slot),
-    .act_grant         (act_grant),
-    .pre_go            (pre_go),
-    .pre_slot          (pre_slot),
-    .pre_grant         (pre_grant),
-    .ref_grant         (ref_grant),
-    .line_valid        (line_valid),
-    .line_slot         (line_slot),
-    .line_grant        (line_grant),
-    .col_left_q        (col_left_q),
-    .line_write        (line_write),
-    .col_write_q       (col_write_q),
-    .ap_grant          (ap_grant),
-    .prea_grant        (prea_grant),
-    .refab_grant       (refab_grant),
-    .refpb_grant       (refpb_grant),
-    .rfm_grant         (rfm_grant),
-    .eng_sch_ref_urgent(eng_sch_ref_urgent),
-    .act_cand1         (act_cand1),
-    .faw_ok            (u_timing.faw_ready[u_timing.faw_oldest_q][1]),
-    .rrd_ok            (u_timing.rrd_ready[1]),
-    .rrefd_ok          (u_timing.rrefd_ready[1]),
-    .any_ok            (u_timing.any_ok[1]),
-    .eng_sch_head_load (eng_sch_head_load),
-    .eng_sch_col_req   (eng_sch_col_req),
-    .eng_sch_col_write (eng_sch_col_write),
-    .eng_sch_turn_max  (eng_sch_turn_max),
-    .line_pick         (line_pick),
-    .rd_ok             (rd_ok),
-    .wr_ok             (wr_ok)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .dfi_row_cmd_p0      (dfi_row_cmd_p0),
+    .dfi_row_cmd_p1      (dfi_row_cmd_p1),
+    .dfi_col_cmd_p0      (dfi_col_cmd_p0),
+    .dfi_col_cmd_p1      (dfi_col_cmd_p1),
+    .mnt_bke_cmd_valid   (mnt_bke_cmd_valid),
+    .bke_mnt_cmd_ready   (bke_mnt_cmd_ready),
+    .mnt_bke_cmd         (mnt_bke_cmd),
+    .cmd_go              (cmd_go),
+    .maint_go            (maint_go),
+    .maint_slot          (maint_slot),
+    .maint_exclusive     (maint_exclusive),
+    .act_go              (act_go),
+    .act_slot            (act_slot),
+    .act_grant           (act_grant),
+    .pre_go              (pre_go),
+    .pre_slot            (pre_slot),
+    .pre_grant           (pre_grant),
+    .ref_grant           (ref_grant),
+    .line_valid          (line_valid),
+    .line_slot           (line_slot),
+    .line_grant          (line_grant),
+    .col_left_q          (col_left_q),
+    .line_write          (line_write),
+    .col_write_q         (col_write_q),
+    .ap_grant            (ap_grant),
+    .prea_grant          (prea_grant),
+    .refab_grant         (refab_grant),
+    .refpb_grant         (refpb_grant),
+    .rfm_grant           (rfm_grant),
+    .eng_sch_ref_urgent  (eng_sch_ref_urgent),
+    .act_cand1           (act_cand1),
+    .faw_ok              (u_timing.faw_ready[u_timing.faw_oldest_q][1]),
+    .rrd_ok              (u_timing.rrd_ready[1]),
+    .rrefd_ok            (u_timing.rrefd_ready[1]),
+    .any_ok              (u_timing.any_ok[1]),
+    .eng_sch_head_load   (eng_sch_head_load),
+    .eng_sch_col_req     (eng_sch_col_req),
+    .eng_sch_col_write   (eng_sch_col_write),
+    .eng_sch_col_critical(eng_sch_col_critical),
+    .eng_sch_turn_max    (eng_sch_turn_max),
+    .eng_sch_qos_en      (eng_sch_qos_en),
+    .eng_sch_qos_run_max (eng_sch_qos_run_max),
+    .eng_sch_hold        (eng_sch_hold),
+    .eng_sch_rd_block    (eng_sch_rd_block),
+    .turn_hold           (eng_sch_col_write & hold_write | ~eng_sch_col_write & hold_read),
+    .timing              (grp_chn_timing),
+    .line_pick           (line_pick),
+    .rd_ok               (rd_ok),
+    .wr_ok               (wr_ok)
 );

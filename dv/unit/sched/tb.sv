@@ -147,6 +147,7 @@ module tb;
   int refab_rate;
   int hold_rate;
   int hold_left;
+  int critical_percent;
 
   int errors;
   int pushes;
@@ -188,6 +189,7 @@ module tb;
     end else begin
       entry.kind = (pick < 50) ? TXN_SCRUB : TXN_FILL;
     end
+    entry.critical = from_queues && $urandom_range(0, 99) < critical_percent;
     return entry;
   endfunction
 
@@ -240,6 +242,7 @@ module tb;
             && !(push_valid && push.addr.bank == bank_t'(bank))) begin
           grant_valid = 1'b1;
           grant_entry = (forced_q.size() > 0) ? forced_q.pop_front() : new_entry(bank, 1'b1);
+          if (grant_entry.kind != TXN_READ) grant_entry.critical = 1'b0;
         end
       end
 
@@ -896,15 +899,148 @@ module tb;
     endcase
   endfunction
 
+  // run limits, 0, 1 and 15 more often than the rest
+  function automatic logic [3:0] random_run_max();
+    int pick;
+    pick = $urandom_range(0, 3);
+    case (pick)
+      0: return 4'd0;
+      1: return 4'd1;
+      2: return 4'd15;
+      default: return 4'($urandom_range(0, 15));
+    endcase
+  endfunction
+
+  task automatic random_classes();
+    int pick;
+    cfg.qos_en = $urandom_range(0, 3) != 0;
+    cfg.qos_run_max = random_run_max();
+    pick = $urandom_range(0, 4);
+    case (pick)
+      0: critical_percent = 0;
+      1: critical_percent = 25;
+      2: critical_percent = 50;
+      3: critical_percent = 90;
+      default: critical_percent = 100;
+    endcase
+  endtask
+
+  // traffic with short windows of priority off and new run limits
+  task automatic run_classes(input int cycles);
+    int off_left;
+    off_left = 0;
+    for (int cycle = 0; cycle < cycles; cycle++) begin
+      @(negedge clk);
+      if (off_left > 0) begin
+        off_left--;
+        if (off_left == 0) cfg.qos_en = 1'b1;
+      end else if (cfg.qos_en && $urandom_range(0, 99) == 0) begin
+        cfg.qos_en = 1'b0;
+        off_left = $urandom_range(1, 4);
+      end
+      if ($urandom_range(0, 999) < 2) cfg.qos_run_max = random_run_max();
+    end
+    if (off_left > 0) cfg.qos_en = 1'b1;
+  endtask
+
   task automatic random_phase(input int cycles, input string what);
     resume_traffic();
     cfg.turn_max = random_turn_max();
-    run(cycles / 2);
-    @(negedge clk);
-    cfg.turn_max = random_turn_max();
-    run(cycles - cycles / 2);
+    random_classes();
+    for (int part = 1; part <= 16; part++) begin
+      run_classes(cycles / 16);
+      if (part == 8) cfg.turn_max = random_turn_max();
+      random_classes();
+    end
     quiesce(what);
     cfg.turn_max = CTRL_CFG_DEFAULT.turn_max;
+    cfg.qos_en = CTRL_CFG_DEFAULT.qos_en;
+    cfg.qos_run_max = CTRL_CFG_DEFAULT.qos_run_max;
+    critical_percent = 0;
+  endtask
+
+  function automatic bq_entry_t open_row_line(input int bank, input txn_kind_e kind,
+                                              input bit critical, input row_t row);
+    bq_entry_t entry;
+    entry = new_entry(bank, 1'b1);
+    entry.kind = kind;
+    entry.critical = critical;
+    entry.addr.row = row;
+    return entry;
+  endfunction
+
+  task automatic dr50_fail(input string message);
+    fail($sformatf("dr50: turn_max %0d, run_max %0d, %s", cfg.turn_max, cfg.qos_run_max, message));
+  endtask
+
+  // DR50. Ordinary reads to banks 4 to 7 keep the column bus busy
+  // while an ordinary read O (bank 0), a write W (bank 1) and critical reads
+  // C1 and C2 (banks 2 and 3) reach their heads in that order, so that all
+  // four wait at open rows when the stream ends. Every line must start. C1
+  // starts ahead of O, and so does C2 unless the run limit of 1 (RUN_MAX 0
+  // or 1) or the turnaround count that C1 takes past W holds it. With a turnaround limit
+  // of 1, C2 waits for W.
+  task automatic dr50_case(input logic [4:0] turn_max, input logic [3:0] run_max);
+    row_t open_row[NUM_BANKS];
+    longint setup_end;
+    bit all_started;
+    @(negedge clk);
+    close_all = 1'b0;
+    ap_hint_en = 1'b0;
+    cfg.page_idle_close = 8'd255;
+    cfg.turn_max = turn_max;
+    cfg.qos_en = 1'b1;
+    cfg.qos_run_max = run_max;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      open_row[bank] = row_t'($urandom);
+      forced_q.push_back(open_row_line(bank, TXN_READ, 1'b0, open_row[bank]));
+    end
+    run(150);
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      if (!sb_open[bank] || model_q[bank].size() != 0) begin
+        fail($sformatf("dr50 setup: bank %0d not open and idle", bank));
+      end
+    end
+
+    @(negedge clk);
+    setup_end = tb_cycle;
+    for (int bank = 4; bank < NUM_BANKS; bank++) begin
+      forced_q.push_back(open_row_line(bank, TXN_READ, 1'b0, open_row[bank]));
+    end
+    forced_q.push_back(open_row_line(0, TXN_READ, 1'b0, open_row[0]));
+    forced_q.push_back(open_row_line(1, TXN_WRITE, 1'b0, open_row[1]));
+    forced_q.push_back(open_row_line(2, TXN_READ, 1'b1, open_row[2]));
+    forced_q.push_back(open_row_line(3, TXN_READ, 1'b1, open_row[3]));
+    all_started = 1'b0;
+    for (int waited = 0; waited < 400 && !all_started; waited++) begin
+      @(posedge clk);
+      all_started = forced_q.size() == 0 && model_empty();
+    end
+    $display("dr50: turn_max %0d, run_max %0d, lines of O, W, C1, C2 in cycles %0d %0d %0d %0d",
+             turn_max, run_max, line_start_cycle[0] - setup_end, line_start_cycle[1] - setup_end,
+             line_start_cycle[2] - setup_end, line_start_cycle[3] - setup_end);
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      if (line_start_cycle[bank] <= setup_end) begin
+        dr50_fail($sformatf("line of bank %0d never started", bank));
+      end
+    end
+    if (all_started) begin
+      if (line_start_cycle[2] > line_start_cycle[0]) dr50_fail("O started before C1");
+      if (run_max <= 4'd1 || turn_max <= 5'd1) begin
+        if (line_start_cycle[3] < line_start_cycle[0]) dr50_fail("C2 started before O");
+      end else if (line_start_cycle[3] > line_start_cycle[0]) begin
+        dr50_fail("O started before C2");
+      end
+      if (turn_max <= 5'd1 && line_start_cycle[3] < line_start_cycle[1]) begin
+        dr50_fail("C2 started before W");
+      end
+    end
+    @(negedge clk);
+    ap_hint_en = 1'b1;
+    quiesce("after dr50");
+    cfg.page_idle_close = CTRL_CFG_DEFAULT.page_idle_close;
+    cfg.turn_max = CTRL_CFG_DEFAULT.turn_max;
+    cfg.qos_run_max = CTRL_CFG_DEFAULT.qos_run_max;
   endtask
 
   // Lines of one direction stream to banks 2 to 7 at the column-bus rate, so
@@ -1079,6 +1215,9 @@ module tb;
     end
   endtask
 
+  localparam logic [4:0] Dr50TurnMax[3] = '{5'd1, 5'd0, 5'd8};
+  localparam logic [3:0] Dr50RunMax[4] = '{4'd4, 4'd15, 4'd1, 4'd0};
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -1108,6 +1247,7 @@ module tb;
     rfm_rate = 10;
     refab_rate = 30;
     hold_rate = 20;
+    critical_percent = 0;
     timing = TIMING_DEFAULT;
     cfg = CTRL_CFG_DEFAULT;
     tset_load = 1'b0;
@@ -1130,6 +1270,9 @@ module tb;
     turnaround_case(1'b0, 5'd1, 1'b1);
     turnaround_case(1'b0, 5'd31, 1'b0);
     turnaround_case(1'($urandom), 5'($urandom_range(1, 30)), 1'($urandom));
+    foreach (Dr50TurnMax[turn]) begin
+      foreach (Dr50RunMax[run]) dr50_case(Dr50TurnMax[turn], Dr50RunMax[run]);
+    end
     maintenance_case();
     quiesce("after maintenance");
 
