@@ -1417,11 +1417,11 @@ Each queue divides time into epochs. When no old entry of the queue is waiting, 
 Line start with classes
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Each bank-queue entry keeps the class of its read. Writes, read-modify-writes, scrub reads and fill lines carry the ordinary class. The bank engine starts at most one line at a time, and in each cycle in which the column bus is free it picks the line of one head (see Wait bound for the turnaround limit). Heads are ordered by the cycle in which they reached the front of their bank queues, and heads that reached it in the same cycle by bank index. A head waits in a cycle when, in the previous cycle, its bank was open on its row and it asked for its line. A waiting read head is critical when, in the previous cycle, it was at the front of its queue with the critical class, so a head in its first cycle at the front counts as ordinary. A head is ready when it asks for its line and meets its timing in the slot, and free when it is ready and held by neither the turnaround limit nor the class hold below.
+Each bank-queue entry keeps the class of its read. Writes, read-modify-writes, scrub reads and fill lines carry the ordinary class. The bank engine starts at most one line at a time, and in each cycle in which the column bus is free it picks the line of one head (see Wait bound for the turnaround limit). Heads are ordered by the cycle in which they reached the front of their bank queues, and heads that reached it in the same cycle by bank index. A head waits in a cycle when, in the previous cycle, its bank was open on its row and it asked for its line. A read head is critical when, in the previous cycle, it was at the front of its queue with the critical class, so a head in its first cycle at the front counts as ordinary. A head is ready when it asks for its line and meets its timing in the slot, and free when it is ready and held by neither the turnaround limit nor the class hold below.
 
 While ``qos_en`` is 1 the line start follows three rules:
 
-1. A write head (a write, a fill or the write phase of a read-modify-write) does not start while a read head older than it waits as critical. A write head older than every critical read head that waits is not held by them. The write heads of a bank whose refresh or RFM is urgent are never held by the class hold, and the bank engine sees the urgency one cycle after it is raised.
+1. A write head (a write, a fill or the write phase of a read-modify-write) does not start while a critical read head older than it waits. A write head older than every critical read head that waits is not held by them. The write heads of a bank whose refresh or RFM is urgent are never held by the class hold, and the bank engine sees the urgency one cycle after it is raised.
 2. While a free read head is critical and the run count is below the run limit, the ordinary read heads are left out of the pick, and the oldest free head among the write heads and the critical read heads starts. Otherwise the oldest free head starts. A write therefore keeps its place by age, and the class order never picks or waits for a head that a hold stops.
 3. The run count counts the critical read lines that start while rule 2 leaves an ordinary read head out, whether that head is older or younger than the line. Every start of an ordinary read line (an ordinary read, the read phase of a read-modify-write or a scrub read) clears it, and it is held at 0 while ``qos_en`` is 0. The run limit is ``qos_run_max`` with 0 acting as 1. The compare with the limit is registered, so a new ``qos_run_max`` applies one cycle later than other settings.
 

@@ -273,10 +273,10 @@ module lbn_cmd_sched_chk
   turn_bound_a :
   assert property (passed_over == '0);
 
-  // Read classes. A waiting read head is critical when it was at the front of
-  // its queue in the previous cycle with its class set, so a head in its
-  // first cycle at the front is ordinary. A head that asks for the first time
-  // does not wait and is ordinary as well.
+  // Read classes. A read head is critical when it was at the front of its
+  // queue in the previous cycle with its class set, so a head in its first
+  // cycle at the front is ordinary. Only a critical head that also waits
+  // holds younger writes.
   function automatic logic [NUM_BANKS-1:0] oldest_of(input logic [NUM_BANKS-1:0] heads,
                                                    input logic [NUM_BANKS-1:0][NUM_BANKS-1:0] older);
     logic [NUM_BANKS-1:0] pick;
@@ -291,6 +291,7 @@ module lbn_cmd_sched_chk
 
   logic [NUM_BANKS-1:0] head_load_q;
   logic [NUM_BANKS-1:0] class_q;
+  logic [NUM_BANKS-1:0] head_critical;
   logic [NUM_BANKS-1:0] critical_waiting;
   logic [NUM_BANKS-1:0] older_critical;
   logic [NUM_BANKS-1:0] class_held;
@@ -310,6 +311,9 @@ module lbn_cmd_sched_chk
   logic [4:0] run_limit;
   logic [4:0] run_limit_q;
   logic [4:0] run_count_q;
+  logic [4:0] order_count_q;
+  logic [NUM_BANKS-1:0] oldest_unmasked;
+  logic start_counted;
   logic [4:0] run_limit_max_q;
   logic [4:0] run_limit_max;
 
@@ -324,7 +328,8 @@ module lbn_cmd_sched_chk
   end
 
   always_comb begin
-    critical_waiting = waiting_q & ~waiting_write_q & class_q & ~head_load_q;
+    head_critical = class_q & ~head_load_q;
+    critical_waiting = waiting_q & ~waiting_write_q & head_critical;
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       older_critical[bank] = 1'b0;
       for (int other = 0; other < NUM_BANKS; other++) begin
@@ -335,8 +340,8 @@ module lbn_cmd_sched_chk
     end
     class_held = eng_sch_qos_en ? eng_sch_col_write & ~eng_sch_ref_urgent & older_critical : '0;
     free = ready & ~turn_hold & ~class_held;
-    free_critical = free & ~eng_sch_col_write & critical_waiting;
-    free_ordinary = free & ~eng_sch_col_write & ~critical_waiting;
+    free_critical = free & ~eng_sch_col_write & head_critical;
+    free_ordinary = free & ~eng_sch_col_write & ~head_critical;
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       older_ordinary_free[bank] = 1'b0;
       for (int other = 0; other < NUM_BANKS; other++) begin
@@ -347,32 +352,40 @@ module lbn_cmd_sched_chk
     end
     oldest_free = oldest_of(free, head_older);
     oldest_critical = oldest_of(free_critical, head_older);
+    oldest_unmasked = oldest_of(free & ~free_ordinary, head_older);
     age_ordinary = |(oldest_free & free_ordinary);
-    class_first = eng_sch_qos_en && age_ordinary && |free_critical && run_count_q < run_limit_q;
-    expected_line = class_first ? oldest_critical : oldest_free;
+    class_first = eng_sch_qos_en && |free_critical && order_count_q < run_limit_q;
+    expected_line = class_first ? oldest_unmasked : oldest_free;
     expected_start = |expected_line && !eng_sch_hold
         && !(eng_sch_rd_block && !(|(expected_line & eng_sch_col_write)));
 
-    start_critical = line_valid && |(line_grant & critical_waiting & ~eng_sch_col_write);
-    start_ordinary_read = line_valid && |(line_grant & ~critical_waiting & ~eng_sch_col_write);
+    start_critical = line_valid && |(line_grant & head_critical & ~eng_sch_col_write);
+    start_ordinary_read = line_valid && |(line_grant & ~head_critical & ~eng_sch_col_write);
     start_passing = start_critical && |(line_grant & older_ordinary_free);
+    start_counted = start_critical && class_first && |free_ordinary;
     run_limit = (eng_sch_qos_run_max == 4'd0) ? 5'd1 : {1'b0, eng_sch_qos_run_max};
     run_limit_max = (run_limit_max_q > run_limit) ? run_limit_max_q : run_limit;
   end
 
-  // run count of critical lines started past a free older ordinary read
+  // Two counts. The order count is the rule's run count, which counts the
+  // critical starts while any ordinary read head is left out, and steers the
+  // expected pick. The pass count takes only the starts past a free older
+  // ordinary read, which the bound is about.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       run_count_q <= '0;
+      order_count_q <= '0;
       run_limit_q <= 5'd1;
       run_limit_max_q <= 5'd1;
     end else begin
       run_limit_q <= run_limit;
       if (!eng_sch_qos_en || start_ordinary_read) begin
         run_count_q <= '0;
+        order_count_q <= '0;
         run_limit_max_q <= run_limit;
       end else begin
         if (start_passing && run_count_q != 5'd31) run_count_q <= run_count_q + 5'd1;
+        if (start_counted) order_count_q <= order_count_q + 5'd1;
         run_limit_max_q <= run_limit_max;
       end
     end
@@ -389,12 +402,12 @@ module lbn_cmd_sched_chk
   assert property (!(start_passing && run_count_q >= run_limit_max));
 
   // The count never holds the oldest waiting head. A head older than it that
-  // has just begun to wait may go first, and so may a critical read when the
-  // oldest waiting head is an ordinary read.
+  // has just begun to wait may go first, and the class order may leave it out
+  // when it is an ordinary read and a critical read head is free.
   oldest_not_held_a :
   assert property (|(oldest_waiting & ready) |-> |(line_pick & (oldest_waiting | older_than_oldest))
-      || (eng_sch_qos_en && |(oldest_waiting & ~waiting_write_q & ~critical_waiting)
-      && |(line_pick & critical_waiting)));
+      || (eng_sch_qos_en && |(oldest_waiting & ~waiting_write_q & ~head_critical)
+      && |free_critical));
 
   // the pick starts unless hold, or rd_block for a read, stops it
   class_order_a :
@@ -501,11 +514,11 @@ module lbn_cmd_sched_chk
   cover property (|(ready & eng_sch_col_write & class_held & ~turn_hold));
 
   cov_class_critical_first :
-  cover property (line_valid && class_first && line_grant == oldest_critical);
+  cover property (line_valid && class_first && age_ordinary && line_grant == oldest_critical);
 
   cov_class_run_limit :
   cover property (line_valid && eng_sch_qos_en && age_ordinary && |free_critical
-      && run_count_q >= run_limit_q && line_grant == oldest_free);
+      && order_count_q >= run_limit_q && line_grant == oldest_free);
 
   cov_class_urgent_write :
   cover property (line_valid && eng_sch_qos_en
