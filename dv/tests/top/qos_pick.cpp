@@ -85,8 +85,12 @@ uint64_t gap_bound(const PickTiming& t, bool opened) {
 
 uint64_t wait_bound(const PickTiming& t, uint64_t lines, bool opened) { return (lines + 1) * gap_bound(t, opened); }
 
-// T of the wait bound, 330 cycles at turn_max 8 and two cycles for each line of turn_max
-uint64_t head_time(Harness& h) { return 330 + 2 * static_cast<uint64_t>(std::max(h.cfg().turn_max, 1)) - 16; }
+// T of the wait bound with critical reads queued: T0 = 330 cycles at turn_max 8 and two
+// cycles for each further line of turn_max, and max(16 L, 56) more for the classes
+uint64_t head_time(Harness& h) {
+  uint64_t t0 = 330 + 2 * static_cast<uint64_t>(std::max(h.cfg().turn_max, 1)) - 16;
+  return t0 + std::max<uint64_t>(16 * static_cast<uint64_t>(run_limit(h)), 56);
+}
 
 // W = 2 (A + N G) + 1 with G = (drain_max + streak_max + 3) T and N = 32
 uint64_t queue_wait(Harness& h) {
@@ -108,7 +112,7 @@ struct Start {
   bool write = false;
 };
 
-// line starts, ACTs, RFMs and read-queue pushes of every channel
+// line starts, ACTs and read-queue pushes of every channel
 class PickLog : public Observer {
  public:
   void on_dfi_col(int ch, uint64_t cycle, int slot, const DfiColEvent& event) override {
@@ -122,22 +126,12 @@ class PickLog : public Observer {
   void on_dfi_row(int ch, uint64_t cycle, int slot, const RowCmd& cmd) override {
     (void)slot;
     if (cmd.op == RowOp::ACT) acts[ch][cmd.bank].push_back({cycle, cmd.row});
-    if (cmd.op == RowOp::RFMPB) rfms[ch].push_back({cycle, cmd.bank});
   }
 
   // a read credit comes back the cycle after its read's push
   void on_credit(int ch, uint64_t cycle, unsigned read_credits, unsigned write_credits) override {
     (void)write_credits;
     for (unsigned i = 0; i < read_credits; ++i) credits[ch].push_back(cycle);
-  }
-
-  // other banks given an RFMpb from `from` to `to`
-  unsigned rfm_banks(int ch, unsigned bank, uint64_t from, uint64_t to) const {
-    unsigned mask = 0;
-    for (const auto& [cycle, which] : rfms[ch]) {
-      if (cycle >= from && cycle <= to && which != bank) mask |= 1u << which;
-    }
-    return mask;
   }
 
   // the last ACT of bank to row after `from` and before `to`
@@ -188,7 +182,6 @@ class PickLog : public Observer {
   std::function<void(int, const Start&)> on_start;
   std::array<std::vector<Start>, kChannels> starts;
   std::array<std::array<std::vector<std::pair<uint64_t, unsigned>>, kBanks>, kChannels> acts;
-  std::array<std::vector<std::pair<uint64_t, unsigned>>, kChannels> rfms;
   std::array<std::vector<uint64_t>, kChannels> credits;
 };
 
@@ -196,7 +189,10 @@ class PickLog : public Observer {
 // interval counter at one constant rate, counted from MR_REF on the DFI, and
 // the REFpb and REFab on the DFI, each credited while the debt is above
 // -ref_pullin_max. A bank must never owe more than ref_postpone_max. A refresh
-// on the DFI counts for the cycle before, in which it was decided.
+// on the DFI counts for the cycle before, in which it was decided. A bank is
+// urgent at the postpone limit, and at an activation count (the device
+// model's copy of the controller's) of rfm_ref_decrement with its debt above
+// -ref_pullin_max or of rfm_threshold.
 class DebtWatch : public Observer {
  public:
   DebtWatch(Harness& h, uint64_t interval) : h_(h), interval_(interval) {}
@@ -227,12 +223,20 @@ class DebtWatch : public Observer {
   }
 
   void on_cycle_end(uint64_t cycle) override {
+    const CtrlCfg& cfg = h_.cfg();
     for (int ch = 0; ch < kChannels; ++ch) {
       Channel& c = channel_[ch];
       if (!c.started || cycle == 0) continue;
       advance(ch, cycle - 1);
       for (unsigned b = 0; b < kBanks; ++b) {
         Bank& bank = c.bank[b];
+        int count = h_.device(ch).controller_rfm_count(b);
+        bool urgent = bank.debt() >= cfg.ref_postpone_max ||
+                      (count >= cfg.rfm_ref_decrement && bank.debt() > -cfg.ref_pullin_max) ||
+                      (h_.build().rfm && cfg.rfm_en && cfg.rfm_threshold > 0 && count >= cfg.rfm_threshold);
+        if (urgent && !bank.urgent) bank.urgent_since = cycle;
+        if (!urgent && bank.urgent) bank.urgents.push_back({bank.urgent_since, cycle});
+        bank.urgent = urgent;
         if (bank.debt() <= h_.cfg().ref_postpone_max || bank.reported) continue;
         bank.reported = true;
         h_.error("ch" + std::to_string(ch) + ": bank " + std::to_string(b) + " owes " +
@@ -255,15 +259,25 @@ class DebtWatch : public Observer {
   }
   bool started(int ch) const { return channel_[ch].started; }
 
-  // Banks of a channel at the postpone limit at some time from `from` to `to`,
-  // as a mask. The urgency reaches the bank engine a cycle late and may still
-  // stand a cycle after the refresh that pays it.
+  // Banks of a channel at the postpone limit, or urgent, at some time from
+  // `from` to `to`, as a mask. The urgency reaches the bank engine a cycle
+  // late and may still stand a cycle after the refresh that pays it.
   unsigned at_limit(int ch, uint64_t from, uint64_t to) const {
     unsigned mask = 0;
     for (unsigned b = 0; b < kBanks; ++b) {
       const Bank& bank = channel_[ch].bank[b];
       bool open = bank.debt() >= h_.cfg().ref_postpone_max && bank.limit_since <= to + 1;
       for (const auto& [begin, end] : bank.limits) open |= begin <= to + 1 && end + 2 >= from;
+      if (open) mask |= 1u << b;
+    }
+    return mask;
+  }
+  unsigned urgent(int ch, uint64_t from, uint64_t to) const {
+    unsigned mask = 0;
+    for (unsigned b = 0; b < kBanks; ++b) {
+      const Bank& bank = channel_[ch].bank[b];
+      bool open = bank.urgent && bank.urgent_since <= to + 2;
+      for (const auto& [begin, end] : bank.urgents) open |= begin <= to + 2 && end + 2 >= from;
       if (open) mask |= 1u << b;
     }
     return mask;
@@ -278,7 +292,10 @@ class DebtWatch : public Observer {
     uint64_t longest = 0;
     int episodes = 0;
     bool reported = false;
+    bool urgent = false;
+    uint64_t urgent_since = 0;
     std::vector<std::pair<uint64_t, uint64_t>> limits;
+    std::vector<std::pair<uint64_t, uint64_t>> urgents;
     int64_t debt() const { return ticks - credited; }
   };
   struct Channel {
@@ -334,14 +351,11 @@ struct Sample {
   unsigned urgent = 0;
 };
 
-// Other banks whose refresh or RFM was urgent in a wait: those at the postpone
-// limit, every bank while two or more are there (REFab), and those given an
-// RFMpb up to 48 cycles after the wait.
-unsigned urgent_banks(const PickLog& log, const DebtWatch& debts, int ch, unsigned bank, uint64_t from, uint64_t to) {
-  unsigned limit = debts.at_limit(ch, from, to);
-  if (__builtin_popcount(limit) >= 2) return kBanks - 1;
-  unsigned mask = (limit | log.rfm_banks(ch, bank, from, to + 48)) & ~(1u << bank);
-  return static_cast<unsigned>(__builtin_popcount(mask));
+// Other banks whose refresh or RFM was urgent in a wait, every bank while two
+// or more are at the postpone limit (REFab)
+unsigned urgent_banks(const DebtWatch& debts, int ch, unsigned bank, uint64_t from, uint64_t to) {
+  if (__builtin_popcount(debts.at_limit(ch, from, to)) >= 2) return kBanks - 1;
+  return static_cast<unsigned>(__builtin_popcount(debts.urgent(ch, from, to) & ~(1u << bank)));
 }
 
 // The wait of a read head from `from` to its first RD at `at`, with the lines
@@ -350,7 +364,7 @@ void measure_wait(const PickLog& log, const DebtWatch& debts, const PickTiming& 
                   uint64_t extra) {
   unsigned bank = line_bank(s.line);
   s.wait = s.at - s.from;
-  s.urgent = urgent_banks(log, debts, s.ch, bank, s.from, s.at);
+  s.urgent = urgent_banks(debts, s.ch, bank, s.from, s.at);
   s.lines = log.lines_between(s.ch, bank, s.from, s.at, &s.gap);
   s.lines_bound = pick_lines(s.urgent, extra);
   s.gap_bound = gap_bound(timing, opened);
