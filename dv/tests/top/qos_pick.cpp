@@ -414,10 +414,8 @@ void first_read(TopEnv& env) {
   env.wait_quiet(20000, "the first read of every channel");
 }
 
-// Lone reads of one bank beside a stream that a generator gives, one at a
-// time on each channel, each a random gap after the one before has returned.
-// Every lone read goes to a row that is closed when it comes, so its wait at
-// the line start runs from the ACT of its row.
+// One lone read at a time on each channel beside a stream. Each goes to a
+// row that is closed when it comes, so its wait runs from the ACT of its row.
 struct Lone {
   int ch = 0;
   std::mt19937_64 rng;
@@ -475,8 +473,7 @@ std::vector<uint32_t> lone_lines(std::mt19937_64& rng, unsigned bank, unsigned r
   return picked;
 }
 
-// Runs the lone reads of every channel. measure fills in the wait of each
-// sample and its bounds.
+// lone reads of every channel, each sample filled in by measure
 std::vector<Sample> run_lone(TopEnv& env, PickLog& log, std::array<Lone, kChannels>& lanes, const LoneSettings& settings,
                              bool critical, const std::function<bool(Lone&, UpOp&)>& stream,
                              const std::function<void(Sample&, bool)>& measure) {
@@ -802,9 +799,7 @@ LBN_TEST(qos_dr49) {
 
 namespace {
 
-// One round of the DR50 case on one channel: an ordinary read O, a write W and
-// critical reads C1 and C2, each to the open row of its own bank, sent in that
-// order as one burst.
+// one round of the DR50 case on one channel
 struct Round {
   enum Role { kOrdinary, kWrite, kFirst, kSecond, kRoles };
   std::array<uint32_t, kRoles> line{};
@@ -820,16 +815,14 @@ struct Round {
 
 }  // namespace
 
-// DR50. Full writes stream to the open rows of the four banks that a round
-// leaves free, and every round sends O, W, C1 and C2 back to back to the other
-// four, each bank on one row that stays open (PAGE_IDLE_CLOSE 255), so that O
-// is the oldest head and waits for the write-to-read turnaround while W, C1 and
-// C2 reach the heads of their banks. The first bank of a round is 3 ch mod 8,
-// so the channels meet both orders of banks that reach their fronts in one
-// cycle. The stream never writes the banks of a round, which are therefore
-// empty when a round starts. Every request must complete, each read within
-// its line-start bound counted from its push, and the write within the wait
-// bound.
+// DR50. Each round sends an ordinary read O, a write W and critical reads C1
+// and C2 back to back to four banks, each on a row that stays open
+// (PAGE_IDLE_CLOSE 255), while full writes stream to the other four. O is then
+// the oldest head and waits for the write-to-read turnaround while the others
+// reach their fronts. The first bank of a round is 3 ch mod 8, so the channels
+// meet both orders of banks that reach their fronts in one cycle. Every
+// request must complete, each read within its line-start bound and the write
+// within the wait bound.
 LBN_TEST(qos_dr50) {
   TopEnv env(h);
   DebtWatch debts(h, static_cast<uint64_t>(h.timing().t_refi_pb));
