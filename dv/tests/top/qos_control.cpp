@@ -21,6 +21,9 @@ namespace {
 
 constexpr uint64_t kQueueEntries = 32;
 
+// request handshake to the scan
+constexpr uint64_t kIngressCycles = 2;
+
 // from the grant of a read that holds a write to the write's response
 constexpr uint64_t kHoldToResponse = 4;
 
@@ -35,7 +38,10 @@ uint32_t qos_value(int prio_en, int run_max) {
          ((static_cast<uint32_t>(run_max) << LBN_QOS_CTRL_RUN_MAX_SHIFT) & LBN_QOS_CTRL_RUN_MAX_MASK);
 }
 
-int prio_of(uint32_t value) { return static_cast<int>((value & LBN_QOS_CTRL_PRIO_EN_MASK) >> LBN_QOS_CTRL_PRIO_EN_SHIFT); }
+int prio_of(uint32_t value) {
+  return static_cast<int>((value & LBN_QOS_CTRL_PRIO_EN_MASK) >> LBN_QOS_CTRL_PRIO_EN_SHIFT);
+}
+
 int run_max_of(uint32_t value) {
   return static_cast<int>((value & LBN_QOS_CTRL_RUN_MAX_MASK) >> LBN_QOS_CTRL_RUN_MAX_SHIFT);
 }
@@ -56,24 +62,21 @@ void require_refresh(Harness& h) {
   }
 }
 
-// Head time of the wait bound with the read classes at the line start. T of
-// the specification is 330 cycles at turn_max 8, and the classes add two
-// queued lines of each other bank with an urgent refresh and, for an
-// ordinary read head, the run limit L of critical lines for every bank.
+// Head time T of the wait bound with read classes, T0 + max(16 L, 56). T0 is
+// 330 cycles at turn_max 8 with two cycles per line of the other direction.
 uint64_t class_head_time(Harness& h, int run_limit) {
-  uint64_t t = 330 + 2 * static_cast<uint64_t>(std::max(h.cfg().turn_max, 1)) - 16;
-  return t + 2 * 2 * (kBanks - 1) + 2 * static_cast<uint64_t>(kBanks) * static_cast<uint64_t>(run_limit);
+  uint64_t t0 = 330 + 2 * static_cast<uint64_t>(std::max(h.cfg().turn_max, 1)) - 16;
+  return t0 + std::max<uint64_t>(16 * static_cast<uint64_t>(std::max(run_limit, 1)), 56);
 }
 
 uint64_t unloaded_read(Harness& h) {
   return static_cast<uint64_t>((h.timing().t_rcd_rd + h.timing().t_rl + 1) / 2) + 10;
 }
 
-// W of the wait bound. The head term is doubled because the class hold can
-// keep a write head waiting for as long as an older critical read head waits.
+// W of the wait bound, with G = (drain_max + streak_max + 3) T and N = 32
 uint64_t push_bound(Harness& h, int run_limit) {
   const CtrlCfg& cfg = h.cfg();
-  uint64_t g = static_cast<uint64_t>(cfg.drain_max + cfg.streak_max + 3) * 2 * class_head_time(h, run_limit);
+  uint64_t g = static_cast<uint64_t>(cfg.drain_max + cfg.streak_max + 3) * class_head_time(h, run_limit);
   return 2 * (static_cast<uint64_t>(cfg.wq_age_max) + kQueueEntries * g) + 1;
 }
 
@@ -105,8 +108,6 @@ class ScheduleLog : public Observer {
     return text;
   }
 
-  uint64_t commands() const { return commands_; }
-
   // +schedule_out writes the log, +schedule_same_as fails on any difference
   // from a saved log and +schedule_differs_from fails on none
   void report(Harness& h) const {
@@ -123,15 +124,21 @@ class ScheduleLog : public Observer {
     if (!same.empty()) {
       std::string where;
       if (!load_and_compare(h, same, where)) return;
-      if (!where.empty()) h.error("the schedule differs from that of " + same + " " + where);
-      else std::printf("schedule equal to that of %s\n", same.c_str());
+      if (!where.empty()) {
+        h.error("the schedule differs from that of " + same + " " + where);
+      } else {
+        std::printf("schedule equal to that of %s\n", same.c_str());
+      }
     }
     std::string other = h.options().get_string("schedule_differs_from", "");
     if (!other.empty()) {
       std::string where;
       if (!load_and_compare(h, other, where)) return;
-      if (where.empty()) h.error("the schedule equals that of " + other);
-      else std::printf("schedule differs from that of %s %s\n", other.c_str(), where.c_str());
+      if (where.empty()) {
+        h.error("the schedule equals that of " + other);
+      } else {
+        std::printf("schedule differs from that of %s %s\n", other.c_str(), where.c_str());
+      }
     }
   }
 
@@ -225,6 +232,10 @@ class WriteLatency : public Observer {
 // behind a hit of the same row, so the line start decides when it goes.
 class HeadWatch : public Observer {
  public:
+  HeadWatch() {
+    for (auto& banks : open_) banks.fill(-1);
+  }
+
   void on_up_req(int ch, uint64_t cycle, const UpReq& req) override {
     (void)cycle;
     if (!req.write && req.critical) critical_[ch][req.tag] = {req.addr, false};
@@ -279,10 +290,6 @@ class HeadWatch : public Observer {
     int count = 0;
     for (int ch = 0; ch < kChannels; ++ch) count += waiting(ch) > 0;
     return count;
-  }
-
-  HeadWatch() {
-    for (auto& banks : open_) banks.fill(-1);
   }
 
  private:
@@ -434,7 +441,7 @@ LBN_TEST(qos_control_toggle) {
   require_refresh(h);
   WriteLatency writes;
   h.add_observer(&writes);
-  uint64_t ops = static_cast<uint64_t>(h.options().get("ops", 3000));
+  uint64_t ops = static_cast<uint64_t>(h.options().get("ops", 6000));
   PickTraffic traffic;
   traffic.start(env, ops, 60, critical_percent(h, 50), 20, 1);
 
@@ -478,7 +485,9 @@ LBN_TEST(qos_control_toggle) {
   traffic.stop(h);
 
   uint64_t w = push_bound(h, largest_limit);
-  uint64_t read_bound = 2 * w + class_head_time(h, largest_limit) + unloaded_read(h);
+
+  // A read waits at most 2W for its push, then for one line ahead of it and its own at the head.
+  uint64_t read_bound = kIngressCycles + 2 * w + 2 * class_head_time(h, largest_limit) + unloaded_read(h);
   uint64_t write_bound = 2 * w + kHoldToResponse;
   std::array<uint64_t, 2> longest{};
   std::array<uint64_t, 2> late{};
@@ -506,7 +515,9 @@ LBN_TEST(qos_control_toggle) {
     h.error("a write response took " + std::to_string(writes.longest) + " cycles, bound " +
             std::to_string(write_bound));
   }
-  if (!count[0] || !count[1] || !writes.count || !checked) h.error("a class of reads, the writes or the data went unchecked");
+  if (!count[0] || !count[1] || !writes.count || !checked) {
+    h.error("a class of reads, the writes or the data went unchecked");
+  }
   int run_values = 0;
   for (int n : run_writes) run_values += n > 0;
   if (written < 32 || !prio_writes[0] || !prio_writes[1] || !run_writes[0] || !run_writes[1] || !run_writes[15]) {
