@@ -296,7 +296,7 @@ The plan of the channel was reviewed before any RTL by reviewers who had no part
      - The first plan of the class at the line start let a waiting critical read head hold every write head, older ones included. Under a steady critical stream each write line then cost a whole run of ``turn_max`` read lines and two turnarounds (12 + 2 ``turn_max`` cycles at ``turn_max`` 16), so a bank with two write hits queued and its refresh urgent was still waiting at cycle 484 against a deadline near cycle 438 at the highest refresh rate, and the time at the head in the wait bound no longer held.
      - serious (refresh deadline)
      - A critical read head holds only the write heads younger than itself, so the oldest waiting head is never held, and the write heads of a bank whose refresh or RFM is urgent are never held by it.
-     - ``top_qos_dr49_turn8``, ``top_qos_dr49_turn16`` (device model checks every refresh deadline at the highest refresh rate), ``lbn_cmd_sched_chk`` (class hold) in every test
+     - ``top_qos_dr49_turn8``, ``top_qos_dr49_turn16`` (each bank's refresh debt checked by the test against the postpone limit at the highest refresh rate, and by ``lbn_refresh_chk``), ``lbn_cmd_sched_chk`` (class hold) in every test
    * - DR50
      - The first plan put critical read heads first among all ready read heads. With ``turn_max`` 1, an ordinary read O oldest, a write W younger and critical reads C1 and C2 younger still, C1 starts and fills the read count, the turnaround hold then stops C2, the class order still wants C2, O may not pass it, W is held by the write count, and no line ever starts.
      - serious (hang)

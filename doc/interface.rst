@@ -1427,7 +1427,7 @@ While ``qos_en`` is 1 the line start follows three rules:
 
 While ``qos_en`` is 0 neither rule acts, and the command stream on the DFI is exactly the one that the same requests without classes give. With ``qos_en`` at 1 and no critical read in the bank queues the stream is the same as well.
 
-The oldest waiting head is held by neither rule, because both hold a head only for an older waiting head of the other kind, so some line starts whenever the oldest waiting head meets its timing. A critical read head that waits at its open row starts within the lines of the heads older than it, at most one for each other bank, the queued hits of each other bank whose refresh or RFM is urgent (a second line of such a bank), one line that may start in its first waiting cycle, and one write-to-read turnaround. At the default timing this is at most :math:`2\,(2 \times 7 + 1) + 8 = 38` cycles from the cycle in which it first asks for its line.
+The oldest waiting head is held by neither rule, because both hold a head only for an older waiting head of the other kind, so some line starts whenever the oldest waiting head meets its timing. A critical read head that waits at its open row starts after at most these lines: one line of each other bank whose head is older than it, a second line of each other bank whose refresh or RFM is urgent (the queued hits of such a bank are not held), and one line that may start in its first waiting cycle. Between these lines the column bus idles only while no free head meets its timing, at most the longer of the write-to-read turnaround and tRCD plus two cycles at a time, which is 10 cycles at the default timing. With no urgent bank a critical read head therefore starts within 9 lines and 90 cycles of the cycle in which it first asks for its line. An all-bank refresh request does not lift the class hold, because the critical read heads that hold a write are hits, which finish while the request waits, and no new line enters a bank queue then. The bound assumes that ``mnt_bke_hold`` and ``dp_bke_rd_block`` stay low, so it does not cover the first read line after a restart, which returns alone.
 
 Wait bound
 ~~~~~~~~~~
