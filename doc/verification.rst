@@ -105,11 +105,11 @@ The bound checkers (``lbn_bank_engine_chk``, ``lbn_cmd_sched_chk``) assert bank-
    * - ``turn_bound_a``
      - While a head waits as the oldest waiting head of its direction, the lines of the other direction that start from younger heads number no more than the largest ``turn_max`` (0 counting as 1) set since its count began.
    * - ``oldest_not_held_a``
-     - When the oldest of all waiting heads is ready, its line is the one picked, unless it is an ordinary read and the pick is a critical read with ``qos_en`` at 1.
+     - When the oldest of all waiting heads is ready, its line is the one picked, unless it is an ordinary read that the class order leaves out, which needs ``qos_en`` at 1 and a free critical read head.
 
 The largest limit is taken because a new ``turn_max`` reaches the scheduler one cycle late.
 
-The checker holds the line start to the read classes with the assertions below. A waiting read head is critical when it was at the front of its bank queue in the previous cycle with its class bit set. A head that asks for its line for the first time does not wait, so it counts as ordinary. A free head is ready and held neither by the turnaround hold, which is taken from the scheduler, nor by the class hold of the checker's own model. The run count counts the critical lines that start while a free ordinary read head older than them waits. It is cleared by the start of an ordinary read line and in every cycle in which ``qos_en`` is 0.
+The checker holds the line start to the read classes with the assertions below. A read head is critical when it was at the front of its bank queue in the previous cycle with its class bit set, and it holds younger writes only when it also waits. A free head is ready and held neither by the turnaround hold, which is taken from the scheduler, nor by the class hold of the checker's own model. The checker keeps two counts. The order count is the run count of the specification: the critical lines that start while the class order leaves an ordinary read head out, cleared by the start of an ordinary read line and while ``qos_en`` is 0. The pass count takes only the critical lines that start past a free ordinary read head older than them, with the same clears, and the bound is stated on it. The first version of the checker took the class only of heads that had waited and replaced an ordinary age pick by the oldest critical one, and it failed on the built rule, which the specification was brought in line with (the class of a head that asks for the first time after a read-fault block counts, and the ordinary heads are left out of the pick).
 
 .. list-table::
    :header-rows: 1
@@ -119,9 +119,9 @@ The checker holds the line start to the read classes with the assertions below. 
    * - ``class_hold_a``
      - With ``qos_en`` at 1, no write line starts while a read head older than it waits as critical, unless the scheduler sees an urgent refresh or RFM of the write's bank.
    * - ``class_run_bound_a``
-     - The run count never passes the largest run limit (``qos_run_max``, 0 counting as 1) set since it was last cleared.
+     - The pass count never passes the largest run limit (``qos_run_max``, 0 counting as 1) set since it was last cleared.
    * - ``class_order_a``
-     - A line starts when a free head exists and neither hold nor, for a read, ``dp_bke_rd_block`` stops it, and only then. It is the oldest free critical read head when the oldest free head is an ordinary read, a free critical read head exists, ``qos_en`` is 1 and the run count is below the run limit of the previous cycle. Otherwise it is the oldest free head.
+     - A line starts when a free head exists and neither hold nor, for a read, ``dp_bke_rd_block`` stops it, and only then. While a free critical read head exists, ``qos_en`` is 1 and the order count is below the run limit of the previous cycle, it is the oldest free head that is not an ordinary read. Otherwise it is the oldest free head.
    * - ``line_progress_a``
      - Some line starts within K consecutive cycles in which a head is ready and hold and ``dp_bke_rd_block`` are low.
 
