@@ -237,24 +237,34 @@ The figures of this section were taken before the read classes were added. The c
 
    * - run
      - before the classes (4be13cd)
-     - with the classes
-     - change
+     - classes in the read queue (release 1.3)
+     - classes also at the line start
    * - ``make synth TOP=lbn_txn_queue``, cells
      - 11,063
      - 11,463
-     - +400
+     - not run again (the class rides in the slot memory)
+   * - ``make synth TOP=lbn_cmd_sched``, cells
+     - 3,451 (release 1.3 tree)
+     - 3,451
+     - 3,542
+   * - ``make synth TOP=lbn_bank_engine``, cells
+     - 5,756 (release 1.3 tree)
+     - 5,756
+     - 5,899
    * - ``make synth TOP=lbn_channel``, cells
      - 29,870
      - 30,164
-     - +294
+     - 30,411 (+541 over 4be13cd)
    * - ``make synth TOP=lbn_channel``, worst setup slack
      - +159.5 ps
      - +221.0 ps
-     - +61.5 ps
+     - +202.5 ps
    * - ``make synth TOP=lbn_group``, worst setup slack
      - +127.9 ps
      - +43.6 ps
-     - -84.3 ps
+     - +185.9 ps (247,340 cells)
+
+The class at the line start adds 16 class flops in the bank queues, eight registered head classes, the class hold over the older heads, the mask of the pick candidates and the 4-bit run count with its flags. Synthesized alone, the scheduler grew by 91 cells and the bank engine, which contains it, by 143. The flat channel grew by 247 over release 1.3, so the classes together add 541 cells against their allowance of 600. The first version of the class order, with a second age pick over the critical heads, came to 30,596 cells (+726) with +195.3 ps.
 
 Layout
 ------
@@ -329,7 +339,7 @@ A unit passes when the router leaves no violation, every net of two or more pins
      - +31.7 / 0
      - 0
      - yes
-     - 37 s
+     - 35 s
    * - ``lbn_apb_bridge``
      - 753
      - 0
@@ -341,19 +351,19 @@ A unit passes when the router leaves no violation, every net of two or more pins
      - +28.9 / 0
      - 0
      - yes
-     - 38 s
+     - 49 s
    * - ``lbn_grp_regs``
-     - 4,133
+     - 4,181
      - 0
-     - 1,541.2 µm²
+     - 1,560.3 µm²
      - 36.3%
-     - +559.2 / 0
+     - +538.6 / 0
      - +74.5 / 0
-     - +729.7 / 0
-     - +34.1 / 0
+     - +721.6 / 0
+     - +34.5 / 0
      - 0
      - yes
-     - 45 s
+     - 55 s
    * - ``lbn_grp_tset``
      - 1,838
      - 0
@@ -365,21 +375,21 @@ A unit passes when the router leaves no violation, every net of two or more pins
      - +27.5 / 0
      - 0
      - yes
-     - 42 s
+     - 56 s
    * - ``lbn_channel``
-     - 35,065 and 29 macros
-     - 248
-     - 24,642.1 µm²
-     - 46.9%
-     - +327.9 / 0
-     - +62.5 / 0
-     - +679.6 / 0
-     - +27.8 / 0
+     - 35,689 and 29 macros
+     - 129
+     - 24,828.9 µm²
+     - 46.8%
+     - +375.2 / 0
+     - +54.8 / 0
+     - +635.7 / 0
+     - +20.9 / 0
      - 0
      - yes
-     - 156 s
+     - 208 s
 
-The figures come from a clean run of ``make pnr JOBS=4`` on this tree, with four cores for the router (``NUM_CORES``) and synthesis runs sharing the machine. Every unit passes, and ``make pnr-layout`` took 330 s for the five units and their checks. The apply sequencer has 498 input and 243 output bits, and 740 of its 1,838 cells after layout are port buffers. These lift its utilization from the 30% that its core is sized for to 40.8%, and the 597.1 µm² core still takes every pin.
+The figures come from a run of ``make pnr NUM_CORES=4`` on this tree, with four cores for the router and test builds sharing the machine. Every unit passes, and ``make pnr-layout`` took 432 s for the five units and their checks, ``make pnr`` as a whole 870 s. The apply sequencer has 498 input and 243 output bits, and 740 of its 1,838 cells after layout are port buffers. These lift its utilization from the 30% that its core is sized for to 40.8%, and the 597.1 µm² core still takes every pin.
 
 Every RAM of the channel is tiled from ``fakeregfile_64x64``, the read buffer (``u_datapath.u_read_return.u_buffer_ram``) as two rows of eight. The platform abstract of ``fakeregfile_128x64`` draws its M4 supply rails to 0.048 µm from the pin edge, and 52 of its signal pins lie on the tracks of those rails and end 0.024 µm short of them, so the router cannot reach these pins without a spacing, end-of-line or short violation. A channel whose read buffer was built of eight of these macros had 1,523 router violations after layout, 1,519 of them at their pin edges. The ``fakeregfile_64x64`` abstract leaves 0.072 µm at the same place and routes clean.
 
@@ -495,25 +505,25 @@ Synthesis aims at 0.9 of the period and every report times the full 2,222 ps. At
      - cells
      - worst setup slack
    * - ``default``
-     - 30,164
-     - +221.0 ps
+     - 30,411
+     - +202.5 ps
    * - ``no_ecc``
-     - 25,742
-     - +171.7 ps
+     - 25,843
+     - +158.7 ps
    * - ``no_guard``
-     - 29,370
-     - +197.7 ps
+     - 29,006
+     - +173.9 ps
    * - ``no_rfm``
-     - 29,547
-     - +253.3 ps
+     - 29,408
+     - +232.9 ps
    * - ``no_counters``
-     - 29,594
-     - +254.3 ps
+     - 29,716
+     - +232.0 ps
    * - group (``make synth TOP=lbn_group``), aim 0.85
-     - 244,974
-     - +43.6 ps
+     - 247,340
+     - +185.9 ps
 
-The table was measured with the read classes, which put the read compare of the hold boost and the select between the two read picks on the scan path. The worst path of the default channel runs inside the timing engine, into the command counter, and that of the build without the guard from the scan into the registered bank of the grant. The group is synthesized at an aim of 0.85 of the period, because at 0.9 it missed the clock by 34.6 ps in release 1.1 on a path inside the timing engine of one channel that had over 200 ps in the channel alone, its wires being estimated over the whole die. With the read classes its worst path runs in the ingress of one channel, from the lookup address through the read-queue compare and the hazard decision into the enable of the skid register, whose compare outputs the hold boost now also loads. A first version of the turnaround hold, which read the heads' requests of the same cycle, left the group 102.4 ps short on the path from a bank queue's head pointer through the head decode and the hold into the line pick, so the hold takes the waiting heads from the previous cycle. The layout places one channel at a time, and the routed channel keeps the setup slack given under Layout.
+The table was measured with the read classes in the read queue and at the line start. The class at the line start puts the OR of the free critical heads and one AND level in front of the age pick of the line start. Against the tree before the classes (4be13cd) the four other builds grew by 511 (no ECC), 312 (no guard), 517 (no RFM) and 758 (no counters) cells. The worst path of the default channel runs from a bank queue's head pointer through the line pick into the count of that bank queue, and that of the build without the guard from the read return into the count of the issued-read FIFO. The group is synthesized at an aim of 0.85 of the period, because at 0.9 it missed the clock by 34.6 ps in release 1.1 on a path inside the timing engine of one channel that had over 200 ps in the channel alone, its wires being estimated over the whole die. With the read classes at the line start its worst path runs inside the timing engine of one channel, from one bank's rest counter to another's. A first version of the turnaround hold, which read the heads' requests of the same cycle, left the group 102.4 ps short on the path from a bank queue's head pointer through the head decode and the hold into the line pick, so the hold takes the waiting heads from the previous cycle. The layout places one channel at a time, and the routed channel keeps the setup slack given under Layout.
 
 Datapath implementation
 -----------------------
