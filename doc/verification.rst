@@ -554,6 +554,41 @@ The top-level tests run every channel at once with refresh on. ``dv/tests/top/qo
      - a core reset (twice) and an APB reset (three times) in mid-traffic with critical reads queued, an access in the first cycle after each
      - the upstream port closed during the core reset, a register access in the first cycle after each reset answered, ``QOS_CTRL`` at its reset value after the core reset and unchanged by the APB reset, and the traffic after each reset completing with its data
 
+The class at the line start has top-level tests of its own in ``dv/tests/top/qos_pick.cpp`` and ``dv/tests/top/qos_control.cpp``, every channel at once with refresh on. Each ``qos_pick`` test sends one read per channel before it measures, because the first read after initialization returns alone, and keeps its own refresh-debt count from the refresh ticks against the postpone limit. It counts the lines that start while a read waits at its open row and the idle gaps between them, and checks them against the bound of Line start with classes in the specification: one line of each other bank, a second line of each urgent bank, one line in the first waiting cycle, and gaps of at most 10 cycles (two cycles plus the longest of the write-to-read turnaround of 8 and tRCD of 8). An ordinary read adds the run limit of critical lines for itself, and the wait bound of the writes takes :math:`T = T_0 + \max(16 L, 56)`.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - check and worst figure
+   * - ``top_qos_dr49_turn8``, ``top_qos_dr49_turn16``
+     - a steady stream of critical row hits to banks 0 and 1 and write hits to one row of each of banks 2 to 7, at the 4X refresh rate with no pull-in, so every bank postpones until it is urgent (review row DR49)
+     - every bank's debt within the postpone limit (longest time at the limit 183 of 436 cycles), each critical read within its line bound (9 and 10 lines against 10 and 22, 34 cycles), every write within the wait bound (1,019 and 1,272 cycles)
+   * - ``top_qos_dr50_turn{0,1,8}_run{4,15}``
+     - 60 rounds per channel of an ordinary read O, a write W and critical reads C1 and C2 sent in that order to the open rows of four banks while whole-row writes stream to the other four (DR50), at ``TURN_MAX`` 0, 1 and 8 and ``RUN_MAX`` 4 and 15
+     - every request completes, reads within their line and cycle bounds (waits of 26 to 32 cycles, 7 to 9 lines), writes within the wait bound (128 to 135 cycles)
+   * - ``top_qos_pick_read_in_writes``
+     - a lone critical read to a closed row of bank 7 while whole-row writes stream to banks 0 to 6 at the column-bus rate
+     - latency 139 cycles (bound 291), wait from the ACT 31 cycles (bound 90), 9 lines
+   * - ``top_qos_pick_ordinary_run0``, ``_run4``, ``_run15``
+     - a lone ordinary read to bank 7 under saturating critical row hits to banks 0 to 6, at ``RUN_MAX`` 0, 4 and 15
+     - latency 177, 158 and 178 cycles (bounds 354, 597 and 1,488), at most 7, 7 and 18 lines in a wait (bounds 9, 12 and 23)
+   * - ``top_qos_pick_schedule_off``
+     - one particle-like trace run with priority off and 25 % critical reads, and again with priority on and no critical read
+     - the same digest of every DFI command and read beat with its cycle
+   * - ``top_qos_pick_schedule_differs``, ``top_qos_pick_schedule_all_critical``
+     - the same trace with priority on and 25 % or all reads critical
+     - a digest that differs from the run without critical reads, so the comparison above can fail
+   * - ``top_qos_pick_toggle``
+     - ``QOS_CTRL`` written 107 times under a mix with critical reads and writes, both values of ``PRIO_EN`` and 16 values of ``RUN_MAX``
+     - every request completes with the reference data, reads within the bound at run limit 15 (longest 710 cycles), writes answered within 239 cycles
+   * - ``top_qos_pick_core_reset``, ``top_qos_pick_apb_reset``
+     - three core resets and four APB resets, each alone, while critical reads wait at their open rows under a write-heavy mix, an access in the first cycle after each
+     - the traffic after each reset completes with its data, and the access after each reset is answered
+
+On a copy of the tree with the rejected first plan of DR49 (older write heads held too, no urgent exemption), both ``top_qos_dr49_*`` tests failed on a bank's refresh debt (9 owed, 437 cycles after the limit) and ``top_qos_dr50_turn1_run4`` hung. With the rejected first plan of DR50 (the class order over held heads as well), ``top_qos_dr50_turn0_run4`` and ``top_qos_dr50_turn1_run4`` hung. Without the class hold, ``top_qos_pick_read_in_writes`` and ``top_qos_dr49_turn8`` failed on the line count (13 to 15 lines against 8), and with a run limit that is never reached an ordinary read of ``top_qos_pick_ordinary_run4`` waited 10,828 cycles against 550. The scheduler checker was left out of these copies, so that the tests' own checks were seen to fail.
+
 ``dv/tests/top/qos_perf.cpp`` measures the targets of the classes on the committed GUPS and particle traces. A trace request carries a class, and every eighth read is critical (``+share``). Each test runs the trace with priority off, lets the channels go quiet, writes ``QOS_CTRL`` and runs the same trace with priority on. It fails on any channel whose critical mean exceeds half of the ordinary mean, whose critical 99th percentile exceeds three quarters of the ordinary one, or whose utilization is more than 2 points below priority off, on the GUPS trace also below 60 %, and when a class's count of completed reads differs from the trace. ``top_qos_sweep_*`` run the shares one in 32, 8, 2 and all reads on both traces and check only that every request completes. The figures are in the README.
 
 The random tests draw the class of each request from a generator of its own (``+critical_percent``), which draws nothing at 0 %, so the earlier random runs keep their exact stimulus. ``top_rand_mixed_classes*`` and ``top_rand_mixed_all_critical*`` run 25 % and 100 % critical requests with ``+random_ctrl``, which now also draws ``qos_en`` and ``qos_run_max``, in each of the five builds. Three rows compare the command schedule of two runs of one test: ``rand_mixed`` prints a hash of every DFI command and read beat with its cycle, and ``+schedule_same_as`` fails a run whose hash differs from the saved one. Classes with priority off (``top_rand_mixed_classes_prio_off_schedule``), the class bit on writes alone (``top_rand_mixed_critical_writes_schedule``) and every read critical with priority off (``top_rand_mixed_all_critical_schedule``) each give the schedule of the same run without classes and with priority on, and 25 % classes with priority on gave another. Until the class reached the line start, ``top_rand_mixed_all_critical_schedule`` ran its critical reads with priority on, because a read queue in which every read is critical grants as one without classes. The line start now holds younger write heads for waiting critical reads, so that run differs by design, and the row compares the priority-off run instead. The harness counts the cover points ``critical_read``, ``critical_write`` and ``both_classes_outstanding``.
