@@ -14,18 +14,18 @@ Missed targets
      - make target
      - reason
    * - at most 20,000 cells per channel with every feature built in, macros excluded
-     - 30,164 cells
+     - 30,411 cells
      - ``make synth TOP=lbn_channel``
-     - Every unit but the ingress is over its budget line when synthesized alone: transaction queues 11,051 against 5,000 (11,463 with the read classes), datapath 7,332 against 5,300, bank engine 5,467 against 4,000 at release 1.1 (5,721 with the turnaround limit), maintenance 2,189 against 1,400, channel registers 1,371 against 1,200 (1,360 in this release). The queues' entry flops alone need about 3,300 cells. The read buffer's two rows of 64x64 macros, which the layout needs, add a 512-bit row multiplexer to the datapath. Two area passes were made on each unit, and the savings not taken are listed in ``channel.rst``.
+     - Every unit but the ingress is over its budget line when synthesized alone: transaction queues 11,051 against 5,000 (11,463 with the read classes), datapath 7,332 against 5,300, bank engine 5,467 against 4,000 at release 1.1 (5,721 with the turnaround limit, 5,899 with the class at the line start), maintenance 2,189 against 1,400, channel registers 1,371 against 1,200 (1,360 in this release). The queues' entry flops alone need about 3,300 cells. The read buffer's two rows of 64x64 macros, which the layout needs, add a 512-bit row multiplexer to the datapath. Two area passes were made on each unit, and the savings not taken are listed in ``channel.rst``.
    * - at most 150 cells added to a channel by frequency switching
      - 239 cells (29,538 at release 1.0, 29,777 at release 1.1)
      - ``make synth TOP=lbn_channel``, ``make synth TOP=<unit>``
      - Synthesized alone, ``lbn_maint``, which holds the channel's part of the switch, grew by 22 cells (``lbn_power`` +21, ``lbn_refresh`` +15 and ``lbn_init_seq`` +11 on their own), and ``lbn_bank_engine`` by 14 for the PREA timing check. The other 203 cells are in no unit's own growth. They come from the flat synthesis of the channel, which came out 193 cells below the sum of its units synthesized alone at release 1.0 and 10 cells above it in this release. With the units kept (``KEEP_UNITS=1``) the channel has 225 cells fewer than at release 1.0. A second run on each tree gave the same counts. The figures are in ``channel.rst``.
 
    * - critical reads of the 44%-write particle mix with one read in eight critical: mean latency at most half of the ordinary reads' mean, 99th percentile at most three quarters of theirs
-     - 0.97 of the mean (57.4 against 59.3 cycles) and 1.03 of the 99th percentile (162 against 158 cycles) at the reset settings, 1.00 and 0.99 with ``DRAIN_MAX`` 2 or 4 and ``HIGH_MARK`` 16, the best of two attempts
+     - 0.96 of the mean (57.1 against 59.2 cycles) and 1.04 of the 99th percentile (169 against 163 cycles) with the class at the line start, at the reset settings. Release 1.3, with the classes in the read queue only, gave 0.97 and 1.03, and 1.00 and 0.99 with shorter drains
      - ``top_qos_particle``
-     - The classes act in the read scan of the transaction queues, and the reads of this mix do not wait there. Only 5.5 reads per channel are in flight on average (42.6 on the GUPS trace, where the target is met with 0.38 and 0.23). The same reads without the writes keep 45 in flight and give 0.51 and 0.30. The reads wait at the bank heads behind the write lines and their turnarounds, and the bank engine and the drain treat both classes alike by design (review rows DR45 and DR46). Shorter drains did not change the figures, because the write queue of this mix stays below its watermark. The utilization target of the mix is met (1.3 points below priority off).
+     - The reads of this mix wait neither in the read scan nor at the line pick. With priority on, a critical read from DRAM spends on average 22.9 cycles before it enters its bank queue (15.4 of them while that bank queue holds a line, which keeps a row miss out under the guard, and 7.7 while it is full), 4.7 cycles behind lines in its own bank queue, 16.1 cycles as head, of which 8.0 after its own ACT, which is tRCD, and 15.3 cycles from its first RD to its first beat. Ordinary reads spend 23.4, 5.4, 16.3 (9.3 after the ACT) and 15.6 cycles. The line pick therefore has almost nothing to take from, and the class hold costs 2.0 points of utilization (40.5% against 42.5%), the limit of its target. Admission to the bank queue and the row commands treat both classes alike by design (review rows DR44 and DR45), so the classes do not reach the part of the wait that this mix has. Only 5.4 reads per channel are in flight on average. The shares are printed by ``top_qos_particle``.
 
 Failing tests
 -------------
