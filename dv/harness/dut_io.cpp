@@ -146,4 +146,24 @@ bool DutIo::tset_load() const { return top_->tb_tset_load; }
 bool DutIo::tset_req() const { return top_->tb_tset_req; }
 unsigned DutIo::tset_ack() const { return top_->tb_tset_ack; }
 
+BankQueuePush DutIo::bq_push(int ch) const {
+  BankQueuePush push;
+  push.valid = bit(top_->tb_bq_push_valid, ch);
+  push.read = bit(top_->tb_bq_push_read, ch);
+  push.bank = get_bits(top_->tb_bq_push_bank, 3 * ch, 3);
+  push.tag = get_bits(top_->tb_bq_push_tag, kTagBits * ch, kTagBits);
+  return push;
+}
+
+unsigned DutIo::bq_empty(int ch) const { return get_bits(top_->tb_bq_empty, kBanks * ch, kBanks); }
+unsigned DutIo::bq_full(int ch) const { return get_bits(top_->tb_bq_full, kBanks * ch, kBanks); }
+
+ReadLineStart DutIo::rd_start(int ch) const {
+  ReadLineStart start;
+  start.valid = bit(top_->tb_rd_start_valid, ch);
+  start.bank = get_bits(top_->tb_rd_start_bank, 3 * ch, 3);
+  start.tag = get_bits(top_->tb_rd_start_tag, kTagBits * ch, kTagBits);
+  return start;
+}
+
 }  // namespace lbn

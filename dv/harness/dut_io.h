@@ -8,6 +8,21 @@ class Vlbn_tb_top;
 
 namespace lbn {
 
+// A push into a bank queue of a channel. Only reads are told apart.
+struct BankQueuePush {
+  bool valid = false;
+  bool read = false;
+  unsigned bank = 0;
+  unsigned tag = 0;
+};
+
+// The start of an upstream read's line, given with its first RD.
+struct ReadLineStart {
+  bool valid = false;
+  unsigned bank = 0;
+  unsigned tag = 0;
+};
+
 class DutIo {
  public:
   explicit DutIo(Vlbn_tb_top* top) : top_(top) {}
@@ -87,6 +102,12 @@ class DutIo {
   bool tset_load() const;
   bool tset_req() const;
   unsigned tset_ack() const;
+
+  // bank queues inside each channel, one bit per bank for the occupancy
+  BankQueuePush bq_push(int ch) const;
+  unsigned bq_empty(int ch) const;
+  unsigned bq_full(int ch) const;
+  ReadLineStart rd_start(int ch) const;
 
  private:
   Vlbn_tb_top* top_;

@@ -92,7 +92,18 @@ module lbn_tb_top
     // timing-set handshake inside the group
     output logic                    tb_tset_load,
     output logic                    tb_tset_req,
-    output logic [NUM_CHANNELS-1:0] tb_tset_ack
+    output logic [NUM_CHANNELS-1:0] tb_tset_ack,
+
+    // bank-queue pushes, occupancy and read line starts inside each channel
+    output logic  [NUM_CHANNELS-1:0]                tb_bq_push_valid,
+    output logic  [NUM_CHANNELS-1:0]                tb_bq_push_read,
+    output bank_t [NUM_CHANNELS-1:0]                tb_bq_push_bank,
+    output tag_t  [NUM_CHANNELS-1:0]                tb_bq_push_tag,
+    output logic  [NUM_CHANNELS-1:0][NUM_BANKS-1:0] tb_bq_empty,
+    output logic  [NUM_CHANNELS-1:0][NUM_BANKS-1:0] tb_bq_full,
+    output logic  [NUM_CHANNELS-1:0]                tb_rd_start_valid,
+    output bank_t [NUM_CHANNELS-1:0]                tb_rd_start_bank,
+    output tag_t  [NUM_CHANNELS-1:0]                tb_rd_start_tag
 );
 
   assign tb_timing_default = TIMING_DEFAULT;
@@ -117,6 +128,39 @@ module lbn_tb_top
   assign tb_tset_load = u_group.grp_chn_tset_load;
   assign tb_tset_req  = u_group.grp_chn_tset_req;
   assign tb_tset_ack  = u_group.chn_grp_tset_ack;
+`endif
+
+  // The read latency breakdown needs the bank queues of each channel, which
+  // have no port of the group either. A netlist leaves them tied off.
+`ifdef LBN_TB_NETLIST
+  assign tb_bq_push_valid  = '0;
+  assign tb_bq_push_read   = '0;
+  assign tb_bq_push_bank   = '0;
+  assign tb_bq_push_tag    = '0;
+  assign tb_bq_empty       = '0;
+  assign tb_bq_full        = '0;
+  assign tb_rd_start_valid = '0;
+  assign tb_rd_start_bank  = '0;
+  assign tb_rd_start_tag   = '0;
+`else
+  for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : gen_probe
+    bq_entry_t push;
+    rd_issue_t start;
+
+    assign push  = u_group.gen_channel[channel].u_channel.txq_bke_push;
+    assign start = u_group.gen_channel[channel].u_channel.bke_dp_rd_start;
+
+    assign tb_bq_push_valid[channel] = u_group.gen_channel[channel].u_channel.txq_bke_push_valid;
+    assign tb_bq_push_read[channel] = push.kind == TXN_READ;
+    assign tb_bq_push_bank[channel] = push.addr.bank;
+    assign tb_bq_push_tag[channel] = push.tag;
+    assign tb_bq_empty[channel] = u_group.gen_channel[channel].u_channel.bke_txq_bank_empty;
+    assign tb_bq_full[channel] = u_group.gen_channel[channel].u_channel.bke_txq_bank_full;
+    assign tb_rd_start_valid[channel] = u_group.gen_channel[channel].u_channel.bke_dp_rd_start_valid
+        && start.kind == TXN_READ;
+    assign tb_rd_start_bank[channel] = start.addr.bank;
+    assign tb_rd_start_tag[channel] = start.tag;
+  end
 `endif
 
   lbn_group #(

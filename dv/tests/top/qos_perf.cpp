@@ -6,6 +6,7 @@
 #include <vector>
 
 #include "harness.h"
+#include "read_breakdown.h"
 #include "test_registry.h"
 #include "top_env.h"
 #include "upstream.h"
@@ -99,7 +100,8 @@ std::string priority_text(Harness& h, bool priority) {
 // Runs the trace on the first channels with PRIO_EN set as given and the
 // slice always ready, and collects the latency of each class from the reads
 // of this run alone.
-RunFigures run_trace(TopEnv& env, InFlightMeter& in_flight, const ClassTrace& trace, int channels, bool priority) {
+RunFigures run_trace(TopEnv& env, InFlightMeter& in_flight, ReadBreakdown& breakdown, const ClassTrace& trace,
+                     int channels, bool priority) {
   Harness& h = env.h();
   std::string label = trace.name + ", " + priority_text(h, priority);
   uint64_t limit = static_cast<uint64_t>(h.options().get("limit", 60 * trace.requests.size() + 20000));
@@ -118,8 +120,10 @@ RunFigures run_trace(TopEnv& env, InFlightMeter& in_flight, const ClassTrace& tr
 
   env.meter().start();
   in_flight.start();
+  breakdown.start();
   env.feed(trace.requests, channels);
   h.wait_until([&] { return env.fed(channels) && env.quiet(); }, limit, label + " to complete");
+  breakdown.stop();
   in_flight.stop();
   env.finish();
   env.meter().stop();
@@ -152,6 +156,26 @@ RunFigures run_trace(TopEnv& env, InFlightMeter& in_flight, const ClassTrace& tr
       run.worst_channel = ch;
     }
     run.channel.push_back(figures);
+  }
+
+  // latency shares in cycles, per read from DRAM
+  std::array<ReadBreakdown::Shares, 2> shares{};
+  uint64_t forwarded = 0;
+  for (int ch = 0; ch < channels; ++ch) {
+    for (int cls = kCritical; cls >= kOrdinary; --cls) {
+      std::printf("%s ch%d: %s shares: %s\n", label.c_str(), ch, cls ? "critical" : "ordinary",
+                  ReadBreakdown::text(breakdown.shares(ch, cls)).c_str());
+      shares[cls].add(breakdown.shares(ch, cls));
+    }
+    forwarded += breakdown.forwarded(ch);
+  }
+  for (int cls = kCritical; cls >= kOrdinary; --cls) {
+    std::printf("RESULT qos %s: %s shares: %s (cycles, all channels)\n", label.c_str(),
+                cls ? "critical" : "ordinary", ReadBreakdown::text(shares[cls]).c_str());
+  }
+  if (forwarded) {
+    std::printf("%s: %llu reads answered without a line of their own\n", label.c_str(),
+                static_cast<unsigned long long>(forwarded));
   }
 
   for (int cls = 0; cls < 2; ++cls) run.pooled[cls] = summarize_latency(pooled[cls]);
@@ -239,12 +263,14 @@ void run_pair(Harness& h, const std::string& trace_name, double floor) {
   int channels = static_cast<int>(h.options().get("channels", kChannels));
   int period = static_cast<int>(std::max<int64_t>(1, h.options().get("share", 8)));
   InFlightMeter in_flight(h, channels);
+  ReadBreakdown breakdown(h);
   h.add_observer(&in_flight);
+  h.add_observer(&breakdown);
   env.bring_up();
   ClassTrace trace = mark_critical(env, trace_name, period);
 
-  RunFigures off = run_trace(env, in_flight, trace, channels, false);
-  RunFigures on = run_trace(env, in_flight, trace, channels, true);
+  RunFigures off = run_trace(env, in_flight, breakdown, trace, channels, false);
+  RunFigures on = run_trace(env, in_flight, breakdown, trace, channels, true);
   check_targets(h, trace, on, off, floor);
 }
 
@@ -274,12 +300,14 @@ LBN_TEST(qos_share_sweep) {
     start = end + 1;
   }
   InFlightMeter in_flight(h, channels);
+  ReadBreakdown breakdown(h);
   h.add_observer(&in_flight);
+  h.add_observer(&breakdown);
   env.bring_up();
 
   for (int period : periods) {
     ClassTrace trace = mark_critical(env, trace_name, period);
-    run_trace(env, in_flight, trace, channels, false);
-    run_trace(env, in_flight, trace, channels, true);
+    run_trace(env, in_flight, breakdown, trace, channels, false);
+    run_trace(env, in_flight, breakdown, trace, channels, true);
   }
 }
