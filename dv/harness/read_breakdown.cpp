@@ -11,6 +11,8 @@ void ReadBreakdown::Shares::add(const Shares& other) {
   reads += other.reads;
   queue += other.queue;
   queue_full += other.queue_full;
+  queue_writes += other.queue_writes;
+  queue_reads += other.queue_reads;
   bank += other.bank;
   head += other.head;
   after_act += other.after_act;
@@ -21,12 +23,13 @@ void ReadBreakdown::Shares::add(const Shares& other) {
 std::string ReadBreakdown::text(const Shares& shares) {
   if (!shares.reads) return "no reads from DRAM";
   double reads = static_cast<double>(shares.reads);
-  char line[240];
+  char line[320];
   std::snprintf(line, sizeof line,
-                "%llu reads from DRAM, queue %.1f (%.1f with its bank queue full), bank %.1f, head %.1f (%.1f after "
-                "the ACT, %.0f%% opened as head), return %.1f",
+                "%llu reads from DRAM, queue %.1f (%.1f its bank queue full, %.1f writes pushed, %.1f other reads "
+                "pushed), bank %.1f, head %.1f (%.1f after the ACT, %.0f%% opened as head), return %.1f",
                 static_cast<unsigned long long>(shares.reads), double(shares.queue) / reads,
-                double(shares.queue_full) / reads, double(shares.bank) / reads, double(shares.head) / reads, double(shares.after_act) / reads,
+                double(shares.queue_full) / reads, double(shares.queue_writes) / reads,
+                double(shares.queue_reads) / reads, double(shares.bank) / reads, double(shares.head) / reads, double(shares.after_act) / reads,
                 100.0 * double(shares.opened) / reads, double(shares.ret) / reads);
   return line;
 }
@@ -114,14 +117,19 @@ void ReadBreakdown::sample(int ch, uint64_t cycle) {
     }
   }
 
-  // reads still waiting for their push
+  // what holds the reads still waiting for their push
+  BankQueuePush push = h_.io().bq_push(ch);
   for (auto& entry : c.reads) {
     Read& read = entry.second;
-    if (!read.pushed && c.queue[read.bank].size() >= 2) ++read.full;
+    if (read.pushed || (push.valid && push.read && push.tag == entry.first)) continue;
+    if (c.queue[read.bank].size() >= 2) {
+      ++read.full;
+    } else if (push.valid) {
+      ++(push.read ? read.reads : read.writes);
+    }
   }
 
   // push of this cycle
-  BankQueuePush push = h_.io().bq_push(ch);
   if (push.valid) {
     std::deque<Entry>& queue = c.queue[push.bank];
     if (queue.size() >= 2) fail(ch, cycle, "push into the full queue of bank " + std::to_string(push.bank));
@@ -173,6 +181,8 @@ void ReadBreakdown::on_up_rbeat(int ch, uint64_t cycle, const UpReadBeat& beat) 
   shares.reads = 1;
   shares.queue = read.push - read.request;
   shares.queue_full = read.full;
+  shares.queue_writes = read.writes;
+  shares.queue_reads = read.reads;
   shares.bank = read.head - read.push;
   shares.head = read.start - read.head;
   shares.after_act = read.start - std::max(read.head, read.act);

@@ -23,6 +23,8 @@ class ReadBreakdown : public Observer {
     uint64_t reads = 0;
     uint64_t queue = 0;
     uint64_t queue_full = 0;
+    uint64_t queue_writes = 0;
+    uint64_t queue_reads = 0;
     uint64_t bank = 0;
     uint64_t head = 0;
     uint64_t after_act = 0;
@@ -59,6 +61,8 @@ class ReadBreakdown : public Observer {
     unsigned bank = 0;
     uint64_t request = 0;
     uint64_t full = 0;
+    uint64_t writes = 0;
+    uint64_t reads = 0;
     uint64_t push = 0;
     uint64_t head = 0;
     uint64_t pop = 0;
