@@ -577,7 +577,7 @@ Every run of these tests also splits the latency of each read served from DRAM i
      - first RD
      - first read beat upstream
 
-The queue share also gives the cycles in which the read's bank queue was full, and of the others those in which a write or another read was pushed. The head share gives the cycles after the last ACT of its bank and the fraction of reads whose row was opened while they were the head. The breakdown fails the test when the occupancy of a bank queue cannot follow from the pushes seen with at most one pop or maintenance admission a cycle, or when a read line starts in any cycle other than the one after its own pop from the head, or without a first RD of its bank on the DFI in that cycle.
+The queue share also gives the cycles in which the read's bank queue held lines, and of those the cycles in which it was full, because a row miss is only pushed into an empty bank queue. Of the cycles with an empty bank queue it gives those in which a write or another read was pushed. The head share gives the cycles after the last ACT of its bank and the fraction of reads whose row was opened while they were the head. The breakdown fails the test when the occupancy of a bank queue cannot follow from the pushes seen with at most one pop or maintenance admission a cycle, or when a read line starts in any cycle other than the one after its own pop from the head, or without a first RD of its bank on the DFI in that cycle.
 
 The random tests draw the class of each request from a generator of its own (``+critical_percent``), which draws nothing at 0 %, so the earlier random runs keep their exact stimulus. ``top_rand_mixed_classes*`` and ``top_rand_mixed_all_critical*`` run 25 % and 100 % critical requests with ``+random_ctrl``, which now also draws ``qos_en`` and ``qos_run_max``, in each of the five builds. Three rows compare the command schedule of two runs of one test: ``rand_mixed`` prints a hash of every DFI command and read beat with its cycle, and ``+schedule_same_as`` fails a run whose hash differs from the saved one. Classes with priority off (``top_rand_mixed_classes_prio_off_schedule``), the class bit on writes alone (``top_rand_mixed_critical_writes_schedule``) and every read critical with priority off (``top_rand_mixed_all_critical_schedule``) each give the schedule of the same run without classes and with priority on, and 25 % classes with priority on gave another. Until the class reached the line start, ``top_rand_mixed_all_critical_schedule`` ran its critical reads with priority on, because a read queue in which every read is critical grants as one without classes. The line start now holds younger write heads for waiting critical reads, so that run differs by design, and the row compares the priority-off run instead. The harness counts the cover points ``critical_read``, ``critical_write`` and ``both_classes_outstanding``.
 

@@ -10,6 +10,7 @@ namespace lbn {
 void ReadBreakdown::Shares::add(const Shares& other) {
   reads += other.reads;
   queue += other.queue;
+  queue_busy += other.queue_busy;
   queue_full += other.queue_full;
   queue_writes += other.queue_writes;
   queue_reads += other.queue_reads;
@@ -23,12 +24,13 @@ void ReadBreakdown::Shares::add(const Shares& other) {
 std::string ReadBreakdown::text(const Shares& shares) {
   if (!shares.reads) return "no reads from DRAM";
   double reads = static_cast<double>(shares.reads);
-  char line[320];
+  char line[360];
   std::snprintf(line, sizeof line,
-                "%llu reads from DRAM, queue %.1f (%.1f its bank queue full, %.1f writes pushed, %.1f other reads "
-                "pushed), bank %.1f, head %.1f (%.1f after the ACT, %.0f%% opened as head), return %.1f",
+                "%llu reads from DRAM, queue %.1f (%.1f lines in its bank queue, %.1f of them with it full, then "
+                "%.1f writes pushed, %.1f other reads pushed), bank %.1f, head %.1f (%.1f after the ACT, %.0f%% "
+                "opened as head), return %.1f",
                 static_cast<unsigned long long>(shares.reads), double(shares.queue) / reads,
-                double(shares.queue_full) / reads, double(shares.queue_writes) / reads,
+                double(shares.queue_busy) / reads, double(shares.queue_full) / reads, double(shares.queue_writes) / reads,
                 double(shares.queue_reads) / reads, double(shares.bank) / reads, double(shares.head) / reads, double(shares.after_act) / reads,
                 100.0 * double(shares.opened) / reads, double(shares.ret) / reads);
   return line;
@@ -122,8 +124,9 @@ void ReadBreakdown::sample(int ch, uint64_t cycle) {
   for (auto& entry : c.reads) {
     Read& read = entry.second;
     if (read.pushed || (push.valid && push.read && push.tag == entry.first)) continue;
-    if (c.queue[read.bank].size() >= 2) {
-      ++read.full;
+    if (!c.queue[read.bank].empty()) {
+      ++read.busy;
+      if (c.queue[read.bank].size() >= 2) ++read.full;
     } else if (push.valid) {
       ++(push.read ? read.reads : read.writes);
     }
@@ -180,6 +183,7 @@ void ReadBreakdown::on_up_rbeat(int ch, uint64_t cycle, const UpReadBeat& beat) 
   Shares shares;
   shares.reads = 1;
   shares.queue = read.push - read.request;
+  shares.queue_busy = read.busy;
   shares.queue_full = read.full;
   shares.queue_writes = read.writes;
   shares.queue_reads = read.reads;

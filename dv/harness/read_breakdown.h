@@ -22,6 +22,7 @@ class ReadBreakdown : public Observer {
   struct Shares {
     uint64_t reads = 0;
     uint64_t queue = 0;
+    uint64_t queue_busy = 0;
     uint64_t queue_full = 0;
     uint64_t queue_writes = 0;
     uint64_t queue_reads = 0;
@@ -60,6 +61,7 @@ class ReadBreakdown : public Observer {
     bool started = false;
     unsigned bank = 0;
     uint64_t request = 0;
+    uint64_t busy = 0;
     uint64_t full = 0;
     uint64_t writes = 0;
     uint64_t reads = 0;
