@@ -35,11 +35,18 @@ Failing tests
 Weaknesses
 ----------
 
-- The read classes add 294 cells to the default channel but 410 (no ECC), 676 (no guard), 656 (no RFM) and 636 (no counters) to the other builds (``make synth TOP=lbn_channel BUILD_NAME=<build>`` on this tree and on commit 4be13cd). The allowance of 600 cells is measured on the default build, and the transaction queues alone grew by 400 cells, so the spread comes from the flat synthesis of the channel.
-- The group meets the clock with +43.6 ps, down from +127.9 ps in release 1.2. Its worst path runs from the ingress's lookup address through the read-queue compare and the hazard decision into the enable of the skid register. The hold boost loads that compare's outputs with one gate each.
+- The read classes add 541 cells to the default channel (294 in the read queue, 247 more at the line start) but 511 (no ECC), 312 (no guard), 517 (no RFM) and 758 (no counters) to the other builds (``make synth TOP=lbn_channel BUILD_NAME=<build>`` on this tree and on commit 4be13cd). The allowance of 600 cells is measured on the default build, and the units alone grew by 400 (transaction queues) and 143 (bank engine), so the spread comes from the flat synthesis of the channel. The build without counters is over the allowance.
+- The group meets the clock with +185.9 ps, against +43.6 ps in release 1.3, with the same structure in the ingress. The worst path of the group moves between units from one version of the RTL to the next, so this margin is not a property of any one path.
 - The flag that a critical read is queued is registered, so a read that holds a write can be scanned as critical in the one cycle after the last critical read has been pushed. The specification states this, and the checkers follow it.
 - ``top_qos_war_hold`` cannot tell from the ports whether the read that holds the write was granted by the critical scan, because nothing enters the read queue while the write is held. The case ``qos_hold`` of the ``txq_*`` unit runs checks the boost against the testbench's model, and ``lbn_txn_queue_chk`` checks it in every run.
-- The queue testbench run in the four-state simulator at seed 2 (``make sim TB=dv/unit/txq SIM=fourstate SEED=2 OUT=$PWD/build/sim/txq_seed2``) fails its case ``drain_marks``, which reports a drain from 24 to 8 writes that pushed 19 writes before a read. The release 1.2 tree (commit 4be13cd) fails in the same way at the same cycle, so it predates the read classes. That seed is not in ``dv/tests.list``, and whether the testbench's count or the drain is at fault was not investigated. The proof's ``write_run_a`` (at most ``drain_max`` writes granted in a row while a read is eligible) passes. A direct ``make sim`` in the four-state simulator needs an absolute ``OUT``, because its build runs in that folder.
+- No case of the queue testbench checks that the drain count is cleared in read mode when no read is granted there. A planted fault of that kind survived every case and the proof, because it needs a drain that ends at the low mark, a refill to the high mark while the queues are stopped, and reads that become eligible only when they are released. The cycle-by-cycle check of ``drain_marks`` and the step of ``drain_limit`` that blocks the write banks for two cycles catch the other drain faults that were planted.
+- The first part of ``drain_marks`` requires at least 20 reads before the first write below the high mark, a number that the specification does not give. It passed at 30 seeds and was left as it was.
+- A direct ``make sim`` in the four-state simulator needs an absolute ``OUT``, because its build runs in that folder. The test runner passes one.
+- The run count of the line start counts every critical line that starts while the class order leaves an ordinary read head out, whether that head is older or younger than the line, so the class order can stop before an older ordinary read has been passed ``RUN_MAX`` times. This keeps one age pick in the line start (see the class at the line start in ``channel.rst``) and never lengthens an ordinary read's wait.
+- A read head counts as critical for the class order from its second cycle at the front of its queue, also in the first cycle in which it asks for its line after a read-fault block or a hold, but it holds younger writes only once it waits. The first version of the scheduler checker took the class only of waiting heads and failed on this, and the specification states the built rule.
+- The wait of a critical read head at the line start is bounded by a count of lines with idle gaps of at most 10 cycles between them, 90 cycles with no urgent bank. The first text of the bound counted two cycles a line (38 cycles), which a read that waited 33 cycles behind seven lines after refreshes showed to be too short.
+- The device model's own refresh deadline is up to seven intervals looser than the controller's postpone limit for a bank that is refreshed late in its round, so in ``top_qos_dr49_*`` the tests' debt count and ``lbn_refresh_chk`` are the checks that fail on the rejected first plan.
+- The clock-arrival table of the layout section of ``channel.rst`` and the figures of the routed channel's register-file clock in this list come from the layout of release 1.3 and were not taken again.
 - ``top_qos_dr43_pointer`` was not run on a design with one shared pointer. Its bound was worked out from the pattern, and the unit case ``qos_pointers`` was run on such a copy, where the read at entry 2 was never granted.
 - The particle runs of the read classes see 2,240 reads per channel, so the 99th percentile of the critical class comes from 280 reads, and the start cycle of a run alone moves the utilization of the mix by about one point.
 
