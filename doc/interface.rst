@@ -1427,14 +1427,14 @@ While ``qos_en`` is 1 the line start follows three rules:
 
 While ``qos_en`` is 0 neither rule acts, and the command stream on the DFI is exactly the one that the same requests without classes give. With ``qos_en`` at 1 and no critical read in the bank queues the stream is the same as well.
 
-The oldest waiting head is held by neither rule, because both hold a head only for an older waiting head of the other kind, so some line starts whenever the oldest waiting head meets its timing. A critical read head that waits at its open row starts after at most these lines: one line of each other bank whose head is older than it, a second line of each other bank whose refresh or RFM is urgent (the queued hits of such a bank are not held), and one line that may start in its first waiting cycle. Between these lines the column bus idles only while no free head meets its timing, at most the longer of the write-to-read turnaround and tRCD plus two cycles at a time, which is 10 cycles at the default timing. With no urgent bank a critical read head therefore starts within 9 lines and 90 cycles of the cycle in which it first asks for its line. An all-bank refresh request does not lift the class hold, because the critical read heads that hold a write are hits, which finish while the request waits, and no new line enters a bank queue then. The bound assumes that ``mnt_bke_hold`` and ``dp_bke_rd_block`` stay low, so it does not cover the first read line after a restart, which returns alone.
+The oldest waiting head is held by neither rule, because both hold a head only for an older waiting head of the other kind, so some line starts whenever the oldest waiting head meets its timing. A critical read head that waits at its open row starts after at most these lines: one line of each other bank whose head is older than it, a second line of each other bank whose refresh or RFM is urgent (the queued hits of such a bank are not held), and one line that may start in its first waiting cycle. Between these lines the column bus idles only while no free head meets its timing, at most the longer of the write-to-read turnaround and tRCD plus two cycles at a time, which is 10 cycles at the default timing. With no urgent bank a critical read head therefore starts within 8 lines and 90 cycles of the cycle in which it first asks for its line. An all-bank refresh request does not lift the class hold, because the critical read heads that hold a write are hits, which finish while the request waits, and no new line enters a bank queue then. The bound assumes that ``mnt_bke_hold`` and ``dp_bke_rd_block`` stay low, so it does not cover the first read line after a restart, which returns alone.
 
 Wait bound
 ~~~~~~~~~~
 
 The bound counts from the cycle in which an entry is waiting until it is pushed. The queues are assumed to be neither stopped nor in a quiesce window. Let :math:`T` be the longest time a line holds the head of its bank queue. A head line whose bank is open on its row waits for lines of the other direction only a limited time. Once ``turn_max`` lines of one direction (at least one) have started while an older head of the other direction waited at its open row, no further line of that direction starts until the oldest such head has started, unless the line's own head is older still. A head counts as waiting from the cycle after it first asks for its line at its open row, so one more line can start past it in that first cycle. A head therefore waits for at most ``turn_max`` + 1 lines of the other direction (two cycles each) and one turnaround (8 cycles from write to read and 6 from read to write at the default timing) once it is the oldest head of its direction at its open row, and for the heads of either direction that are older than it, at most one for each other bank. With the default timing, one per-bank refresh (126 cycles), one RFM (90), a row cycle, an RMW round trip, ``turn_max`` lines of the other direction and one turnaround bound it by :math:`T_0 = 330` cycles at the default ``turn_max`` of 8.
 
-Read classes lengthen the time at the head in two ways (see Line start with classes). An ordinary read head is passed by at most :math:`L` critical lines, where :math:`L` is the largest ``qos_run_max`` in force while it waits (0 counted as 1), between two starts of ordinary read lines. Only the ordinary read heads older than it, at most seven, and its own line end such a run, so it waits for at most :math:`8 L` critical lines of two cycles each beyond :math:`T_0`. A write head held by the class hold waits for the critical read heads older than it, which :math:`T_0` already counts, and for at most one write-to-read turnaround before each of them, at most seven of 8 cycles. So
+Read classes lengthen the time at the head in two ways (see Line start with classes). An ordinary read head is passed by at most :math:`L` critical lines, where :math:`L` is the largest ``qos_run_max`` in force while it waits (0 counted as 1), between two starts of ordinary read lines. Only the ordinary read heads older than it, at most seven, and its own line end such a run, so it waits for at most :math:`8 L` critical lines of two cycles each beyond :math:`T_0`. While it is left out, write lines younger than it may also start, and the turnaround limit counts them as lines of the other direction, which :math:`T_0` holds. A write head held by the class hold waits for the critical read heads older than it, which :math:`T_0` already counts, and for at most one write-to-read turnaround before each of them, at most seven of 8 cycles. So
 
 .. math::
 
