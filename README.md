@@ -115,7 +115,7 @@ Measured on every channel at once with refresh on, at the reset settings (`PRIO_
 | the same, data-bus utilization | at most 2 points below priority off, and at least 60% | 68.3% against 68.6% with priority off | | `top_qos_gups` |
 | 44%-write particle mix, mean latency | critical at most half of ordinary | 57.1 cycles (0.96, missed, see below) | 59.2 cycles | `top_qos_particle` |
 | the same, 99th percentile | critical at most three quarters of ordinary | 169 cycles (1.04, missed) | 163 cycles | `top_qos_particle` |
-| the same, data-bus utilization | at most 2 points below priority off | 40.5% against 42.5% with priority off (2.0 points) | | `top_qos_particle` |
+| the same, data-bus utilization | at most 2 points below priority off | 40.5% against 42.5% with priority off, just over 2 points (missed) | | `top_qos_particle` |
 | GUPS, one read in 32 / 8 / 2 / all critical, mean and 99th percentile | no figure set | 49.2 and 157 / 50.7 and 153 / 61.2 and 218 / 124.4 and 620 cycles | 125.3 and 628 / 134.3 and 697 / 189.3 and 829 / none | `top_qos_sweep_gups_32_8`, `top_qos_sweep_gups_2_1` |
 | particle mix, the same shares | no figure set | 53.6 and 190 / 57.1 and 169 / 58.4 and 164 / 58.9 and 164 cycles | 59.0 and 161 / 59.3 and 163 / 59.0 and 159 / none | `top_qos_sweep_particle_32_8`, `top_qos_sweep_particle_2_1` |
 | ordinary reads under a saturating critical stream at `RUN_MAX` 0 (acts as 1), 4 and 15: longest latency and most lines of the bank started ahead | within the specification's bound, and at most `RUN_MAX` + 1 critical lines between ordinary ones | | 22, 28 and 50 cycles, 3, 6 and 17 lines (bounds 372, 381 and 414 cycles, 4, 7 and 18 lines) | `top_qos_run_limit0`, `top_qos_run_limit4`, `top_qos_run_limit15` |
@@ -133,7 +133,7 @@ Measured on every channel at once with refresh on, at the reset settings (`PRIO_
 
 `RUN_MAX` resets to 4. At one read in eight, every value from 2 to 15 gave the same figures on both mixes. At one read in two on the GUPS trace, a value of 1 brought the critical mean to 0.44 to 0.46 of the ordinary mean, close to its limit, and 4 and 8 gave figures within the spread that the start time of the run alone causes (ordinary 99th percentile 890 to 926 cycles at 4 and 842 to 888 at 8). The lower value keeps the bound on ordinary reads tighter, so 4 was kept. `PRIO_EN` resets to 1, because with no critical read queued it changes nothing, as the runs that compare the command schedule with and without classes show (`top_rand_mixed_*_schedule`).
 
-The particle mix misses both latency targets of the critical class. Release 1.3 missed them with the classes in the read queue, at the reset settings and with the shorter drains that software is meant to use (`DRAIN_MAX` 2 and 4, `HIGH_MARK` 16). This release carries the class to the line start, first with a second age pick over the critical heads and then with the ordinary heads left out of one age pick, and the critical reads still take 0.96 of the ordinary mean and 1.04 of its 99th percentile. `top_qos_particle` now prints where a read's time goes. A critical read spends 22.9 cycles before it enters its bank queue, 15.4 of them while that bank queue holds a line (under the guard a row miss enters only an empty bank queue) and 7.7 while it is full, then 4.7 cycles behind lines in its own bank queue, 16.1 cycles as head, of which 8.0 from its own ACT to its line (tRCD is 8), and 15.3 cycles to its data. The line pick holds almost none of it, and the admission to the bank queue and the row commands treat both classes alike by design (review rows DR44 and DR45). The utilization of this run is 2.0 points below priority off, at the limit of its target. The sweep runs of the same trace give 40.5% with priority off and on at one read in eight, so the start time of a run moves this figure by as much.
+The particle mix misses both latency targets of the critical class. Release 1.3 missed them with the classes in the read queue, at the reset settings and with the shorter drains that software is meant to use (`DRAIN_MAX` 2 and 4, `HIGH_MARK` 16). This release carries the class to the line start, first with a second age pick over the critical heads and then with the ordinary heads left out of one age pick, and the critical reads still take 0.96 of the ordinary mean and 1.04 of its 99th percentile. `top_qos_particle` now prints where a read's time goes. A critical read spends 22.9 cycles before it enters its bank queue, 15.4 of them while that bank queue holds a line (under the guard a row miss enters only an empty bank queue) and 7.7 while it is full, then 4.7 cycles behind lines in its own bank queue, 16.1 cycles as head, of which 8.0 from its own ACT to its line (tRCD is 8), and 15.3 cycles to its data. The line pick holds almost none of it, and the admission to the bank queue and the row commands treat both classes alike by design (review rows DR44 and DR45). The utilization of this run falls just over 2 points below priority off (40.5% against 42.5%), so that target is missed as well. The sweep runs of the same trace give 40.5% with priority off and on at one read in eight, and moving the start of the run moves the priority-off figure between 39.2% and 42.5%, so the start time of a run alone moves this figure by as much. At the settings tried (`RUN_MAX` 1 and 15, `TURN_MAX` 1 and 31, shorter drains and lower watermarks, `AGE_MAX` 16, `STREAK_MAX` 0) the mean ratio stayed between 0.90 and 0.98 and the 99th-percentile ratio between 0.94 and 1.12.
 
 Formal proofs of the transaction queues at four entries and two banks and of the group's apply sequencer pass unbounded (`make formal`), the Murphi models of the ordering rules and of the frequency-switch handshakes finish without error and each earlier rule of the switch model gives its counterexample (`make model`), and the mutants of `dv/mutants/table.tsv` are killed, proved equivalent or waived with a reason (`make mutants`). `make pnr` lays out the channel and the group-level units and checks every layout (results in `doc/channel.rst`), proves each routed netlist equal to its RTL (`make pnr-equiv`, the channel unit by unit through its synthesized netlist), and runs the synthesized group from X through reset and the smoke test in the four-state simulator (`make gls`). From a clean build on this tree, at four cores with test builds beside it, `make pnr` passed in 870 s, of which the layout and its checks took 432 s (`make pnr-layout`), the five proofs 120 s (`make pnr-equiv`) and the gate-level runs with the synthesis of the group 318 s (`make gls`). The tool that runs each step is named in `tools/README.rst`.
 
