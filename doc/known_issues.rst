@@ -30,7 +30,7 @@ Missed targets
 Failing tests
 -------------
 
-``top_qos_particle`` fails on the missed latency targets of the critical class given above, and it is listed in ``dv/known_fail.list``. Every other test of ``dv/tests.list`` passes.
+``top_qos_particle`` fails on the missed latency and utilization targets of the critical class given above, and it is listed in ``dv/known_fail.list``. Every other test of ``dv/tests.list`` passes.
 
 Weaknesses
 ----------
