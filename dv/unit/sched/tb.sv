@@ -8,6 +8,9 @@ module tb;
   localparam bit RfmEn = 1'b1;
 `endif
 
+  // cycles without a line start while lines are queued
+  localparam int StallLimit = 20000;
+
   logic clk;
   logic rst_n;
   timing_t timing;
@@ -319,6 +322,7 @@ module tb;
   int last_act_slot[NUM_BANKS];
   longint push_cycle[NUM_BANKS];
   longint line_start_cycle[NUM_BANKS];
+  int stall_cycles;
   bit open_before[NUM_BANKS];
   logic hold_before;
   logic rd_block_before;
@@ -560,6 +564,16 @@ module tb;
           end
         end
       end
+      // A scheduler that starts no line while lines are queued ends the run
+      // here, so a hang costs one watchdog rather than a drain timeout in
+      // every later phase.
+      if (line_started || model_empty()) begin
+        stall_cycles = 0;
+      end else if (++stall_cycles > StallLimit) begin
+        $fatal(1, "FAIL: no line started in %0d cycles with lines queued, cycle %0d", StallLimit,
+               tb_cycle);
+      end
+
       if (!line_started && (rd_start_valid || wr_start_valid || crg_rd_line || crg_wr_line)) begin
         fail("datapath start without a line");
       end
