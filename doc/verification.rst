@@ -1448,10 +1448,34 @@ Results
      - control
      - ``txq_fourstate``
      - killed by ``txq_fourstate``
+   * - m050
+     - ``lbn_sched_class.sv:92``
+     - ``off_by_one``
+     - control
+     - ``sched_fourstate``
+     - killed by ``sched_fourstate``
+   * - m051
+     - ``lbn_sched_class.sv:47``
+     - ``off_by_one``
+     - control
+     - ``sched_fourstate``
+     - killed by ``sched_fourstate``
+   * - m052
+     - ``lbn_sched_class.sv:51``
+     - ``off_by_one``
+     - control
+     - ``sched_fourstate``
+     - killed by ``sched_fourstate``
+   * - m053
+     - ``lbn_sched_class.sv:60``
+     - ``off_by_one``
+     - control
+     - ``sched_fourstate``
+     - killed by ``sched_fourstate``
 
 The outcomes that name no release are those of the release 1.1 tree. There the rows were last run with ``make mutants IDS=... JOBS=3``, naming the four new rows of that release and every row whose line had moved (m001, m004 to m013, m015 to m018, m020, m022, m025 to m027, m029 to m031, m036 and m039 to m042). Each of these 28 rows was killed but m016 and m018, which were proved equivalent again, and m027, which is waived. The run took 367 s with three jobs while a build of the harness shared the machine. m023, m024, m034, m035, m037 and m038 were not run in that tree. Their lines had not changed since release 1.0, where m023, m024 and m038 were killed, and no run of m034, m035 and m037 is recorded.
 
-In this tree the whole table (41 rows) was run by ``make mutants`` in a clean CI run: 37 killed, m016 and m018 equivalent, m027 and m044 waived, none survived, in 305 s beside the coverage runs and the proofs. m046 to m049 were killed by ``txq_fourstate``. The read classes moved the lines of m004 to m012, m025, m040 and m041, and the realignment of the request fields changed the spacing of m008's line. The table gives their lines in the current tree, and m008 its realigned text, which is the same fault.
+In release 1.3 the whole table (41 rows) was run by ``make mutants`` in a clean CI run: 37 killed, m016 and m018 equivalent, m027 and m044 waived, none survived. In this tree the table has 45 rows. m050 to m053 were drawn from the new lines of the class at the line start (``--added-since df7c221``), and all four fell in ``lbn_sched_class``. The class at the line start moved the lines of m005 to m007, m013, m015 to m018 and m043 to m045, and the table gives their current lines. In a ``.ci/run`` of this tree on a loaded machine, 38 rows were killed, m016 and m018 equivalent, m027 and m044 waived, and m045, m051 and m053 reached the 900 s limit of a mutant run, because the four-state scheduler testbench then waited out a drain timeout of 40,000 cycles in every phase after the hang that the fault caused. The testbench now ends a run at its own watchdog once no line has started for 20,000 cycles while lines are queued, and ``make mutants IDS=m045,m051,m053`` then killed all three by ``sched_fourstate``.
 
 m016 and m018 set the auto-precharge flag on the first and second atom of a line, and the flag is read only on the fourth, so the netlists are equal. m027 fills the unused fields of a scrub admission (tag, write-buffer line and link) with ones. The bank engine is the only reader of ``mnt_bke_adm`` and keeps only the kind and the address of a scrub line, so no output of the channel shows the change, and a proof over the whole channel did not finish within 10 minutes.
 

@@ -90,8 +90,8 @@ Measured in this tree with refresh on at the default rate and the default timing
 | cells that the read classes add to a channel | at most 600 | 541, from 29,870 at release 1.2 (commit 4be13cd) to 30,411: 294 for the read queue (release 1.3) and 247 for the line start, with the transaction queues alone +400 and the bank engine alone +143. The other builds grew by 312 (no guard) to 758 (no counters), see below | `make synth TOP=lbn_channel`, `make synth TOP=<unit>`, `make synth TOP=lbn_channel BUILD_NAME=<build>` |
 | frequency switch from set A (code 0, 450 MHz) to set B (code 1, 225 MHz) and back, idle channels, APPLY write to BUSY low | no figure set | 2,210 ns and 1,880 ns | `top_freq_switch_perf` |
 | data-bus utilization, full-row streaming reads at set B after a switch | no figure set | 99.3% | `top_freq_switch_perf` |
-| line and branch coverage of the RTL over the test runs | at least 90% each | lines 97.9% (700 of 715 points), branches 99.9% (853 of 854), every line and branch of `lbn_txq_core` and `lbn_ingress` | `make coverage` |
-| time of `.ci/run` on a clean clone, eight cores | aim of 30 minutes | 1,197 s (20 minutes), of which `make test` 863 s (285 tests passed and the known failure), with the proofs and all 41 mutant rows (37 killed, 2 equivalent, 2 waived) run beside the coverage; release 1.2 took 1,677 s | `.ci/run` |
+| line and branch coverage of the RTL over the test runs | at least 90% each | lines 97.9% (709 of 724 points), branches 99.9% (863 of 864), the four cover points of the class at the line start hit | `make coverage` |
+| time of `.ci/run` on a clean clone, eight cores | aim of 30 minutes | 4,238 s (71 minutes) on a machine shared with test and harness builds of other trees, of which `make test` 3,107 s (304 tests passed and the known failure); coverage, the six proofs and the mutant rows beside it. Release 1.3 took 1,197 s on a quiet machine. In that run three mutant rows (m045, m051, m053) reached the 900 s limit of a mutant run; the scheduler testbench now ends at its own cycle watchdog when no line starts, and the three were then killed in seconds (`make mutants IDS=m045,m051,m053`). The whole `.ci/run` was not repeated after that change | `.ci/run` |
 | layout on ASAP7 at the slow and fast corners, channel and group-level units | every net routed, no router violation, no negative setup or hold slack | met by every unit, the apply sequencer included, the channel (35,689 cells, 129 hold buffers) with setup slack +375.2 ps at WC and +635.7 ps at BC, hold slack +54.8 ps at WC and +20.9 ps at BC | `make pnr-layout` |
 
 Synthesis aims at 0.9 of the clock period and reports against the full period (see `tools/synth.tcl` and the synthesis timing section of `doc/channel.rst`).
