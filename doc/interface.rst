@@ -216,7 +216,7 @@ Every write request is followed by exactly two write-data beats on ``up_wdata`` 
 
 A write response (``up_wrsp``) carries the write's tag. It is sent once both beats of the write are in the write buffer and the write's order against every other request to its line is fixed, and responses come in write request order. Write tags need not be unique.
 
-A read returns its line as two beats, beat 0 first, each with the read's tag, the beat index and an error flag. No beat of another line comes between them. A line read from DRAM without a merge has its beats in consecutive cycles, while a forwarded or merged line may have idle cycles between its beats when the drain or a read-modify-write holds the write buffer. The error flag belongs to the line, so both beats are flagged if either held an uncorrectable word. Lines of different reads may return in any order. Once ``up_rdata_valid`` is high, the beat and its fields stay stable until ``up_rdata_ready`` is high. A read tag stays busy from the read's acceptance until its second beat is accepted. A read whose tag is busy is held at the ingress until the tag is free, and is logged as a protocol error.
+A read returns its line as two beats, beat 0 first, each with the read's tag, the beat index and an error flag. No beat of another line comes between them. Beat 1 of every line is valid in the cycle after beat 0 is accepted. The drain or a read-modify-write can only delay beat 0. The error flag belongs to the line, so both beats are flagged if either held an uncorrectable word. Lines of different reads may return in any order. Once ``up_rdata_valid`` is high, the beat and its fields stay stable until ``up_rdata_ready`` is high. A read tag stays busy from the read's acceptance until its second beat is accepted. A read whose tag is busy is held at the ingress until the tag is free, and is logged as a protocol error.
 
 The ordering of requests that meet on one line or resource is stated in the section on ordering.
 
@@ -817,7 +817,7 @@ A scrub correction has no response.
 
 At the port this means that ``up_wrsp_valid`` for a write rises no earlier than
 the cycle after the handshake of the write's second data beat on ``up_wdata``.
-While ``up_wrsp_ready`` is high, the response is valid in exactly that cycle,
+Whatever the level of ``up_wrsp_ready``, the response is valid in exactly that cycle,
 or in the cycle after the previous response's handshake if that is later.
 No data beat is taken before the hazard decision, so the rule holds for a write
 that is held at its decision, coalesced or given a new entry.
@@ -2062,7 +2062,7 @@ The output stage works on the FIFO's output entry and reads beat 0, then beat 1,
    * - beat 0 valid on ``up_rdata``
      - t + 2, which is 3 cycles after beat 1 is on the DFI
    * - beat 1 valid on ``up_rdata``
-     - the cycle after beat 0 is accepted, for a plain read
+     - the cycle after beat 0 is accepted
    * - ``dp_ing_tag_free_*`` and, for forwarded and linked reads, ``dp_ing_unpin_*``
      - the cycle after beat 1 is accepted
 
@@ -2418,8 +2418,8 @@ active code, which software cannot write. An update runs as follows.
    every interval running at the load to the later of its old end and its new length, writes each
    of ``MR_RL``, ``MR_WL`` and ``MR_WR`` whose value differs in the new set, then resumes and
    lowers its acknowledge.
-5. When every acknowledge is low, ``BUSY`` falls, ``ACTIVE`` shows the new set and
-   ``IRQ_STATUS.TSET_DONE`` is set.
+5. When every acknowledge is low, ``BUSY`` falls and ``IRQ_STATUS.TSET_DONE`` is set
+   (``ACTIVE`` changed at the copy of step 3).
 
 ``grp_chn_timing`` does not change before every acknowledge is high. An apply that names the
 active set reloads the same values through the same sequence. A write of ``TSET_CTRL`` with
