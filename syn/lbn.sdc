@@ -1,7 +1,7 @@
 # ASAP7 Liberty time unit is 1 ps
 
 set core_period 2222
-set apb_period 10000
+set apb_period 1000
 
 set input_max_share 0.30
 set input_min_share 0.05
@@ -25,8 +25,19 @@ if {[llength $apb_clock_ports] > 0} {
   create_clock -name pclk_virtual -period $apb_period
   set_clock_latency $clock_tree_latency [get_clocks pclk]
   set_clock_latency -source $clock_tree_latency [get_clocks pclk_virtual]
-  # The APB bridge crosses into the core domain only through synchronizers.
-  set_clock_groups -asynchronous -group [get_clocks {clk clk_virtual}] -group [get_clocks {pclk pclk_virtual}]
+
+  # clock crossings
+  # The bridge passes its request and acknowledge levels through two-flop synchronizers and its
+  # address, write data, write flag, read data and error beside them as bundled data. These are
+  # captured two edges after the synchronizer's first stage has taken the level, so every path
+  # between the clocks is limited to one period of the capturing clock, clock latency left out,
+  # and has no hold check, because the clocks have no phase relation.
+  set core_clocks [get_clocks {clk clk_virtual}]
+  set apb_clocks [get_clocks {pclk pclk_virtual}]
+  set_max_delay -ignore_clock_latency -from $apb_clocks -to $core_clocks $core_period
+  set_max_delay -ignore_clock_latency -from $core_clocks -to $apb_clocks $apb_period
+  set_false_path -hold -from $apb_clocks -to $core_clocks
+  set_false_path -hold -from $core_clocks -to $apb_clocks
 }
 
 # Port delays against the core and APB clocks. The further options of the early arrival go
@@ -42,7 +53,7 @@ proc set_port_delays {core_clock core_early core_late apb_clock apb_early apb_la
   set_output_delay -min [expr {$core_period * $output_min_share}] -clock $core_clock -add_delay {*}$core_late $core_outputs
 
   # APB ports, whose delays replace the core ones
-  set apb_inputs [get_ports -quiet {psel penable pwrite paddr* pwdata* pstrb* pprot*}]
+  set apb_inputs [get_ports -quiet {presetn psel penable pwrite paddr* pwdata* pstrb* pprot*}]
   set apb_outputs [get_ports -quiet {prdata* pready pslverr}]
   if {[llength [get_ports -quiet pclk]] > 0} {
     set_input_delay -max [expr {$apb_period * $input_max_share}] -clock $apb_clock {*}$apb_late $apb_inputs
@@ -54,10 +65,10 @@ proc set_port_delays {core_clock core_early core_late apb_clock apb_early apb_la
 
 set_port_delays clk_virtual {} {} pclk_virtual {} {}
 
-set reset_ports [get_ports -quiet {rst_n presetn}]
-
-# Resets assert asynchronously and are released through the reset synchronizers,
-# so only their release inside the block is timed.
-if {[llength $reset_ports] > 0} {
-  set_false_path -from $reset_ports
+# Below the group the resets come from the reset synchronizers and are timed like any other
+# input, with recovery and removal at the registers. The group's own reset ports reach only
+# the synchronizers, which take an asynchronous release by design, so these paths are false.
+set reset_sync_cells [get_cells -quiet {u_core_reset.* u_apb_reset.*}]
+if {[llength $reset_sync_cells] > 0} {
+  set_false_path -from [get_ports {rst_n presetn}] -to $reset_sync_cells
 }
