@@ -269,13 +269,17 @@ The class at the line start adds 16 class flops in the bank queues, eight regist
 Layout
 ------
 
-``make pnr`` places and routes the channel whole and the units that sit beside the channels in the group (``lbn_reset_sync``, ``lbn_apb_bridge``, ``lbn_grp_regs`` and the apply sequencer ``lbn_grp_tset``) one by one. Synthesized alone the apply sequencer has 1,009 cells and +540.4 ps of worst setup slack (``make synth TOP=lbn_grp_tset``), and ``lbn_grp_regs`` has 2,881 cells and +495.8 ps (``make synth TOP=lbn_grp_regs``). The group itself, 238,377 cells after synthesis, is past the 40,000 cells that one layout run takes, so it is synthesized and timed whole by ``make synth TOP=lbn_group`` only. Each unit is synthesized from the default build with the block constraints (``syn/lbn.sdc``), and every unit is laid out from the one configuration in ``syn/pnr/config.mk``. Timing is checked after extraction at the slow corner (WC, SS cells at 0.63 V and 100 °C) and at the fast corner (BC, FF cells at 0.77 V and 25 °C), with clk at 2,222 ps and pclk at 10,000 ps.
+``make pnr`` places and routes the channel whole and the units that sit beside the channels in the group (``lbn_reset_sync``, ``lbn_apb_bridge``, ``lbn_grp_regs`` and the apply sequencer ``lbn_grp_tset``) one by one. Synthesized alone the apply sequencer has 1,009 cells and +540.4 ps of worst setup slack (``make synth TOP=lbn_grp_tset``), and ``lbn_grp_regs`` has 2,881 cells and +495.8 ps (``make synth TOP=lbn_grp_regs``). The group itself, 238,377 cells after synthesis, is past the 40,000 cells that one layout run takes, so it is synthesized and timed whole by ``make synth TOP=lbn_group`` only. Each unit is synthesized from the default build with the block constraints (``syn/lbn.sdc``), and every unit is laid out from the one configuration in ``syn/pnr/config.mk``. Timing is checked after extraction at the slow corner (WC, SS cells at 0.63 V and 100 °C) and at the fast corner (BC, FF cells at 0.77 V and 25 °C), with clk at 2,222 ps and pclk at 1,000 ps.
 
 The channel is laid out whole, with its six units (``lbn_ingress``, ``lbn_txn_queue``, ``lbn_bank_engine``, ``lbn_datapath``, ``lbn_maint`` and ``lbn_chan_regs``) kept as modules through synthesis and layout, so that the routed channel is proved equal to the RTL unit by unit (see ``verification.rst``). Synthesis keeps the ports of the RTL at these borders and optimizes nothing across them. The router keeps the modules, but its buffers may drive a unit's output from the parent and add ports to the unit. The units are listed in ``syn/synth.mk`` (``KEPT_UNITS_lbn_channel``).
 
 The channel core is sized for 45% utilization, cells and macros together, and the group units for 30%, which leaves room for their ports. The reset synchronizer gets a fixed 12 µm core, because the M5 and M6 supply straps are 5.4 µm apart. Macros are placed by the flow with a 2 µm halo.
 
-Port delays are 30% of the period as maximum and 5% as minimum delay, at every input and output (666.6 ps and 111.1 ps for clk, 3,000 ps and 500 ps for pclk), and the reset inputs are false paths. In synthesis and until the clock tree is built they count from the virtual clocks ``clk_virtual`` and ``pclk_virtual``, which carry the same ideal latency of 230 ps as the real clocks, so a port path is timed like a path between two registers. After the tree is built, every port delay counts from the real clock at a flip-flop of the unit (``syn/pnr/port_reference.tcl``). The input hold and output setup checks count from the flip-flop that the tree reaches first, and the input setup and output hold checks from the one that it reaches last. Each corner takes the arrival at these pins from its own tree, so the ports are checked at BC with the BC tree and at WC with the WC tree, and no port check assumes a neighbour clocked earlier or later than every flip-flop of the unit. Clock tree synthesis then aims at no latency of its own, and each tree takes its natural length.
+Port delays are 30% of the period as maximum and 5% as minimum delay, at every input and output (666.6 ps and 111.1 ps for clk, 300 ps and 50 ps for pclk). In synthesis and until the clock tree is built they count from the virtual clocks ``clk_virtual`` and ``pclk_virtual``, which carry the same ideal latency of 230 ps as the real clocks, so a port path is timed like a path between two registers. After the tree is built, every port delay counts from the real clock at a flip-flop of the unit (``syn/pnr/port_reference.tcl``). The input hold and output setup checks count from the flip-flop that the tree reaches first, and the input setup and output hold checks from the one that it reaches last. Each corner takes the arrival at these pins from its own tree, so the ports are checked at BC with the BC tree and at WC with the WC tree, and no port check assumes a neighbour clocked earlier or later than every flip-flop of the unit. Clock tree synthesis then aims at no latency of its own, and each tree takes its natural length.
+
+The reset inputs of the laid-out units (``rst_n``, and ``presetn`` of the bridge) carry the resets that the group's reset synchronizers have already released on the unit's own clock, so they are timed like the other inputs of that clock, and the layout checks the recovery and removal of every asynchronous set and reset pin. In the group, ``rst_n`` and ``presetn`` reach only the two reset synchronizers (``u_core_reset`` and ``u_apb_reset``), whose release is asynchronous by design, so the paths from these ports to the synchronizers are false paths. The reset synchronizer laid out alone times its reset input like any other input, which is stricter than the group needs.
+
+Only the APB bridge has paths between clk and pclk. The request and acknowledge levels and the clear handshakes cross through two-stage synchronizers, and beside them 82 bits cross as bundled data without one: the address, write data and write flag, which the core half captures on ``core_serve``, and the read data and error, which the APB half captures on ``apb_answer``. Every path from one clock to the other has a maximum delay of one period of the capturing clock with the clock latency left out (``set_max_delay -ignore_clock_latency``), 2,222 ps into clk and 1,000 ps into pclk, and no hold check. Bundled data are captured two edges of the capturing clock after the first stage of the synchronizer has taken the level that covers them, so the limit leaves them at least one period to spare.
 
 .. list-table:: Clock arrival at the registers after layout (``make pnr-layout``, ps)
    :header-rows: 1
@@ -311,7 +315,7 @@ Port delays are 30% of the period as maximum and 5% as minimum delay, at every i
 
 The earliest arrivals of the channel are at its register-file macros, which the tree reaches before its first flip-flop, from which the ports are timed.
 
-A unit passes when the router leaves no violation, every net of two or more pins is routed, the rule check of the finished layout finds no violation, and the worst setup and hold slack are at least 0 ps at both corners. The figures of each unit are written to ``build/pnr/<top>/layout_checks.rpt``, and the routed netlist, SDC, DEF, ODB, GDS and SPEF are kept beside it as ``6_final.*``. Cells are counted after layout without fill and tap cells, so they include the port, clock-tree, repair and hold buffers. Hold buffers are counted by their instance names (``hold`` and a number).
+A unit passes when the router leaves no violation, every net of two or more pins is routed, the rule check of the finished layout finds no violation, and the worst setup, hold, recovery and removal slack are at least 0 ps at both corners. Every asynchronous set and reset pin that is not tied to a constant must have a recovery and a removal check at both corners, and a unit whose report lacks them fails. The setup and hold figures are the worst of all late and early checks, recovery and removal included. The figures of each unit are written to ``build/pnr/<top>/layout_checks.rpt``, and the routed netlist, SDC, DEF, ODB, GDS and SPEF are kept beside it as ``6_final.*``. Cells are counted after layout without fill and tap cells, so they include the port, clock-tree, repair and hold buffers. Hold buffers are counted by their instance names (``hold`` and a number).
 
 .. list-table:: Layout results (``make pnr``, slack in ps)
    :header-rows: 1

@@ -20,7 +20,7 @@ Clocks and resets
      - ``rst_n``
      - eight channels, group registers, timing sets, power-state control, interrupt
    * - ``pclk``
-     - any, unrelated to ``clk``
+     - up to 1 GHz, unrelated to ``clk``
      - ``presetn``
      - APB half of the register bridge
 

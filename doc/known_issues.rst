@@ -81,4 +81,5 @@ Weaknesses
 - A late acknowledge of a same-code clock request that a core reset cut short can arrive while the group is idle. The group ignores it, but a clock request or the release of an update that meets it waits until it has fallen.
 - At a load in the self-refresh of a switch the power unit restarts its residency count with the new set's tXS in place of the count still running, so it can present SRX before tXS of the old set has passed since SRE. The scheduler holds SRX for the longer count, so tXS is kept on the DFI.
 - The refresh interval also restarts at the SRX of a refused switch, although the clock has not changed. That exit brings the next tick forward, one tick more than the time calls for, and the REFab after SRX pays it.
-- ``clk_ack`` and ``clk_freq`` are timed in ``syn/lbn.sdc`` like every other core input, with input delays of 30 % (late) and 5 % (early) of the 2,222 ps period against the virtual core clock. They reach only their two-flop synchronizers, so no path exception was set, and the only exception in the file is the false path from ``rst_n`` and ``presetn``.
+- ``clk_ack`` and ``clk_freq`` are timed in ``syn/lbn.sdc`` like every other core input, with input delays of 30 % (late) and 5 % (early) of the 2,222 ps period against the virtual core clock. They reach only their two-flop synchronizers, so no path exception was set for them. The exceptions of the file are the false paths from the group's ``rst_n`` and ``presetn`` to its reset synchronizers, and the maximum delay without hold check on every path between ``clk`` and ``pclk`` in the APB bridge (see the layout section of ``channel.rst``).
+- The group is not laid out, so the tree that carries the released core reset from ``u_core_reset`` to every register of the group is built only in the synthesis estimate. Each laid-out unit is checked for recovery and removal against an input delay of 30% (late) and 5% (early) of the period at its reset input, which stands for that tree.
