@@ -32,6 +32,7 @@ if {[llength $apb_clock_ports] > 0} {
   # captured two edges after the synchronizer's first stage has taken the level, so every path
   # between the clocks is limited to one period of the capturing clock, clock latency left out,
   # and has no hold check, because the clocks have no phase relation.
+  # -ignore_clock_latency stands in for -datapath_only, which the static timer does not take.
   set core_clocks [get_clocks {clk clk_virtual}]
   set apb_clocks [get_clocks {pclk pclk_virtual}]
   set_max_delay -ignore_clock_latency -from $apb_clocks -to $core_clocks $core_period
