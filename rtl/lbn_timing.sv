@@ -181,6 +181,7 @@ module lbn_timing
   logic [NUM_BANKS-1:0][1:0] rcd_short_ready;
   logic [NUM_BANKS-1:0][1:0] rcd_long_ready;
   logic [NUM_BANKS-1:0] rcd_short_done_q;
+  logic [NUM_BANKS-1:0] refresh_rest_q;
   long_t [NUM_BANKS-1:0] pre_count;
   logic [NUM_BANKS-1:0] pre_slot;
   logic started_late;
@@ -273,6 +274,15 @@ module lbn_timing
         .load_slot (sch_tim_act_slot),
         .ready     (rcd_long_ready[bank])
     );
+
+    // the rest timer holds a refresh from REFpb or RFMpb to the next ACT
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        refresh_rest_q[bank] <= 1'b0;
+      end else if (sch_tim_ref[bank] || sch_tim_rfm[bank] || sch_tim_act[bank]) begin
+        refresh_rest_q[bank] <= !sch_tim_act[bank];
+      end
+    end
   end
 
   // The started line replaces its bank's precharge timer when its recovery
@@ -430,13 +440,16 @@ module lbn_timing
   end
 
   // A bank closed by auto-precharge still has its line on the bus, so PREA
-  // waits for the precharge timer of every bank, not only the open ones. A
-  // line started last cycle stops it outright, which keeps the started bank's
-  // decode off the maintenance pick.
+  // waits for the precharge timer of every bank, not only the open ones. It
+  // also waits for the rest timer of a bank in refresh, which is closed, but
+  // not for the other rest timers, because an open bank's counts its idle
+  // time. A line started last cycle stops it outright, which keeps the
+  // started bank's decode off the maintenance pick.
   always_comb begin
     tim_sch_prea_ok = any_ok & {2{!sch_tim_started}};
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      tim_sch_prea_ok = tim_sch_prea_ok & pre_ready[bank];
+      tim_sch_prea_ok = tim_sch_prea_ok & pre_ready[bank]
+          & (rest_ready[bank] | {2{!refresh_rest_q[bank]}});
     end
   end
 
