@@ -168,6 +168,73 @@ module lbn_cmd_sched_chk
   self_refresh_single_entry_a :
   assert property (device_sr_q |-> !sre_on_bus);
 
+  // Commands to every bank wait for the refresh of each bank. Each bank
+  // keeps the DRAM clocks from p0 of the previous DFI cycle to the end of its
+  // last REFpb or RFMpb, with the lengths of the set in force when the
+  // refresh was decided.
+  typedef logic [10:0] clocks_t;
+
+  timing_t timing_q;
+  clocks_t [NUM_BANKS-1:0] refresh_left_q;
+  clocks_t [NUM_BANKS-1:0] refresh_left;
+  row_cmd_t [1:0] row_on_bus;
+  logic prea_in_refresh;
+  logic pde_in_refresh;
+  logic sre_in_refresh;
+  logic prea_at_refresh_end;
+
+  always_comb begin
+    row_on_bus[0] = dfi_row_cmd_p0;
+    row_on_bus[1] = dfi_row_cmd_p1;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      refresh_left[bank] = (refresh_left_q[bank] > clocks_t'(2)) ? refresh_left_q[bank] - clocks_t'(2)
+          : '0;
+    end
+    prea_in_refresh = 1'b0;
+    pde_in_refresh = 1'b0;
+    sre_in_refresh = 1'b0;
+    prea_at_refresh_end = 1'b0;
+    for (int slot = 0; slot < 2; slot++) begin
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        if (refresh_left[bank] > clocks_t'(slot)) begin
+          if (row_on_bus[slot].op == ROW_PREA) prea_in_refresh = 1'b1;
+          if (row_on_bus[slot].op == ROW_PDE) pde_in_refresh = 1'b1;
+          if (row_on_bus[slot].op == ROW_SRE) sre_in_refresh = 1'b1;
+        end
+        if (row_on_bus[slot].op == ROW_PREA && refresh_left_q[bank] == clocks_t'(slot + 2)) begin
+          prea_at_refresh_end = 1'b1;
+        end
+      end
+      if (row_on_bus[slot].op == ROW_REFPB
+          && clocks_t'(timing_q.t_rfc_pb) + clocks_t'(slot) > refresh_left[row_on_bus[slot].bank]) begin
+        refresh_left[row_on_bus[slot].bank] = clocks_t'(timing_q.t_rfc_pb) + clocks_t'(slot);
+      end
+      if (row_on_bus[slot].op == ROW_RFMPB
+          && clocks_t'(timing_q.t_rfm_pb) + clocks_t'(slot) > refresh_left[row_on_bus[slot].bank]) begin
+        refresh_left[row_on_bus[slot].bank] = clocks_t'(timing_q.t_rfm_pb) + clocks_t'(slot);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      timing_q <= '0;
+      refresh_left_q <= '0;
+    end else begin
+      timing_q <= timing;
+      refresh_left_q <= refresh_left;
+    end
+  end
+
+  prea_after_refresh_a :
+  assert property (!prea_in_refresh);
+
+  pde_after_refresh_a :
+  assert property (!pde_in_refresh);
+
+  sre_after_refresh_a :
+  assert property (!sre_in_refresh);
+
   // Wait bound of the turnaround counts. Heads are ordered by the cycle in
   // which they were loaded, and by bank in one cycle. A head waits when it
   // asked for its line in the previous cycle. A waiting head that is
@@ -480,6 +547,10 @@ module lbn_cmd_sched_chk
 
   cov_prea_refab :
   cover property (refab_grant && prea_seen_q);
+
+  // a PREA in the first slot after the refresh of a bank
+  cov_prea_refresh_end :
+  cover property (prea_at_refresh_end);
 
   cov_refpb_urgent :
   cover property (|(refpb_grant & eng_sch_ref_urgent));
