@@ -233,6 +233,8 @@ module dfi_timing_check
         for (int other = 0; other < NUM_BANKS; other++) begin
           if (at < implied_at[other])
             fail($sformatf("PREA before the auto-precharge of bank %0d", other));
+          check_bank(other, R_RFC_PB, at, "PREA");
+          check_bank(other, R_RFM_PB, at, "PREA");
           if (bank_open[other]) begin
             check_bank(other, R_RAS, at, "PREA");
             check_bank(other, R_RTP, at, "PREA");

@@ -1229,6 +1229,143 @@ module tb;
     end
   endtask
 
+  // DRAM clock of the next row command with this op, and bank when bank >= 0
+  task automatic wait_row_command(input row_op_e op, input int bank, input int limit,
+                                  output longint at);
+    row_cmd_t rows[2];
+    at = -1;
+    for (int waited = 0; waited < limit && at < 0; waited++) begin
+      @(negedge clk);
+      rows[0] = row_p0;
+      rows[1] = row_p1;
+      for (int slot = 1; slot >= 0; slot--) begin
+        if (rows[slot].op == op && (bank < 0 || rows[slot].bank == bank_t'(bank))) begin
+          at = 2 * tb_cycle + longint'(slot);
+        end
+      end
+    end
+  endtask
+
+  function automatic longint refresh_length(input bit rfm);
+    return rfm ? longint'(timing.t_rfm_pb) : longint'(timing.t_rfc_pb);
+  endfunction
+
+  // The other seven banks are open and idle when a refresh of the eighth goes
+  // out and an all-bank refresh is requested at once. The PREA ahead of the
+  // REFab is the first command to every bank after that refresh, so it goes
+  // exactly at the end of tRFCpb or tRFMpb.
+  task automatic refresh_prea_case(input int ref_bank, input bit rfm);
+    row_op_e ref_op;
+    string ref_name;
+    longint ref_at;
+    longint prea_at;
+    longint refab_at;
+    longint expected;
+    int open_banks;
+    ref_op   = rfm ? ROW_RFMPB : ROW_REFPB;
+    ref_name = rfm ? "RFMpb" : "REFpb";
+    @(negedge clk);
+    close_all = 1'b0;
+    ap_hint_en = 1'b0;
+    cfg.page_idle_close = 8'd255;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      if (bank != ref_bank)
+        forced_q.push_back(open_row_line(bank, TXN_READ, 1'b0, row_t'($urandom)));
+    end
+    open_banks = 0;
+    for (int waited = 0; waited < 1000 && open_banks != NUM_BANKS - 1; waited++) begin
+      @(negedge clk);
+      open_banks = 0;
+      for (int bank = 0; bank < NUM_BANKS; bank++) open_banks += int'(sb_open[bank]);
+      if (forced_q.size() != 0 || !model_empty()) open_banks = 0;
+    end
+
+    if (rfm) rfm_req[ref_bank] = 1'b1;
+    else ref_req[ref_bank] = 1'b1;
+    wait_row_command(ref_op, ref_bank, 200, ref_at);
+    refab_req  = 1'b1;
+    open_banks = 0;
+    for (int bank = 0; bank < NUM_BANKS; bank++) open_banks += int'(sb_open[bank]);
+    wait_row_command(ROW_PREA, -1, 1000, prea_at);
+    wait_row_command(ROW_REFAB, -1, 1000, refab_at);
+
+    expected = ref_at + refresh_length(rfm);
+    $display(
+        "all-bank refresh after %s of bank %0d: PREA %0d and REFab %0d clocks after it, %s %0d",
+        ref_name, ref_bank, prea_at - ref_at, refab_at - ref_at, rfm ? "tRFMpb" : "tRFCpb",
+        refresh_length(rfm));
+    if (ref_at < 0 || open_banks != NUM_BANKS - 1) begin
+      fail($sformatf("refresh prea setup: %s not seen or %0d banks open", ref_name, open_banks));
+    end else if (prea_at < 0 || refab_at < 0) begin
+      fail("refresh prea: PREA or REFab not seen");
+    end else begin
+      if (prea_at != expected) begin
+        fail($sformatf(
+             "PREA at clock %0d, %s of bank %0d at %0d ends at %0d",
+             prea_at,
+             ref_name,
+             ref_bank,
+             ref_at,
+             expected
+             ));
+      end
+      if (refab_at < prea_at + longint'(timing.t_rp)) fail("REFab inside tRP of the PREA");
+    end
+
+    @(negedge clk);
+    ap_hint_en = 1'b1;
+    cfg.page_idle_close = CTRL_CFG_DEFAULT.page_idle_close;
+    quiesce("after refresh prea");
+  endtask
+
+  // PDE or SRE sent right after a refresh of one bank, with every bank
+  // closed. It goes exactly at the end of tRFCpb or tRFMpb.
+  task automatic refresh_entry_case(input int ref_bank, input bit rfm, input row_op_e entry_op);
+    row_op_e ref_op;
+    longint  ref_at;
+    longint  entry_at;
+    longint  expected;
+    ref_op = rfm ? ROW_RFMPB : ROW_REFPB;
+    @(negedge clk);
+    if (rfm) rfm_req[ref_bank] = 1'b1;
+    else ref_req[ref_bank] = 1'b1;
+    wait_row_command(ref_op, ref_bank, 200, ref_at);
+    hold = 1'b1;
+    send_command(entry_op, '0);
+    wait_row_command(entry_op, -1, 1000, entry_at);
+
+    expected = ref_at + refresh_length(rfm);
+    $display("%s %0d clocks after %s of bank %0d, %s %0d", entry_op.name(), entry_at - ref_at,
+             rfm ? "RFMpb" : "REFpb", ref_bank, rfm ? "tRFMpb" : "tRFCpb", refresh_length(rfm));
+    if (ref_at < 0 || entry_at < 0) begin
+      fail($sformatf("refresh entry: refresh or %s not seen", entry_op.name()));
+    end else if (entry_at != expected) begin
+      fail($sformatf(
+           "%s at clock %0d, refresh of bank %0d at %0d ends at %0d",
+           entry_op.name(),
+           entry_at,
+           ref_bank,
+           ref_at,
+           expected
+           ));
+    end
+
+    send_command(entry_op == ROW_PDE ? ROW_PDX : ROW_SRX, '0);
+    wait_commands();
+    @(negedge clk);
+    hold = 1'b0;
+    run(10);
+  endtask
+
+  task automatic refresh_all_bank_cases();
+    refresh_prea_case($urandom_range(0, NUM_BANKS - 1), 1'b0);
+    if (RfmEn) refresh_prea_case($urandom_range(0, NUM_BANKS - 1), 1'b1);
+    refresh_entry_case($urandom_range(0, NUM_BANKS - 1), 1'b0, ROW_PDE);
+    refresh_entry_case($urandom_range(0, NUM_BANKS - 1), 1'b0, ROW_SRE);
+    if (RfmEn) refresh_entry_case($urandom_range(0, NUM_BANKS - 1), 1'b1, ROW_SRE);
+    quiesce("after refresh entry");
+  endtask
+
   localparam logic [4:0] Dr50TurnMax[3] = '{5'd1, 5'd0, 5'd8};
   localparam logic [3:0] Dr50RunMax[4] = '{4'd4, 4'd15, 4'd1, 4'd0};
 
@@ -1289,6 +1426,7 @@ module tb;
     end
     maintenance_case();
     quiesce("after maintenance");
+    refresh_all_bank_cases();
 
     // a random legal set, loaded while quiesced
     load_timing(random_timing());
@@ -1300,6 +1438,7 @@ module tb;
     random_phase(30000, "random timing");
     maintenance_case();
     quiesce("after second maintenance");
+    refresh_all_bank_cases();
     longer_write_rcd_case();
 
     // DR11, then traffic at the larger set
