@@ -736,6 +736,8 @@ Every bank has three timers: its rest (ACT and refresh, after tRP, an implied pr
 
 An open bank has no use for its rest timer, because its ACT and refresh wait for its close and every close loads the timer. The ACT loads it with the shorter tRCD instead, and once that has passed it counts the page idle time. It is loaded with 2 ``page_idle_close`` + 2 while the bank queue holds a line and runs down once the queue is empty, so it runs out ``page_idle_close`` cycles after the queue empties. The idle load starts in the first cycle in which the shorter tRCD is met in p1, which is no later than the start of the bank's first line, so the queue never empties before it. A flag set with the first idle load and cleared by the ACT keeps the shorter tRCD met from the next cycle until the bank closes. The choice of the longer tRCD is registered and is one cycle late after a timing-set load, when the load hold stops every command. An ACT is never decided in a cycle in which a maintenance command is picked, so it shares the rest value of REFpb and RFMpb. The value is chosen by the maintenance pick, which settles well before the ACT grant.
 
+A bank is in refresh while its rest timer counts tRFCpb or tRFMpb. A flag of each bank, set by its REFpb or RFMpb and cleared by its ACT, marks that timer, and PREA waits for the rest timer of every marked bank as well as for the precharge timer of every bank. PREA cannot wait for every rest timer, because an open bank's counts its idle time. REFab and the command port need every bank closed, so they wait for every rest timer.
+
 The recovery of a line (tRTP or write recovery after its last command) is applied to its bank's precharge timer in the cycle after the line starts, with one comparator shared by the banks. The line replaces the timer when its recovery ends no earlier than the timer, and only then may it carry auto-precharge. No PRE of that bank and no PREA is decided in that cycle.
 
 .. list-table::
@@ -764,7 +766,7 @@ The recovery of a line (tRTP or write recovery after its last command) is applie
      - PRE or implied precharge, same bank
    * - tRFCpb, tRFMpb
      - REFpb, RFMpb
-     - ACT, REFpb, RFMpb, REFab, command port, same bank
+     - ACT, REFpb, RFMpb, PREA, REFab, command port, same bank
    * - tRRD
      - ACT
      - ACT

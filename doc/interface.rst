@@ -515,7 +515,7 @@ A timing set also holds the three DFI latencies of the channel, ``dfi_t_rddata_e
    * - tRFCpb
      - 280
      - 252
-     - REFpb to any command to that bank
+     - REFpb to any command to that bank, PREA, PDE and SRE included
    * - tRFCab
      - 380
      - 342
@@ -523,7 +523,7 @@ A timing set also holds the three DFI latencies of the channel, ``dfi_t_rddata_e
    * - tRFMpb
      - 200
      - 180
-     - RFMpb to any command to that bank
+     - RFMpb to any command to that bank, PREA, PDE and SRE included
    * - tMRD
      - 10
      - 9

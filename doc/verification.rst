@@ -42,7 +42,7 @@ Run it with ``make sim TB=dv/unit/ingress SEED=1``. It passes with seeds 1 to 6 
 
 Bank engine, scheduler and timing engine
 ----------------------------------------
-The unit testbench (``dv/unit/sched``) drives ``lbn_bank_engine`` with a model of the transaction queues that grants a bank only when it is not full, not blocked and was not granted in the previous cycle, and pushes one cycle after the grant. It adds random scrub and fill admissions, merge completions after random delays, read-fault blocks, random hold windows and random per-bank, urgent, RFM and all-bank refresh requests withdrawn in the cycle after their report. An independent checker times every DFI command against every rule of the table above at its programmed value, with the DR11 restart, and checks bank states, the line split, power states and PREA during a pending auto-precharge. A scoreboard keeps each bank queue in push order and checks every line start against its head (kind, column, open row, datapath start and payload), the queue flags, tail clears, reports, idle and stops in the cycle they rise. Each run also checks the unloaded ACT path, loads a random legal timing set with tRC above tRAS + tRP, performs two loads to larger sets right after a PRE and a REFpb with lines waiting for both banks, resets in mid-traffic with a push right after, and drains. It fails when any rule never binds at its minimum, when no interval is restarted, or when no RMW or auto-precharge line ran.
+The unit testbench (``dv/unit/sched``) drives ``lbn_bank_engine`` with a model of the transaction queues that grants a bank only when it is not full, not blocked and was not granted in the previous cycle, and pushes one cycle after the grant. It adds random scrub and fill admissions, merge completions after random delays, read-fault blocks, random hold windows and random per-bank, urgent, RFM and all-bank refresh requests withdrawn in the cycle after their report. An independent checker times every DFI command against every rule of the table above at its programmed value, with the DR11 restart, and checks bank states, the line split, power states, PREA during a pending auto-precharge and PREA inside tRFCpb or tRFMpb of any bank. A scoreboard keeps each bank queue in push order and checks every line start against its head (kind, column, open row, datapath start and payload), the queue flags, tail clears, reports, idle and stops in the cycle they rise. Each run also checks the unloaded ACT path, loads a random legal timing set with tRC above tRAS + tRP, performs two loads to larger sets right after a PRE and a REFpb with lines waiting for both banks, resets in mid-traffic with a push right after, and drains. It fails when any rule never binds at its minimum, when no interval is restarted, or when no RMW or auto-precharge line ran.
 
 Every random phase sets ``turn_max`` to 0, 1, 31 or a random value from 0 to 31, each picked one time in four, draws it again in the same way halfway through and restores the default of 8 at its end. The directed turnaround cases below follow the first random phase. Each case first opens bank 1 on the row of a line that it sends later, and then streams lines of one direction to banks 2 to 7 in turn, each bank on a row of its own, at the rate of the column bus, so that a line of the other direction never meets its turnaround while the stream lasts. Rows stay open (``page_idle_close`` of 255 and no auto-precharge hint). After 100 cycles of stream a line of the other direction is pushed to bank 0, which is closed, and a younger line of that direction to the open row of bank 1. Let L be ``turn_max``, with 0 counting as 1. The case fails when the line of bank 0 has not started 300 + 8 L cycles after the stream began, or when more stream lines started between its ACT and its line start than the six stream heads that can be older than it (one a bank) plus L. The cases with a tRCD of 60 cycles let the line of bank 1 start first, and that start must not restart the count of the lines that pass bank 0.
 
@@ -75,6 +75,8 @@ Every random phase also draws the read classes at its start and 16 times more: `
 
 The DR50 case follows the turnaround cases. It opens all eight banks and then pushes, in this order and each to the open row of its bank, an ordinary read to each of banks 4 to 7, an ordinary read O to bank 0, a write W to bank 1 and critical reads C1 and C2 to banks 2 and 3. The reads to banks 4 to 7 keep the column bus busy until the four heads wait. The case runs at ``turn_max`` 1, 0 and 8, each with ``qos_run_max`` 4, 15, 1 and 0. It fails when a line has not started 400 cycles after the pushes or when O starts before C1. With a run limit of 1 or a ``turn_max`` of 0 or 1, C2 must start after O, and otherwise before it. With a ``turn_max`` of 0 or 1, C2 must also start after W, because C1 takes the read count past W to its limit.
 
+Two refresh cases follow each maintenance case, at the default and at the random timing set. In the first, seven banks are opened and left idle, the eighth is given a REFpb, and an all-bank refresh is requested in the cycle in which the REFpb is seen on the bus. The PREA must go exactly tRFCpb after the REFpb, the first slot that its timing allows, and the REFab no earlier than tRP after the PREA. RFM builds run the case again with an RFMpb and tRFMpb. In the second, every bank is closed, and PDE or SRE is sent right after a REFpb or an RFMpb. It must go exactly tRFCpb or tRFMpb after the refresh.
+
 .. list-table::
    :header-rows: 1
 
@@ -92,6 +94,8 @@ The DR50 case follows the turnaround cases. It opens all eight banks and then pu
      - 7,495 cells (1,555 registers, 17 clock gates), 1,135 um2, worst setup slack +32 ps
    * - ``sched_verilator``, ``sched_random_verilator``, ``sched_no_rfm_verilator`` and ``sched_fourstate``, with the turnaround cases and limits
      - pass
+   * - the same, with the refresh cases
+     - pass, every PREA, PDE and SRE of the cases exactly tRFCpb (252 tCK at the default set) or tRFMpb (180 tCK) after the refresh
 
 The other rows were measured before the turnaround limit was built.
 
@@ -108,6 +112,8 @@ The bound checkers (``lbn_bank_engine_chk``, ``lbn_cmd_sched_chk``) assert bank-
      - When the oldest of all waiting heads is ready, its line is the one picked, unless it is an ordinary read that the class order leaves out, which needs ``qos_en`` at 1 and a free critical read head.
 
 The largest limit is taken because a new ``turn_max`` reaches the scheduler one cycle late.
+
+For each bank the checker also counts the DRAM clocks from a REFpb or RFMpb on the DFI to the end of its tRFCpb or tRFMpb, taken from the set in force when the refresh was decided. ``prea_after_refresh_a``, ``pde_after_refresh_a`` and ``sre_after_refresh_a`` assert that no PREA, PDE or SRE goes on the bus before the count of every bank has run out, and the cover point ``cov_prea_refresh_end`` counts a PREA in the first slot after a refresh.
 
 The checker holds the line start to the read classes with the assertions below. A read head is critical when it was at the front of its bank queue in the previous cycle with its class bit set, and it holds younger writes only when it also waits. A free head is ready and held neither by the turnaround hold, which is taken from the scheduler, nor by the class hold of the checker's own model. The checker keeps two counts. The order count is the run count of the specification: the critical lines that start while the class order leaves an ordinary read head out, cleared by the start of an ordinary read line and while ``qos_en`` is 0. The pass count takes only the critical lines that start past a free ordinary read head older than them, with the same clears, and the bound is stated on it. The first version of the checker took the class only of heads that had waited and replaced an ordinary age pick by the oldest critical one, and it failed on the built rule, which the specification was brought in line with (the class of a head that asks for the first time after a read-fault block counts, and the ordinary heads are left out of the pick).
 
@@ -1359,7 +1365,7 @@ Results
      - ``sched_fourstate``
      - killed by ``sched_fourstate``
    * - m035
-     - ``lbn_timing.sv:200``
+     - ``lbn_timing.sv:201``
      - ``flip_logic``
      - control
      - ``sched_fourstate``
