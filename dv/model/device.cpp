@@ -336,6 +336,36 @@ void DeviceModel::close_bank(unsigned bank, const Stamp& when) {
   bank_[bank].pre = when;
 }
 
+// A REFpb or RFMpb keeps its bank busy for tRFCpb or tRFMpb, and every
+// command that acts on the bank waits for it, the all-bank ones included.
+void DeviceModel::check_refreshing(unsigned banks) {
+  for (unsigned b = 0; b < kBanks; ++b) {
+    if (!((banks >> b) & 1)) continue;
+    const Bank& k = bank_[b];
+    need_after(k.ref, &Timing::t_rfc_pb, &DevicePart::t_rfc_pb, "tRFCpb", format("REFpb of bank %lld", b).c_str());
+    need_after(k.rfm, &Timing::t_rfm_pb, &DevicePart::t_rfm_pb, "tRFMpb", format("RFMpb of bank %lld", b).c_str());
+  }
+}
+
+unsigned DeviceModel::banks_of(RowOp op, unsigned bank) {
+  switch (op) {
+    case RowOp::ACT:
+    case RowOp::PRE:
+    case RowOp::REFPB:
+    case RowOp::RFMPB:
+      return 1u << bank;
+    case RowOp::PREA:
+    case RowOp::REFAB:
+    case RowOp::PDE:
+    case RowOp::PDX:
+    case RowOp::SRE:
+    case RowOp::SRX:
+      return (1u << kBanks) - 1;
+    default:
+      return 0;
+  }
+}
+
 void DeviceModel::refresh_bank(unsigned bank) {
   Bank& k = bank_[bank];
   ++k.refreshes;
@@ -363,6 +393,7 @@ void DeviceModel::row_command(int slot, const RowCmd& cmd) {
   if (state_ == State::kModeRegs && cmd.op != RowOp::MRW) {
     need(false, "init", "command before the mode-register writes of initialization ended");
   }
+  check_refreshing(banks_of(cmd.op, cmd.bank));
 
   Bank& k = bank_[cmd.bank];
   switch (cmd.op) {
@@ -375,8 +406,6 @@ void DeviceModel::row_command(int slot, const RowCmd& cmd) {
       if (act_window_.size() >= 4) {
         need_after(act_window_[act_window_.size() - 4], &Timing::t_faw, &DevicePart::t_faw, "tFAW", "ACT");
       }
-      need_after(k.ref, &Timing::t_rfc_pb, &DevicePart::t_rfc_pb, "tRFCpb", "REFpb");
-      need_after(k.rfm, &Timing::t_rfm_pb, &DevicePart::t_rfm_pb, "tRFMpb", "RFMpb");
       if (last_ref_pb_bank_ != cmd.bank) {
         need_after(last_ref_pb_, &Timing::t_rrefd, &DevicePart::t_rrefd, "tRREFD", "REFpb");
       }
@@ -422,8 +451,6 @@ void DeviceModel::row_command(int slot, const RowCmd& cmd) {
       if (!is_ref) need(build_.rfm, "rfm_build", "RFMpb from a build without refresh management");
       need(!k.open, "bank_state", is_ref ? "REFpb to an open bank" : "RFMpb to an open bank");
       need_after(k.pre, &Timing::t_rp, &DevicePart::t_rp, "tRP", "PRE");
-      need_after(k.ref, &Timing::t_rfc_pb, &DevicePart::t_rfc_pb, "tRFCpb", "REFpb");
-      need_after(k.rfm, &Timing::t_rfm_pb, &DevicePart::t_rfm_pb, "tRFMpb", "RFMpb");
       if (is_ref && last_ref_pb_bank_ != cmd.bank) {
         need_after(last_ref_pb_, &Timing::t_rrefd, &DevicePart::t_rrefd, "tRREFD", "REFpb");
       }
@@ -446,8 +473,6 @@ void DeviceModel::row_command(int slot, const RowCmd& cmd) {
         const Bank& other = bank_[b];
         need(!other.open, "bank_state", format("REFab with bank %lld open", b));
         need_after(other.pre, &Timing::t_rp, &DevicePart::t_rp, "tRP", "PRE");
-        need_after(other.ref, &Timing::t_rfc_pb, &DevicePart::t_rfc_pb, "tRFCpb", "REFpb");
-        need_after(other.rfm, &Timing::t_rfm_pb, &DevicePart::t_rfm_pb, "tRFMpb", "RFMpb");
       }
       for (unsigned b = 0; b < kBanks; ++b) refresh_bank(b);
       last_ref_ab_ = stamp();
@@ -499,11 +524,7 @@ void DeviceModel::row_command(int slot, const RowCmd& cmd) {
       break;
     }
     case RowOp::PDE:
-      for (unsigned b = 0; b < kBanks; ++b) {
-        need(!bank_[b].open, "bank_state", format("PDE with bank %lld open", b));
-        need_after(bank_[b].rfm, &Timing::t_rfm_pb, &DevicePart::t_rfm_pb, "tRFMpb", "RFMpb");
-        need_after(bank_[b].ref, &Timing::t_rfc_pb, &DevicePart::t_rfc_pb, "tRFCpb", "REFpb");
-      }
+      for (unsigned b = 0; b < kBanks; ++b) need(!bank_[b].open, "bank_state", format("PDE with bank %lld open", b));
       need(!burst_.active, "powerdown", "PDE inside a line");
       state_ = State::kPowerDown;
       ++stats_.power_down;
@@ -515,11 +536,7 @@ void DeviceModel::row_command(int slot, const RowCmd& cmd) {
       last_pdx_ = stamp();
       break;
     case RowOp::SRE:
-      for (unsigned b = 0; b < kBanks; ++b) {
-        need(!bank_[b].open, "bank_state", format("SRE with bank %lld open", b));
-        need_after(bank_[b].ref, &Timing::t_rfc_pb, &DevicePart::t_rfc_pb, "tRFCpb", "REFpb");
-        need_after(bank_[b].rfm, &Timing::t_rfm_pb, &DevicePart::t_rfm_pb, "tRFMpb", "RFMpb");
-      }
+      for (unsigned b = 0; b < kBanks; ++b) need(!bank_[b].open, "bank_state", format("SRE with bank %lld open", b));
       state_ = State::kSelfRefresh;
       last_sre_ = stamp();
       ++stats_.self_refresh;
@@ -594,6 +611,7 @@ DfiColEvent DeviceModel::col_command(int slot, const ColCmd& cmd) {
 
   // bank state and timing
   need(k.open, "bank_state", "column command to a closed bank");
+  check_refreshing(1u << cmd.bank);
   need_latencies(write);
   need_after(last_col_, &Timing::t_ccd, &DevicePart::t_ccd, "tCCD", "column command");
 

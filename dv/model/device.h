@@ -223,6 +223,8 @@ class DeviceModel {
   bool accepts_command(const char* name, bool is_exit);
   void check_precharge(unsigned bank);
   void close_bank(unsigned bank, const Stamp& when);
+  void check_refreshing(unsigned banks);
+  static unsigned banks_of(RowOp op, unsigned bank);
   void refresh_bank(unsigned bank);
   void reset_device();
   void check_deadlines();

@@ -300,6 +300,33 @@ LBN_TEST(device_selftest) {
          s.row(T, RowOp::RFMPB, 6);
          s.row(T + d.t_rfm_pb - 1, RowOp::ACT, 6, 1);
        }},
+      // all-bank commands wait for the refresh of every bank
+      {"PREA after tRFCpb ok", "", [&](Script& s) {
+         s.row(T, RowOp::REFPB, 3);
+         s.row(T + d.t_rrefd, RowOp::ACT, 0, 1);
+         s.row(T + d.t_rfc_pb, RowOp::PREA);
+       }},
+      {"PREA inside tRFCpb", "tRFCpb", [&](Script& s) {
+         s.row(T, RowOp::REFPB, 7);
+         s.row(T + d.t_rrefd, RowOp::ACT, 0, 1);
+         s.row(T + d.t_rfc_pb - 1, RowOp::PREA);
+       }},
+      {"PREA inside tRFMpb", "tRFMpb", [&](Script& s) {
+         s.row(T, RowOp::RFMPB, 6);
+         s.row(T + d.t_rfm_pb - 1, RowOp::PREA);
+       }},
+      {"PRE inside tRFCpb", "tRFCpb", [&](Script& s) {
+         s.row(T, RowOp::REFPB, 2);
+         s.row(T + d.t_rfc_pb - 1, RowOp::PRE, 2);
+       }},
+      {"PDE inside tRFCpb", "tRFCpb", [&](Script& s) {
+         s.row(T, RowOp::REFPB, 4);
+         s.row(T + d.t_rfc_pb - 1, RowOp::PDE);
+       }},
+      {"SRE inside tRFMpb", "tRFMpb", [&](Script& s) {
+         s.row(T, RowOp::RFMPB, 1);
+         s.row(T + d.t_rfm_pb - 1, RowOp::SRE);
+       }},
       {"tRREFD ok", "", [&](Script& s) {
          s.row(T, RowOp::REFPB, 0);
          s.row(T + d.t_rrefd, RowOp::ACT, 1, 1);
