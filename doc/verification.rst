@@ -165,6 +165,33 @@ The testbench in ``dv/unit/refresh`` runs ``lbn_maint`` with a stand-in for the 
 
 The default test runs all but ``rfm_quiet`` and ``dr15`` in sequence. Run one with ``make sim TB=dv/unit/refresh SIM=verilator SEED=1 PLUSARGS=+test=train``. Define ``MAINT_NO_RFM`` to build the testbench against ``lbn_maint`` without RFM.
 
+Refresh and patrol scrub at the top level
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The device model holds every command to the refreshes of the banks it acts on. ACT, PRE, REFpb, RFMpb and the column commands act on their own bank, and PREA, REFab, PDE, PDX, SRE and SRX on every bank. Each of these banks must be past its last REFpb by tRFCpb and its last RFMpb by tRFMpb, in DRAM clocks of the set in force and in real time against the part, and a command that is not is reported as ``tRFCpb`` or ``tRFMpb`` with the bank named. MRW names no bank and is held only to tRFCab, tMRD and closed banks. ``top_device_selftest`` feeds the model a PREA, a PRE, a PDE and an SRE inside the refresh of a bank, each of which must be reported, and a PREA exactly tRFCpb after a REFpb, which must pass.
+
+``refresh_prea`` (``dv/tests/top/refresh_prea.cpp``) streams reads and writes with no idle cycle and no backpressure over 64 rows of every bank of every channel, 6,000 requests a channel, 30 % of them writes and a quarter of those partial. The PHY models report ``TEMP_RATE_4X`` from reset, and ``REF_CTRL`` is written with a postpone limit of 1 and an early debt of 1 before MR_REF. Every 500 cycles the next channel in turn asks for a training window of 100 cycles. The test counts the debt of every bank from the DFI. Ticks fall every floor(tREFIpb / 4) DRAM clocks from the cycle MR_REF is on the DFI, to one bank after the other, and REFpb and REFab pay as the debt table gives. At a postpone limit of 1 the training-window limit of the specification is negative, so the windows are kept below one round of ticks less the three cycles before the acknowledge (433 cycles at 4X), which still lets a bank take at most one tick in a window.
+
+``scrub_power_down`` (``dv/tests/top/scrub_power_down.cpp``) writes ``PD_EN`` 1, ``PD_IDLE`` 32, ``SR_EN`` 0 and ``REF_EN`` 0 on the idle channels after initialization, then ``SCRUB_EN`` 1 with an ``INTERVAL`` of 300, and watches every channel on the DFI for 3,500 cycles with no upstream traffic. Self-refresh holds scrub reads and no scrub read ends it, so ``SR_EN`` stays 0. Refresh is off because an idle channel pulls refreshes in at every wake, which keeps it up for tRFCpb and can hold the patrol read's bank. The bounds below are derived in the test from the scrub interval, PDX and tXP, and the closing of the patrol row. They allow 16 cycles from a scrub request to its admission and 4 cycles for the slot of the RD.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - build
+     - passes when
+   * - ``top_refresh_prea_temp4x``, ``_no_ecc``
+     - default, ``no_ecc``
+     - no device-model violation, every read returns the transaction model's data, no bank owes more than the postpone limit at the end of any cycle (the controller's rule, stronger than the device model's deadline), every channel has at least three REFab and a training window under traffic, and every bank has read and write lines
+   * - ``top_scrub_power_down``
+     - default
+     - every channel makes 10 or 11 patrol reads, the first 300 to 332 cycles after the ``SCRUB_CTRL`` write and each RD 296 to 320 cycles after the one before, of lines 0, 1, 2 and onward. Each read is woken from power-down by a PDX after the read before, its ACT comes at least tXP after that PDX, and PDE follows its RD within ``PAGE_IDLE_CLOSE`` + ``PD_IDLE`` + 35 cycles and before the next ACT. ``SCRUB_ADDR`` read after a patrol read holds the next line, and no other command than ACT, PRE, RD, PDE and PDX appears
+   * - ``top_scrub_power_down_pd_off``
+     - default
+     - the same with ``PD_EN`` 0, with no PDE or PDX at all
+
+On this tree ``top_device_selftest`` and ``top_scrub_power_down_pd_off`` pass (the patrol reads come 301 cycles apart), and the other three fail. ``top_refresh_prea_temp4x`` stops at cycle 29,291 on ch0 on a PREA 185 tCK after the REFpb of bank 4, and ``_no_ecc`` at cycle 28,921 on ch7 on a PREA 233 tCK after the REFpb of bank 5, both against a tRFCpb of 252. ``top_scrub_power_down`` sees no patrol read on any channel, because the channels sleep from before the write of ``SCRUB_CTRL``. With the model's new check ``top_dr9_train_max``, ``top_stress_training_latency``, ``top_freq_switch_temp4x_postpone`` and both ``top_qos_dr49_*`` tests fail on a PREA inside tRFCpb as well, 7 to 245 tCK after a REFpb. ``top_smoke``, ``top_model_selftest``, ``top_stress``, ``top_stress_no_ecc``, ``top_stress_temp4x``, ``top_stress_training``, the refresh tests of ``dv/tests.list`` and the power and scrub tests ``top_cov_power``, ``top_cov_scrub``, ``top_cov_long_idle``, ``top_pd_ctrl_change``, ``top_spec_pd_requests``, ``top_spec_sr_requests``, ``top_pwr_ack_automatic``, ``top_scrub_addr``, ``top_scrub_admission_training``, ``top_dr9_train_max_all_bank`` and ``top_train_restart_all_channels_mixed`` pass. ``top_stress_temp4x`` issues no REFab.
+
 Datapath
 --------
 The codec test (``dv/unit/ecc``) checks the encoder and decoder against a model built from the column rule above, which decodes by searching for the codeword one flip away. It covers every single-bit error in 64 words, every double-bit error in 40 random words, and poisoned words. The read-return test (``dv/unit/rr``) runs the datapath with a stand-in ingress, bank engine and PHY and checks every upstream beat, DFI write beat, release, log and merge against a model of the write buffer and the DRAM, with random ``up_rdata_ready`` stalls while drains use the write-data RAM. It covers forwarded, linked and plain reads, RMW merges with and without a double-bit error, a dropped, a late, an early and a stray beat, lines one cycle early and late in each start slot, a beat lost inside a saturating stream at ``rd_timeout`` 0 and 64, the first line after a recovery with a saturating stream behind it and beat 0, beat 1 or both lost (``rd_timeout`` 0, 8 and 64) or a stray beat just ahead of it, as a read and as an RMW, a restart for a training window or a timing-set update with nothing outstanding, after which the first line must return alone and a stream must run clean at a PHY latency 8 cycles later or 20 cycles earlier, or at RL raised or lowered by one, a lost line, an RMW and a scrub read caught by a fault, the scrubber with patrol addresses loaded through its register port, and a reset in the middle of traffic followed by writes and reads from the first cycle after it. It runs in both builds and from a random start state, and the fault cases run at RL = 15 and RL = 16. The bound checkers (``lbn_read_capture_chk``, ``lbn_read_output_chk``, ``lbn_dfi_data_chk``, ``lbn_wbuf_chk``, ``lbn_scrub_chk``, ``lbn_ram_fifo_chk``) hold FIFO overflow and underflow, port ownership, output stability under a stall and beat order.
