@@ -72,7 +72,7 @@ Maintenance
 
 ``mnt_bke_ref_req[b]`` asks for a per-bank refresh of bank b as soon as its bank queue is empty. ``mnt_bke_ref_urgent[b]`` and ``mnt_bke_rfm_req[b]`` block admissions to bank b and stop its ACTs. Its queued row hits finish, and when the queue is empty or its head needs an ACT the bank is precharged and refreshed (REFpb) or given an RFMpb. ``mnt_bke_refab_req`` blocks every bank, finishes row hits, and issues PREA and REFab. Each refresh, RFM and ACT is reported on ``bke_mnt_*``. ``mnt_bke_close_all`` precharges every bank once its bank queue is empty, and ``bke_mnt_idle`` is high when every bank queue is empty, no burst is in flight and every bank is closed. ``mnt_bke_hold`` stops every command except those of the maintenance command port, in the cycle it rises and until one cycle after it falls.
 
-``mnt_txq_stop`` stops new grants. ``mnt_ing_busy`` holds every upstream ready low and is high from reset until initialization ends. ``dp_mnt_busy`` is high while reads are outstanding or completions wait.
+``mnt_txq_stop`` stops new grants and patrol-scrub admissions. ``mnt_dp_scrub_hold`` stops the scrubber's interval in the same states except power-down, where the interval keeps counting so that a due scrub read can wake the channel. ``mnt_ing_busy`` holds every upstream ready low and is high from reset until initialization ends. ``dp_mnt_busy`` is high while reads are outstanding or completions wait.
 
 The four refresh and RFM requests leave ``lbn_refresh`` from flops, so that no setting, debt or activation count reaches the bank block and the queue scan in the cycle it changes. Each request follows its cause by one cycle. It also stays high for one cycle after the REFpb, REFab or RFMpb that pays it, which the bank engine cannot act on because the bank is then within tRFCpb, tRFCab or tRFM.
 

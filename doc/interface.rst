@@ -1780,7 +1780,9 @@ The quiesce before SRE pays every positive debt. The interval count and every de
 Scrub admission
 ~~~~~~~~~~~~~~~
 
-In normal operation a patrol-scrub read on ``dp_mnt_scrub_*`` is passed to ``mnt_bke_adm`` as ``TXN_SCRUB`` and taken when the bank engine takes it. During initialization, a quiesce, an acknowledged window, a low-power state and the REFab after self-refresh, ``mnt_dp_scrub_hold`` is high and the read waits. A scrub read already offered on ``mnt_bke_adm`` is withdrawn in the cycle the hold rises, even though the bank engine has not taken it, so that no scrub line enters a bank queue during the hold. The scrubber keeps the request and offers it again after the hold. A fill line is never withdrawn.
+In normal operation a patrol-scrub read on ``dp_mnt_scrub_*`` is passed to ``mnt_bke_adm`` as ``TXN_SCRUB`` and taken when the bank engine takes it. During initialization, a quiesce, an acknowledged window, a low-power state and the REFab after self-refresh, ``mnt_txq_stop`` is high and the read waits. A scrub read already offered on ``mnt_bke_adm`` is withdrawn in the cycle ``mnt_txq_stop`` rises, even though the bank engine has not taken it, so that no scrub line enters a bank queue while the channel is stopped. The scrubber keeps the request and offers it again afterwards. A fill line is never withdrawn.
+
+``mnt_dp_scrub_hold`` stops the scrubber's interval. It is high over the same span as ``mnt_txq_stop`` except in power-down, from the cycle PDE is presented to the cycle PDX is taken. A scrub read that falls due in power-down therefore wakes the channel, and it is admitted after PDX. Self-refresh is not left for a scrub read, so the interval stops there, and a read that was already due waits for the exit.
 
 Settings
 ~~~~~~~~
@@ -2123,7 +2125,7 @@ After a fault, RMW lines are poisoned and scrub reads are dropped. A line whose 
 Patrol scrubber
 ~~~~~~~~~~~~~~~
 
-With ECC built in and ``scrub_en`` set, the scrubber counts cycles while ``mnt_dp_scrub_hold`` is low and raises ``dp_mnt_scrub_valid`` after ``scrub_interval`` cycles. The count is compared with the interval a cycle ahead, so a changed ``scrub_interval`` applies from the cycle after it changes. The request holds its address until ``mnt_dp_scrub_ready``, and the timer restarts after it is taken. The maintenance unit admits the request into the bank engine as a ``TXN_SCRUB`` read at the lowest priority.
+With ECC built in and ``scrub_en`` set, the scrubber counts cycles while ``mnt_dp_scrub_hold`` is low, which is in normal operation and in power-down (see Scrub admission), and raises ``dp_mnt_scrub_valid`` after ``scrub_interval`` cycles. The count is compared with the interval a cycle ahead, so a changed ``scrub_interval`` applies from the cycle after it changes. The request holds its address until ``mnt_dp_scrub_ready``, and the timer restarts after it is taken. The maintenance unit admits the request into the bank engine as a ``TXN_SCRUB`` read at the lowest priority.
 
 The next patrol address is a 21-bit line counter that is 0 after reset, goes up by one with each request and wraps, so the whole array is visited in address order. A write of the channel register ``SCRUB_ADDR`` loads it. A request already raised keeps its own address, and a request raised in the cycle of the load takes the loaded one.
 

@@ -53,7 +53,7 @@ Weaknesses
 - ``top_turn_read_in_writes_random_rows`` failed without the turnaround limit at its seed with only 13 of 256 reads above the bound, and three channels had none, because a stream with a new row for every write leaves gaps of its own. At another seed it could pass without the limit. The whole-row tests fail firmly without it.
 - The turnaround hold takes the waiting heads from the previous cycle, so one more line of the other direction can start past a head in its first cycle of waiting. The wait bound counts this line, and ``lbn_cmd_sched_chk`` takes the waiting heads from the previous cycle as well.
 - Mutant m044, the reset value of a turnaround flag that is loaded in every cycle, survives its test and is waived, because nothing waits in the first cycle after reset. Its equivalence proof ended without an answer.
-- With the patrol scrubber at a short interval, ``rand_maint`` saw no self-refresh entry, because each scrub read ends the idle time that self-refresh waits for.
+- With the patrol scrubber at an interval shorter than ``sr_idle``, a channel never enters self-refresh on idle, whether power-down is on or off, because each scrub read ends the idle time that self-refresh waits for. ``rand_maint`` showed this at a short interval.
 - The harness takes the load of a timing-set update from ``grp_chn_tset_load`` and the acknowledges from ``chn_grp_tset_ack`` inside the group, but uses the acknowledges only to record the steps of an apply. The rule that no refresh is decided after the load until the acknowledge falls is checked through the load hold, the update writes and tMRD instead.
 - ``rand_maint`` applies its timing sets without the harness's apply, so the harness leaves its loads alone. It holds the device models to the looser of the two sets until ``BUSY`` falls, and its applies check neither the switch at the load nor the mode-register writes.
 - A PHY whose read latency changes at any time other than a training window or a timing-set update takes one read fault, and the reads outstanding at that moment return with the error flag.

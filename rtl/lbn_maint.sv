@@ -203,17 +203,17 @@ module lbn_maint
   assign mnt_bke_cmd_valid = ini_bke_cmd_valid || (ini_mnt_done && pwr_bke_cmd_valid);
   assign mnt_bke_cmd = ini_bke_cmd_valid ? ini_bke_cmd : pwr_bke_cmd;
 
-  // admission port, fill writes during initialization and patrol-scrub reads after it
+  // admission port, fill writes during initialization and patrol-scrub reads in normal operation
   always_comb begin
     mnt_bke_adm_valid  = ini_bke_adm_valid;
     mnt_bke_adm        = ini_bke_adm;
     mnt_dp_scrub_ready = 1'b0;
     if (ini_mnt_done) begin
-      mnt_bke_adm_valid  = dp_mnt_scrub_valid && !pwr_dp_scrub_hold;
+      mnt_bke_adm_valid  = dp_mnt_scrub_valid && !pwr_txq_stop;
       mnt_bke_adm        = '0;
       mnt_bke_adm.kind   = TXN_SCRUB;
       mnt_bke_adm.addr   = dp_mnt_scrub_addr;
-      mnt_dp_scrub_ready = bke_mnt_adm_ready && !pwr_dp_scrub_hold;
+      mnt_dp_scrub_ready = bke_mnt_adm_ready && !pwr_txq_stop;
     end
   end
 

@@ -284,7 +284,10 @@ module lbn_power
   assign pwr_ref_sr_exit = state_q == PWR_SR_EXIT && bke_pwr_cmd_ready;
   assign pwr_ref_restart = pwr_ref_sr_exit && !for_sr_q;
   assign pwr_ref_chan_idle = state_q == PWR_RUN && traffic_idle;
-  assign pwr_dp_scrub_hold = state_q != PWR_RUN;
+
+  // The scrub interval runs on in power-down, so that a read falling due there wakes the channel.
+  // The read itself waits for normal operation, which comes after PDX.
+  assign pwr_dp_scrub_hold = !(state_q == PWR_RUN || low_power);
 
   // A self-refresh entered for a frequency switch has for_sr_q clear. Its
   // acknowledge starts in the cycle after SRE is on the DFI and lasts through
