@@ -214,7 +214,14 @@ module lbn_power_chk
   assert property (dfi_phymstr_ack |-> pwr_bke_hold && pwr_txq_stop);
 
   low_power_holds_a :
-  assert property (chn_grp_pwr_state != PWR_ACTIVE |-> pwr_bke_hold && pwr_txq_stop && pwr_dp_scrub_hold);
+  assert property (chn_grp_pwr_state != PWR_ACTIVE |-> pwr_bke_hold && pwr_txq_stop);
+
+  // the scrub interval runs in power-down and stops in self-refresh
+  scrub_interval_in_power_down_a :
+  assert property (chn_grp_pwr_state == PWR_POWER_DOWN |-> !pwr_dp_scrub_hold);
+
+  scrub_interval_held_in_self_refresh_a :
+  assert property (chn_grp_pwr_state == PWR_SELF_REF |-> pwr_dp_scrub_hold);
 
   // power commands
   command_kind_a :
