@@ -129,7 +129,7 @@ K is 8 (D / 2 + 3) + 2 cycles, where D is the longest of the two tRCD values, th
 
 Maintenance
 -----------
-The testbench in ``dv/unit/refresh`` runs ``lbn_maint`` with a stand-in for the bank engine, the transaction queues, the ingress handshake, the datapath's busy and scrub signals and the PHY's initialization handshake. The stand-in keeps bank queues, open rows and the timing of PRE, ACT, REFpb, REFab, RFMpb and the maintenance commands in controller cycles, honors every request as the bank engine does and reports commands one cycle after it issues them. Traffic comes from per-bank load profiles with a chosen share of row hits. An independent model written from this specification keeps D(t), the interval counter with its scaling on a rate change and its restart on a new interval, each bank's ticks, the debt with its clamp, and both activation counts. In every cycle it checks the deadline rule, the controller's stronger rule, urgency at the limit, the idle and pull-in requests, the all-bank refresh for two urgent banks, the RFM requests and the device's activation limit. Because the model places every tick in the cycle the specification gives, the debts are compared exactly, also after rate and interval changes. Port checks cover the initialization order, waits, MR values and fill, the acknowledges (only after idle with no debt owed, dropped after the request), the hold in windows and low-power states, the self-refresh residency, the REFab before any ACT after SRX, the state report and the scrub admission. The bound checkers ``lbn_refresh_chk``, ``lbn_power_chk`` and ``lbn_init_seq_chk`` run in the same simulation.
+The testbench in ``dv/unit/refresh`` runs ``lbn_maint`` with a stand-in for the bank engine, the transaction queues, the ingress handshake, the datapath's busy and scrub signals and the PHY's initialization handshake. The stand-in keeps bank queues, open rows and the timing of PRE, ACT, REFpb, REFab, RFMpb and the maintenance commands in controller cycles, honors every request as the bank engine does and reports commands one cycle after it issues them. Traffic comes from per-bank load profiles with a chosen share of row hits. An independent model written from this specification keeps D(t), the interval counter with its scaling on a rate change and its restart on a new interval, each bank's ticks, the debt with its clamp, and both activation counts. In every cycle it checks the deadline rule, the controller's stronger rule, urgency at the limit, the idle and pull-in requests, the all-bank refresh for two urgent banks, the RFM requests and the device's activation limit. Because the model places every tick in the cycle the specification gives, the debts are compared exactly, also after rate and interval changes. Port checks cover the initialization order, waits, MR values and fill, the acknowledges (only after idle with no debt owed, dropped after the request), the hold in windows and low-power states, the self-refresh residency, the REFab before any ACT after SRX, the state report, the scrub admission and the scrub interval, which must run in power-down and stop in self-refresh. The bound checkers ``lbn_refresh_chk``, ``lbn_power_chk``, ``lbn_init_seq_chk`` and ``lbn_maint_chk`` run in the same simulation.
 
 .. list-table::
    :header-rows: 1
@@ -158,6 +158,8 @@ The testbench in ``dv/unit/refresh`` runs ``lbn_maint`` with a stand-in for the 
      - six windows of the stated limit at 4X after saturating traffic, then 20 random windows
    * - ``power``
      - power-down on idle, forced and automatic self-refresh, a request right after SRE, forced power-down, a timing-set update that changes the interval, training in power-down
+   * - ``scrub_power_down``
+     - patrol reads at an interval of 300 cycles on an idle channel with ``pd_idle`` 32 for 3,500 cycles, first with refresh off and then on. With refresh off each read must fall due in power-down, bring PDX within two cycles and be admitted at most tXP + 3 cycles after it, and reads must come at most the interval plus tXP plus 6 cycles apart. In both runs power-down must be entered again between two reads, and 11 or 12 reads must be admitted
    * - ``all_bank``
      - all-bank mode at 4X under ten load profiles
    * - ``random``

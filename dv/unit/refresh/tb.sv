@@ -742,6 +742,8 @@ module tb;
       fail("scrub admitted outside normal operation");
     end
     if (scrub_hold && !(txq_stop || up_init_busy)) fail("scrub held in normal operation");
+    if (in_pd && scrub_hold) fail("scrub interval held in power-down");
+    if (in_sr && !scrub_hold) fail("scrub interval running in self-refresh");
 
     if (cmd_valid && !up_init_busy) begin
       if (cmd.op == ROW_PDX && !in_pd) fail("PDX requested outside power-down");
@@ -1397,6 +1399,85 @@ module tb;
     run(3000);
   endtask
 
+  // Patrol reads on an idle channel with power-down on. Each read falls due in power-down, wakes
+  // the channel and is admitted after PDX and tXP, and the channel sleeps again before the next.
+  task automatic scrub_power_down_case();
+    longint interval = 300;
+    longint window = 3500;
+    longint reads;
+    int entries;
+    bit woke;
+    longint due_cycle;
+    longint pdx_cycle;
+    longint last_read;
+
+    set_rate(1);
+    reset_and_init(1);
+    traffic(0, 0);
+    cfg.pd_idle = 10'd32;
+    cfg.scrub_interval = 16'(interval);
+
+    // refresh off first, so that every exit is the scrubber's
+    for (int pass = 0; pass < 2; pass++) begin
+      cfg.ref_en   = pass == 1;
+      cfg.scrub_en = 1'b0;
+      scrub_period = 0;
+      run(200);
+      for (int wait_cycles = 0; wait_cycles < 5000 && !in_pd; wait_cycles++) step();
+      if (!in_pd) fail("no power-down on idle");
+      cfg.scrub_en = 1'b1;
+      scrub_count = 0;
+      scrub_period = int'(interval);
+      reads = 0;
+      entries = 0;
+      woke = 1'b0;
+      due_cycle = -1;
+      pdx_cycle = -1;
+      last_read = -1;
+      for (longint cycle = 0; cycle < window; cycle++) begin
+        step();
+        if (scrub_valid && in_pd && due_cycle < 0) due_cycle = now;
+        if (grant_cmd && grant_cmd_op == ROW_PDE) entries++;
+        if (grant_cmd && grant_cmd_op == ROW_PDX) begin
+          pdx_cycle = now;
+          if (due_cycle >= 0) begin
+            woke = 1'b1;
+            if (now - due_cycle > 2)
+              fail($sformatf("PDX %0d cycles after the scrub request", now - due_cycle));
+          end
+        end
+        if (scrub_taken) begin
+          reads++;
+          if (pass == 0 && !woke) fail("patrol read without a power-down exit for it");
+          if (pass == 0 && now - pdx_cycle > c_xp + 3) begin
+            fail($sformatf("patrol read %0d cycles after PDX", now - pdx_cycle));
+          end
+          if (pass == 0 && last_read >= 0 && now - last_read > interval + c_xp + 6) begin
+            fail($sformatf(
+                 "patrol reads %0d cycles apart at an interval of %0d", now - last_read, interval));
+          end
+          if (last_read >= 0 && entries == 0) fail("no power-down between two patrol reads");
+          last_read = now;
+          entries = 0;
+          woke = 1'b0;
+          due_cycle = -1;
+        end
+      end
+      $display("scrub_power_down: refresh %0s, %0d patrol reads in %0d cycles",
+               pass == 1 ? "on" : "off", reads, window);
+      if (reads < window / (interval + c_xp + 6) || reads > window / interval + 1) begin
+        fail($sformatf(
+             "%0d patrol reads in %0d cycles at an interval of %0d", reads, window, interval));
+      end
+    end
+
+    scrub_period = 0;
+    cfg.ref_en = CTRL_CFG_DEFAULT.ref_en;
+    cfg.pd_idle = CTRL_CFG_DEFAULT.pd_idle;
+    cfg.scrub_en = CTRL_CFG_DEFAULT.scrub_en;
+    cfg.scrub_interval = CTRL_CFG_DEFAULT.scrub_interval;
+  endtask
+
   // all-bank mode
   task automatic all_bank_case();
     cfg.ref_pb_en = 1'b0;
@@ -1418,7 +1499,11 @@ module tb;
       traffic(pick(4) == 0 ? 0 : pick(1000), pick(1000));
       for (int bank = 0; bank < NUM_BANKS; bank++) bank_weight[bank] = 1 + pick(4);
       if (what == 0) set_rate(pick(4));
-      if (what == 1) scrub_period = pick(3) == 0 ? 0 : 200 + pick(2000);
+      if (what == 1) begin
+        scrub_period = pick(3) == 0 ? 0 : 200 + pick(2000);
+        cfg.scrub_en = scrub_period > 0;
+        cfg.scrub_interval = 16'(scrub_period);
+      end
       if (what == 2) begin
         phymstr_req = 1'b1;
         run(100 + pick(2000));
@@ -1450,6 +1535,7 @@ module tb;
     end
     pwr_req = PWR_ACTIVE;
     scrub_period = 0;
+    cfg.scrub_en = CTRL_CFG_DEFAULT.scrub_en;
     cfg.ref_pullin_max = CTRL_CFG_DEFAULT.ref_pullin_max;
   endtask
 
@@ -1524,6 +1610,7 @@ module tb;
       "dr15": dr15_case();
       "train": train_case();
       "power": power_case();
+      "scrub_power_down": scrub_power_down_case();
       "all_bank": all_bank_case();
       "random": random_case(60);
       "reset": reset_case();
@@ -1537,6 +1624,7 @@ module tb;
         rfm_case();
         train_case();
         power_case();
+        scrub_power_down_case();
         all_bank_case();
         random_case(30);
       end
