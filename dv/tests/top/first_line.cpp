@@ -462,7 +462,12 @@ class FirstLineTest {
     phy.drop_line_after_gap(drop, std::numeric_limits<uint64_t>::max());
     h_.cfg().scrub_en = 1;
     h_.cfg().scrub_interval = 8;
-    env_.write_ctrl();
+    // The interval runs in power-down, so the patrol ACT comes a few cycles after the interval.
+    // Only SCRUB_CTRL is written, because the writes after it would still be running then.
+    for (const auto& [addr, value] : regmap::ctrl_writes(h_.cfg())) {
+      if (addr == LBN_SCRUB_CTRL) env_.write_reg(addr, value);
+    }
+    h_.apply_model_settings();
     h_.wait_until([&] { return watch_.first_act || !watch_.lines.empty(); }, 20000, "the first patrol read");
     push_reads(stream_);
     h_.cfg().scrub_en = 0;
