@@ -143,6 +143,9 @@ LBN_TEST(scrub_power_down) {
   cfg.scrub_en = 1;
   const uint32_t scrub_ctrl = (1u << LBN_SCRUB_CTRL_SCRUB_EN_SHIFT) |
                               (static_cast<uint32_t>(cfg.scrub_interval) << LBN_SCRUB_CTRL_INTERVAL_SHIFT);
+  // The first patrol read wakes a channel that went to sleep before the watch started.
+  std::array<bool, kChannels> asleep_at_start{};
+  for (int ch = 0; ch < kChannels; ++ch) asleep_at_start[ch] = h.device(ch).power_down();
   watch.running = true;
   const int64_t before = static_cast<int64_t>(h.cycle());
   env.write_reg(LBN_SCRUB_CTRL, scrub_ctrl);
@@ -210,7 +213,8 @@ LBN_TEST(scrub_power_down) {
       // asleep when the request came, woken by it
       int64_t pdx = last_before(c.pdx, read.act);
       int64_t pde = last_before(c.pde, read.act);
-      if (pdx < 0 || pdx < previous || pde < 0 || pde > pdx) {
+      bool asleep = pde >= 0 ? pde <= pdx : i == 0 && asleep_at_start[ch];
+      if (pdx < 0 || pdx < previous || !asleep) {
         h.error(at + " did not wake the channel from power-down");
       } else if (read.act - pdx < t.t_xp) {
         h.error(at + " has its ACT " + std::to_string(read.act - pdx) + " tCK after PDX, tXP is " +
