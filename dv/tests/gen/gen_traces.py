@@ -1,10 +1,16 @@
 #!/usr/bin/env python3
-"""Write the request traces of dv/tests/cases from fixed seeds.
+"""Write the request traces of the top-level tests from fixed seeds.
 
 A trace line is a read "R <line>" or a write "W <line> [<mask1> <mask0>]",
 with the line address in hex and the optional byte masks of beats 1 and 0 in
-hex (1 writes the byte); a write without masks is a full line. Every address
-stays in rows [0, ROWS), the region the tests fill at initialization.
+hex (1 writes the byte); a write without masks is a full line. A line "C <n>"
+starts the stream of channel n, and a trace without such lines sends one
+stream to every channel.
+
+The committed traces of dv/tests/cases stay in rows [0, ROWS), the region the
+tests fill at initialization. The gups trace reads the whole array with a
+stream for each channel. It takes about 4 MB, so it is not committed, and the
+tests that use it write it into their own output folder first.
 """
 
 import argparse
@@ -12,8 +18,10 @@ import random
 from pathlib import Path
 
 ROWS = 64
+ARRAY_ROWS = 65536
 BANKS = 8
 COLS = 4
+CHANNELS = 8
 FULL = (1 << 64) - 1
 
 
@@ -37,7 +45,12 @@ def streaming(rng, count):
 
 
 def gups(rng, count):
-    return [read(rng.randrange(ROWS * BANKS * COLS)) for _ in range(count)]
+    # uniform over every row, bank and column, a stream of its own per channel
+    out = []
+    for channel in range(CHANNELS):
+        out.append(f"C {channel}")
+        out += [read(rng.randrange(ARRAY_ROWS * BANKS * COLS)) for _ in range(count)]
+    return out
 
 
 def spmv(rng, count):
@@ -95,26 +108,43 @@ def particle(rng, count):
     return out[:count]
 
 
+# name: function, requests (per channel for gups), seed, rows
 TRACES = {
-    "streaming": (streaming, 4096, 11),
-    "gups": (gups, 4096, 12),
-    "spmv": (spmv, 3072, 13),
-    "particle": (particle, 4000, 14),
+    "streaming": (streaming, 4096, 11, ROWS),
+    "gups": (gups, 57344, 12, ARRAY_ROWS),
+    "spmv": (spmv, 3072, 13, ROWS),
+    "particle": (particle, 4000, 14, ROWS),
 }
+COMMITTED = ["streaming", "spmv", "particle"]
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--out", default=str(Path(__file__).resolve().parent.parent / "cases"))
+    parser.add_argument("--seed", type=int, help="draw the traces from this seed instead of their own")
+    parser.add_argument("names", nargs="*", metavar="name", help=f"traces to write, from {', '.join(TRACES)}; "
+                        f"without names the committed ones ({', '.join(COMMITTED)})")
     args = parser.parse_args()
+    unknown = [name for name in args.names if name not in TRACES]
+    if unknown:
+        parser.error(f"no trace named {', '.join(unknown)}")
     out = Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
-    for name, (function, count, seed) in TRACES.items():
+    for name in args.names or COMMITTED:
+        function, count, seed, rows = TRACES[name]
+        option = ""
+        if args.seed is not None:
+            seed = args.seed
+            option = f"--seed {seed} "
         lines = function(random.Random(seed), count)
+        requests = sum(1 for text in lines if text[0] in "RW")
         writes = sum(1 for text in lines if text.startswith("W"))
-        header = f"# {name}: {len(lines)} requests, {writes} writes, rows 0 to {ROWS - 1}, seed {seed}\n"
+        streams = sum(1 for text in lines if text.startswith("C"))
+        shape = f"{streams} streams of {requests // streams}" if streams else f"{requests}"
+        header = (f"# {name}: {shape} requests, {writes} writes, rows 0 to {rows - 1}, seed {seed}\n"
+                  f"# written by python3 dv/tests/gen/gen_traces.py {option}{name}\n")
         (out / f"{name}.trace").write_text(header + "\n".join(lines) + "\n")
-        print(f"{name}: {len(lines)} requests, {100.0 * writes / len(lines):.1f}% writes")
+        print(f"{name}: {shape} requests, {100.0 * writes / requests:.1f}% writes")
 
 
 if __name__ == "__main__":

@@ -5,6 +5,7 @@
 #include "frfcfs.h"
 #include "harness.h"
 #include "lbn_regs.h"
+#include "read_window.h"
 #include "test_registry.h"
 #include "top_env.h"
 
@@ -119,12 +120,37 @@ LBN_TEST(perf_streaming) {
   check_utilization(h, "streaming read", result, 0.88);
 }
 
+// Uniform random reads over the whole array, a stream of its own for each
+// channel. The target is taken on the mean of the channels, because the
+// figure of one channel over one window moves by a few points with the
+// stream drawn.
 LBN_TEST(perf_gups) {
   TopEnv env(h);
   int channels = static_cast<int>(h.options().get("channels", kChannels));
+  env.preload_reads();
+  env.feed(env.streams("gups"), channels);
   env.bring_up();
-  TraceResult result = run_measured(env, "gups", channels);
-  check_utilization(h, "uniform random 128 B read", result, 0.60);
+  ReadWindow plan = read_window(h);
+  WindowFigures figures = measure_window(env, channels, plan, plan.warmup);
+
+  for (int ch = 0; ch < channels; ++ch) {
+    const BusMeter::Channel& c = env.meter().channel(ch);
+    std::printf("gups ch%d: %llu lines in %llu cycles, utilization %s, %llu ACT, %llu bank refreshes of %llu due\n",
+                ch, static_cast<unsigned long long>(c.read_lines + c.write_lines),
+                static_cast<unsigned long long>(plan.window), percent(figures.utilization[ch]).c_str(),
+                static_cast<unsigned long long>(c.acts), static_cast<unsigned long long>(figures.refreshes[ch]),
+                static_cast<unsigned long long>(kBanks * plan.due));
+  }
+  std::printf("RESULT uniform random 128 B read utilization %s (mean of %d channels over %llu cycles after %llu), "
+              "target >= 60.0%%\n",
+              percent(figures.mean_utilization).c_str(), channels, static_cast<unsigned long long>(plan.window),
+              static_cast<unsigned long long>(plan.warmup));
+  if (figures.mean_utilization < 0.60) {
+    h.error("uniform random 128 B read utilization " + percent(figures.mean_utilization) +
+            ", mean of the channels, is below the target of 60.0%");
+  }
+  env.stop_feed();
+  env.finish();
 }
 
 // The 44%-write particle mix with the slice always ready. No target is set for it.

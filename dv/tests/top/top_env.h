@@ -8,6 +8,7 @@
 #include <memory>
 #include <random>
 #include <string>
+#include <unordered_set>
 #include <vector>
 
 #include "harness.h"
@@ -19,6 +20,8 @@
 
 namespace lbn {
 
+using TraceStreams = std::array<std::vector<TraceRequest>, kChannels>;
+
 // Data-bus and command counts of every channel inside a window of cycles.
 class BusMeter : public Observer {
  public:
@@ -28,6 +31,8 @@ class BusMeter : public Observer {
     uint64_t read_lines = 0;
     uint64_t write_lines = 0;
     uint64_t refreshes = 0;
+    // a REFab counts once for every bank
+    uint64_t bank_refreshes = 0;
     uint64_t first_atom = 0;
     uint64_t last_atom = 0;
     bool seen = false;
@@ -57,6 +62,8 @@ class BusMeter : public Observer {
     if (!running_) return;
     if (cmd.op == RowOp::ACT) ++channel_[ch].acts;
     if (cmd.op == RowOp::REFPB || cmd.op == RowOp::REFAB) ++channel_[ch].refreshes;
+    if (cmd.op == RowOp::REFPB) ++channel_[ch].bank_refreshes;
+    if (cmd.op == RowOp::REFAB) channel_[ch].bank_refreshes += kBanks;
   }
 
   void on_dfi_col(int ch, uint64_t cycle, int slot, const DfiColEvent& event) override {
@@ -135,6 +142,17 @@ class TopEnv {
       h_.add_observer(log_.get());
     }
     model_.base = [this](int ch, uint32_t line, bool disturbed) { return base_image(ch, line, disturbed); };
+    for (int ch = 0; ch < kChannels; ++ch) {
+      Shadow& shadow = h_.up(ch).shadow;
+      shadow.base = [this, ch, fill = shadow.base](uint32_t line) {
+        if (!preloaded_[ch].count(line)) return fill(line);
+        LineImage image = base_image(ch, line, false);
+        ShadowLine known;
+        known.byte = image.byte;
+        known.known = image.known;
+        return known;
+      };
+    }
     rng_.seed(h_.options().seed * 0x51afd6ed4e5ull + 17);
     if (!h_.options().has("fill_rows")) h_.set_fill_rows(64);
     model_.set_line_error_flag(h_.options().get("line_error_flag", 1) != 0);
@@ -150,7 +168,7 @@ class TopEnv {
 
   LineImage base_image(int ch, uint32_t line, bool disturbed) {
     LineImage image;
-    if (h_.build().ecc) {
+    if (h_.build().ecc && !preloaded_[ch].count(line)) {
       if (line_row(line) < h_.fill_rows()) image.known = {~0ull, ~0ull};
       return image;
     }
@@ -265,36 +283,81 @@ class TopEnv {
     return op;
   }
 
+  // From now on every read that the feed sends outside the fill rows of an
+  // ECC build finds its line in the device with its initial data and the check
+  // bytes of that data, as in a build without ECC. Only for traces without
+  // writes, because a line is loaded when its read is offered.
+  void preload_reads() { preload_ = h_.build().ecc; }
+
+  // a trace that sends one stream to every channel
   std::vector<TraceRequest> trace(const std::string& name) {
-    std::string path = h_.options().get_string("cases", "dv/tests/cases") + "/" + name + ".trace";
-    std::string error;
-    std::vector<TraceRequest> requests = load_trace(path, error);
-    if (!error.empty()) {
-      h_.error(error);
-      throw TestFailure(error);
-    }
+    std::vector<TraceRequest> requests = load(name);
+    if (!requests.empty() && requests.front().channel >= 0) fail_trace("trace " + name + " holds a stream per channel");
     return requests;
   }
+
+  // The requests of each channel. A trace with "C <n>" lines gives each
+  // channel its own stream, and one without them gives every channel the same.
+  TraceStreams streams(const std::string& name) {
+    std::vector<TraceRequest> requests = load(name);
+    bool split = requests.front().channel >= 0;
+    TraceStreams out;
+    for (const TraceRequest& request : requests) {
+      if ((request.channel >= 0) != split || request.channel >= kChannels) {
+        fail_trace("trace " + name + " has requests outside a stream of channels 0 to " +
+                   std::to_string(kChannels - 1));
+      }
+      if (split) {
+        out[request.channel].push_back(request);
+      } else {
+        for (auto& stream : out) stream.push_back(request);
+      }
+    }
+    for (int ch = 0; ch < kChannels; ++ch) {
+      if (out[ch].empty()) fail_trace("trace " + name + " holds no stream for channel " + std::to_string(ch));
+    }
+    return out;
+  }
+
+  // called on each request of the feed before it is offered
+  std::function<void(int ch, TraceRequest& request)> before_offer;
 
   // Sends the trace on each of the first channels, every request as soon as
   // the slice holds a credit for it.
   void feed(const std::vector<TraceRequest>& trace, int channels) {
-    trace_ = trace;
+    TraceStreams streams;
+    streams.fill(trace);
+    feed(streams, channels);
+  }
+  void feed(const TraceStreams& streams, int channels) {
+    for (int ch = 0; ch < channels && preload_; ++ch) {
+      for (const TraceRequest& request : streams[ch]) {
+        if (request.write) fail_trace("a trace with writes is sent with its reads' lines loaded");
+      }
+    }
+    feeding_ = streams;
     fed_.fill(0);
+    stopped_ = false;
     for (int ch = 0; ch < channels; ++ch) {
       h_.up(ch).generator = [this, ch](UpOp& op) {
-        if (fed_[ch] >= trace_.size()) return false;
-        op = from_trace(trace_[fed_[ch]++]);
+        if (stopped_ || fed_[ch] >= feeding_[ch].size()) return false;
+        TraceRequest request = feeding_[ch][fed_[ch]++];
+        if (before_offer) before_offer(ch, request);
+        if (preload_ && !request.write) preload(ch, request.line);
+        op = from_trace(request);
         return true;
       };
     }
   }
   bool fed(int channels) const {
     for (int ch = 0; ch < channels; ++ch) {
-      if (fed_[ch] < trace_.size()) return false;
+      if (fed_[ch] < feeding_[ch].size()) return false;
     }
     return true;
   }
+  bool ran_out(int ch) const { return fed_[ch] >= feeding_[ch].size(); }
+  // no further request of the trace is offered
+  void stop_feed() { stopped_ = true; }
 
   // requests sent through push, counted so that push_late can wait for them
   void push(int ch, const UpOp& op) {
@@ -404,12 +467,43 @@ class TopEnv {
   }
 
  private:
+  std::vector<TraceRequest> load(const std::string& name) {
+    std::string path = h_.options().get_string("cases", "dv/tests/cases") + "/" + name + ".trace";
+    std::string error;
+    std::vector<TraceRequest> requests = load_trace(path, error);
+    if (!error.empty()) fail_trace(error);
+    return requests;
+  }
+
+  void preload(int ch, uint32_t line) {
+    if (line_row(line) < h_.fill_rows() || preloaded_[ch].count(line)) return;
+    LineData data = h_.device(ch).initial_line(line);
+    for (unsigned beat = 0; beat < 2; ++beat) {
+      Beat words;
+      uint64_t check = 0;
+      for (int w = 0; w < kBeatWords; ++w) {
+        words.word[w] = data.word[beat * kBeatWords + w];
+        check |= static_cast<uint64_t>(ecc_check_byte(words.word[w])) << (8 * w);
+      }
+      h_.device(ch).write_beat(line, beat, words, check, 0);
+    }
+    preloaded_[ch].insert(line);
+  }
+
+  [[noreturn]] void fail_trace(const std::string& error) {
+    h_.error(error);
+    throw TestFailure(error);
+  }
+
   Harness& h_;
   TxnModel model_;
   BusMeter meter_;
   std::unique_ptr<CommandLog> log_;
   std::mt19937_64 rng_;
-  std::vector<TraceRequest> trace_;
+  TraceStreams feeding_;
+  bool stopped_ = false;
+  bool preload_ = false;
+  std::array<std::unordered_set<uint32_t>, kChannels> preloaded_;
   std::array<size_t, kChannels> fed_{};
   std::array<uint64_t, kChannels> pushed_{};
 };

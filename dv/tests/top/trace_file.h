@@ -14,12 +14,15 @@ struct TraceRequest {
   bool write = false;
   uint32_t line = 0;
   uint64_t mask[2] = {~0ull, ~0ull};
+  // from the last "C <n>" line, -1 before any
+  int channel = -1;
   // set by a test, not read from the file
   bool critical = false;
 };
 
-// Reads "R <line>" and "W <line> [<mask1> <mask0>]" lines, hex fields, with
-// comments after '#'. An unreadable file or line leaves error set.
+// Reads "R <line>" and "W <line> [<mask1> <mask0>]" lines, hex fields, and
+// "C <n>" lines that start the stream of channel n, with comments after '#'.
+// An unreadable file or line leaves error set.
 inline std::vector<TraceRequest> load_trace(const std::string& path, std::string& error) {
   std::vector<TraceRequest> out;
   std::ifstream file(path);
@@ -29,6 +32,7 @@ inline std::vector<TraceRequest> load_trace(const std::string& path, std::string
   }
   std::string text;
   int number = 0;
+  int channel = -1;
   while (std::getline(file, text)) {
     ++number;
     size_t hash = text.find('#');
@@ -36,12 +40,24 @@ inline std::vector<TraceRequest> load_trace(const std::string& path, std::string
     std::istringstream fields(text);
     std::string op;
     if (!(fields >> op)) continue;
+    if (op == "C") {
+      std::string number_text;
+      std::string extra;
+      fields >> number_text >> extra;
+      if (number_text.empty() || !extra.empty() || number_text.find_first_not_of("0123456789") != std::string::npos) {
+        error = path + ":" + std::to_string(number) + ": cannot read \"" + text + "\"";
+        return {};
+      }
+      channel = std::atoi(number_text.c_str());
+      continue;
+    }
     std::string addr;
     std::string mask1;
     std::string mask0;
     fields >> addr >> mask1 >> mask0;
     TraceRequest request;
     request.write = op == "W";
+    request.channel = channel;
     if ((op != "R" && op != "W") || addr.empty() || (request.write && !mask1.empty() && mask0.empty())) {
       error = path + ":" + std::to_string(number) + ": cannot read \"" + text + "\"";
       return {};
