@@ -450,7 +450,7 @@ Five choices keep the scan path, from the entry flops through eligibility and th
 
 The push is decided in two parts. The try (a grant whose write entry is not fill-pending) comes from flops, and the guard result settles after the macro output and the compare. The entries take the two apart and keep the guard result to the last gates of each term. The next age-epoch flag, which is an OR over every entry, is formed for both outcomes of the push and selected by the guard result.
 
-The signature width ``ROW_SIG_W`` trades entry flops and compare gates against false hits. A false hit costs one grant and leaves the entry to the miss rule, and it never admits a miss. The width was chosen by measurement of the two targets that depend on it. A width of 2 keeps both with margin and costs 0.7 points of random-read utilization against a width of 4, which is about 390 cells larger, so 2 is the default. The cell counts come from ``make synth TOP=lbn_txn_queue PARAMS="ROW_SIG_W=n"`` and the rest from a harness build with ``-GROW_SIG_W=n``, refresh on and seed 1.
+The signature width ``ROW_SIG_W`` trades entry flops and compare gates against false hits. A false hit costs one grant and leaves the entry to the miss rule, and it never admits a miss. The width was chosen by measurement of the two targets that depend on it. A width of 2 keeps both with margin and gives the random-read utilization of a width of 4, which is about 390 cells larger, so 2 is the default. The cell counts come from ``make synth TOP=lbn_txn_queue PARAMS="ROW_SIG_W=n"`` and the rest from a harness build with ``-GROW_SIG_W=n``, refresh on and seed 1.
 
 .. list-table::
    :header-rows: 1
@@ -462,17 +462,17 @@ The signature width ``ROW_SIG_W`` trades entry flops and compare gates against f
      - streaming reads (``top_perf_streaming``, at least 88%)
    * - 1
      - 11,040
-     - 67.7%
+     - 62.1%
      - 99.2%
      - 96.2%
    * - 2
      - 11,041
-     - 68.5%
+     - 62.5%
      - 99.0%
      - 95.8%
    * - 4
      - 11,428
-     - 69.2%
+     - 62.5%
      - 98.6%
      - 95.8%
 

@@ -48,6 +48,7 @@ Weaknesses
 - The device model's own refresh deadline is up to seven intervals looser than the controller's postpone limit for a bank that is refreshed late in its round, so in ``top_qos_dr49_*`` the tests' debt count and ``lbn_refresh_chk`` are the checks that fail on the rejected first plan.
 - The clock-arrival table of the layout section of ``channel.rst`` and the figures of the routed channel's register-file clock in this list come from the layout of release 1.3 and were not taken again.
 - ``top_qos_dr43_pointer`` was not run on a design with one shared pointer. Its bound was worked out from the pattern, and the unit case ``qos_pointers`` was run on such a copy, where the read at entry 2 was never granted.
+- The random-read tests (``top_perf_gups``, ``top_qos_gups``, ``top_qos_sweep_gups_*``) load each line that they read outside rows 0 to 63 into the device model just before the read is offered, because initialization fills only those rows in the tests and a fill of the whole array would take two million cycles. These lines are never written through the controller, and their check bytes come from the encoder of the transaction model. A code that differed from the channel's decoder would show as flagged or wrong data on these reads.
 - The particle runs of the read classes see 2,240 reads per channel, so the 99th percentile of the critical class comes from 280 reads, and the start cycle of a run alone moves the utilization of the mix by about one point.
 
 - ``top_turn_read_in_writes_random_rows`` failed without the turnaround limit at its seed with only 13 of 256 reads above the bound, and three channels had none, because a stream with a new row for every write leaves gaps of its own. At another seed it could pass without the limit. The whole-row tests fail firmly without it.

@@ -6,7 +6,11 @@ The block is checked at three levels. Unit testbenches check the hardest units a
 Targets
 -------
 
-The measurement tests run the committed traces in ``dv/tests/cases/`` (written by ``dv/tests/gen/gen_traces.py``) on every channel with refresh on. ``top_perf_streaming`` and ``top_perf_gups`` report data-bus utilization as column commands over twice the cycles from the first to the last column command. ``top_perf_spmv`` compares bytes per activate with the full-window FR-FCFS model in ``dv/model/frfcfs.cpp``, which gets each request at the cycle the channel accepted it. ``top_perf_latency`` measures from the request handshake to the first data beat. ``top_perf_particle`` reports the utilization of the particle mix (44 % writes) with the slice always ready, in the same way as the first two. Each prints a line starting with ``RESULT`` and fails below its target. The particle mix has no target, so its test fails only on the checks of the harness and of the trace run, which must complete with the activate and line counters of every channel moved by the commands seen on its DFI. ``+cfg_turn_max`` runs it at another turnaround limit. The measured figures of the four targets are in the README.
+The measurement tests run the traces written by ``dv/tests/gen/gen_traces.py`` on every channel with refresh on. The committed traces in ``dv/tests/cases/`` (streaming, SPMV-like and particle) stay in rows 0 to 63, which the tests fill at initialization, and every channel gets the same one. ``top_perf_streaming`` reports data-bus utilization as column commands over twice the cycles from the first to the last column command. ``top_perf_spmv`` compares bytes per activate with the full-window FR-FCFS model in ``dv/model/frfcfs.cpp``, which gets each request at the cycle the channel accepted it. ``top_perf_latency`` measures from the request handshake to the first data beat. ``top_perf_particle`` reports the utilization of the particle mix (44 % writes) with the slice always ready, in the same way as ``top_perf_streaming``. Each prints a line starting with ``RESULT`` and fails below its target. The particle mix has no target, so its test fails only on the checks of the harness and of the trace run, which must complete with the activate and line counters of every channel moved by the commands seen on its DFI. ``+cfg_turn_max`` runs it at another turnaround limit. The measured figures of the four targets are in the README.
+
+``top_perf_gups`` measures the random-read target on the trace ``gups``, which holds for each channel a stream of its own of 57,344 reads drawn uniformly from every row, bank and line column of the array. At about 4 MB it is not committed. Each test that uses it writes it into its output folder first (``python3 dv/tests/gen/gen_traces.py --out $TEST_OUT/cases gups``) and reads it from there (``+cases``). Initialization fills only rows 0 to 63 in the tests, so the line of each read outside them is loaded into the device model just before the read is offered, with the line's initial data and the check bytes of that data, and the transaction model and the slice's shadow expect the same data (``TopEnv::preload_reads``). The stream is offered from the end of initialization on, each read as soon as the slice holds a read credit, with every control register at its reset value.
+
+Because the channels are never idle, they pull no refresh in. They start with the refreshes that fell due during initialization, at most ``POSTPONE_MAX`` a bank, and pay them at the early mark on top of their ticks. The warm-up leaves a round of eight tREFIpb for each of them (8 rounds, 14,016 cycles), and the measured window lasts 16 rounds (28,032 cycles). A whole number of rounds gives every bank the same number of refreshes due in the window. A window fails on a channel whose bank refreshes in it differ from the 128 that fall due by more than one per bank, and a stream that runs out before the reads of the window have completed fails as well. The utilization of a channel is the column commands of the window over twice its cycles. The test prints each channel's figure and the mean of the eight, and it fails when the mean is below 60 %. The mean is the measure, because the figure of one channel over one window moves by a few points with the stream drawn. ``--seed`` of the generator draws other streams.
 
 Ingress
 -------
@@ -589,7 +593,7 @@ The class at the line start has top-level tests of its own in ``dv/tests/top/qos
 
 On a copy of the tree with the rejected first plan of DR49 (older write heads held too, no urgent exemption), both ``top_qos_dr49_*`` tests failed on a bank's refresh debt (9 owed, 437 cycles after the limit) and ``top_qos_dr50_turn1_run4`` hung. With the rejected first plan of DR50 (the class order over held heads as well), ``top_qos_dr50_turn0_run4`` and ``top_qos_dr50_turn1_run4`` hung. Without the class hold, ``top_qos_pick_read_in_writes`` and ``top_qos_dr49_turn8`` failed on the line count (13 to 15 lines against 8), and with a run limit that is never reached an ordinary read of ``top_qos_pick_ordinary_run4`` waited 10,828 cycles against 550. The scheduler checker was left out of these copies, so that the tests' own checks were seen to fail.
 
-``dv/tests/top/qos_perf.cpp`` measures the targets of the classes on the committed GUPS and particle traces. A trace request carries a class, and every eighth read is critical (``+share``). Each test runs the trace with priority off, lets the channels go quiet, writes ``QOS_CTRL`` and runs the same trace with priority on. It fails on any channel whose critical mean exceeds half of the ordinary mean, whose critical 99th percentile exceeds three quarters of the ordinary one, or whose utilization is more than 2 points below priority off, on the GUPS trace also below 60 %, and when a class's count of completed reads differs from the trace. ``top_qos_sweep_*`` run the shares one in 32, 8, 2 and all reads on both traces and check only that every request completes. The figures are in the README.
+``dv/tests/top/qos_perf.cpp`` measures the targets of the classes on the GUPS and particle traces. A trace request carries a class, and every eighth read is critical (``+share``). On the particle trace each test runs the trace with priority off, lets the channels go quiet, writes ``QOS_CTRL`` and runs the same trace with priority on. On the GUPS trace it sends the streams as ``top_perf_gups`` does and measures a window with priority off, then writes ``QOS_CTRL`` alone and, after two rounds for the reads accepted before the write to complete, a window with priority on, so that the channels are never idle. The latencies of a window are those of the reads accepted in it, and the stream goes on until they have completed. A test fails on any channel whose critical mean exceeds half of the ordinary mean or whose critical 99th percentile exceeds three quarters of the ordinary one, when the mean utilization of the channels with priority on is more than 2 points below priority off, on the GUPS trace also below 60 %, and on the particle trace when a class's count of completed reads differs from the trace. ``top_qos_sweep_*`` run the shares one in 32, 8, 2 and all reads on both traces, on the GUPS trace in a window for each share and priority, and check only that every request completes. The figures are in the README.
 
 Every run of these tests also splits the latency of each read served from DRAM into four shares and prints their means for each channel and class and for all channels together. The harness takes the pushes into the bank queues, the occupancy of each bank queue and the read line starts from inside each channel through the testbench top, and the first RD and the ACTs from the DFI. A read answered from the write buffer has no line of its own and is only counted. The shares of a read add up to its latency.
 

@@ -74,7 +74,7 @@ Measured in this tree with refresh on at the default rate and the default timing
 | target | required | measured | measured by |
 | --- | --- | --- | --- |
 | data-bus utilization, full-row streaming reads over all banks | at least 88% | 98.4% | `top_perf_streaming` |
-| data-bus utilization, uniform random 128 B reads | at least 60% | 67.4% | `top_perf_gups` |
+| data-bus utilization, uniform random 128 B reads | at least 60% | 62.5%, mean of the eight channels over 28,032 cycles after a warm-up of 14,016, single channels 61.0% to 63.1%, and 62.0% and 62.4% on the streams of seeds 13 and 14 (`gen_traces.py --seed`) | `top_perf_gups` |
 | SPMV-like bytes per activate against full-window FR-FCFS | at least 95% | 100.2% | `top_perf_spmv` |
 | unloaded closed-bank read, first data beat after tRCD + RL | at most 10 cycles | 10 cycles (25 from the request) | `top_perf_latency` |
 | cells per channel, every feature built in, macros excluded | at most 20,000 | 30,411 (missed, see below) | `make synth TOP=lbn_channel` |
@@ -106,17 +106,17 @@ The read classes add 541 cells to the default channel, within their allowance of
 
 ### Read classes
 
-Measured on every channel at once with refresh on, at the reset settings (`PRIO_EN` 1, `RUN_MAX` 4). Latency runs from the request handshake to the first data beat. The GUPS and particle runs send one read in eight as critical and run the same trace with priority off and then on. The figures of the priority-on run are given, and every channel gave the same figures.
+Measured on every channel at once with refresh on, at the reset settings (`PRIO_EN` 1, `RUN_MAX` 4). Latency runs from the request handshake to the first data beat. The GUPS and particle runs send one read in eight as critical, with priority off and then on. The particle runs send the same trace to every channel, and every channel gave the same figures. The GUPS runs measure a window of each setting in one stream per channel, and give the latencies over all channels and the mean utilization of the eight. The figures of the priority-on run are given.
 
 | measure | required | critical reads | ordinary reads | measured by |
 | --- | --- | --- | --- | --- |
-| uniform random reads at full rate, mean latency | critical at most half of ordinary | 49.9 cycles (0.37 of ordinary) | 134.2 cycles | `top_qos_gups` |
-| the same, 99th percentile | critical at most three quarters of ordinary | 157 cycles (0.23) | 688 cycles | `top_qos_gups` |
-| the same, data-bus utilization | at most 2 points below priority off, and at least 60% | 68.3% against 68.6% with priority off | | `top_qos_gups` |
+| uniform random reads at full rate, mean latency | critical at most half of ordinary | 50.6 cycles (0.35 of ordinary) | 146.5 cycles | `top_qos_gups` |
+| the same, 99th percentile | critical at most three quarters of ordinary | 163 cycles (0.21) | 793 cycles | `top_qos_gups` |
+| the same, data-bus utilization | at most 2 points below priority off, and at least 60% | 62.2% against 62.5% with priority off, means of the eight channels | | `top_qos_gups` |
 | 44%-write particle mix, mean latency | critical at most half of ordinary | 57.1 cycles (0.96, missed, see below) | 59.2 cycles | `top_qos_particle` |
 | the same, 99th percentile | critical at most three quarters of ordinary | 169 cycles (1.04, missed) | 163 cycles | `top_qos_particle` |
 | the same, data-bus utilization | at most 2 points below priority off | 40.5% against 42.5% with priority off, just over 2 points (missed) | | `top_qos_particle` |
-| GUPS, one read in 32 / 8 / 2 / all critical, mean and 99th percentile | no figure set | 49.2 and 157 / 50.7 and 153 / 61.2 and 218 / 124.4 and 620 cycles | 125.3 and 628 / 134.3 and 697 / 189.3 and 829 / none | `top_qos_sweep_gups_32_8`, `top_qos_sweep_gups_2_1` |
+| GUPS, one read in 32 / 8 / 2 / all critical, mean and 99th percentile | no figure set | 49.7 and 153 / 50.8 and 164 / 59.8 and 211 / 134.5 and 739 cycles | 137.2 and 756 / 146.9 and 792 / 212.0 and 985 / none | `top_qos_sweep_gups_32_8`, `top_qos_sweep_gups_2_1` |
 | particle mix, the same shares | no figure set | 53.6 and 190 / 57.1 and 169 / 58.4 and 164 / 58.9 and 164 cycles | 59.0 and 161 / 59.3 and 163 / 59.0 and 159 / none | `top_qos_sweep_particle_32_8`, `top_qos_sweep_particle_2_1` |
 | ordinary reads under a saturating critical stream at `RUN_MAX` 0 (acts as 1), 4 and 15: longest latency and most lines of the bank started ahead | within the specification's bound, and at most `RUN_MAX` + 1 critical lines between ordinary ones | | 22, 28 and 50 cycles, 3, 6 and 17 lines (bounds 372, 381 and 414 cycles, 4, 7 and 18 lines) | `top_qos_run_limit0`, `top_qos_run_limit4`, `top_qos_run_limit15` |
 | the same at `RUN_MAX` 4 over 768 ordinary reads | as above | | 171 cycles, 6 lines (bounds 381, 7) | `top_qos_run_limit4_long` |
@@ -129,7 +129,7 @@ Measured on every channel at once with refresh on, at the reset settings (`PRIO_
 | lone critical read among full-rate whole-row writes to the other seven banks | within the specification's bound (291 cycles) | 139 cycles, 31 from its ACT to its line | | `top_qos_pick_read_in_writes` |
 | lone ordinary read under saturating critical reads to the other banks at `RUN_MAX` 0, 4 and 15 | within the bound (354, 597 and 1,488 cycles) | | 177, 158 and 178 cycles | `top_qos_pick_ordinary_run0`, `_run4`, `_run15` |
 | the same trace with priority off and 25% critical reads, and with priority on and no critical read | the same command stream on the DFI | one digest over 182,335 DFI commands and 35,840 read beats | | `top_qos_pick_schedule_off` |
-| the four performance figures of the first release with priority on and no critical traffic | each met | streaming 98.4%, GUPS 67.4%, SPMV 100.2%, latency 10 cycles, as in the table above | | `top_perf_*` (priority is on at reset) |
+| the four performance figures of the first release with priority on and no critical traffic | each met | streaming 98.4%, GUPS 62.5%, SPMV 100.2%, latency 10 cycles, as in the table above | | `top_perf_*` (priority is on at reset) |
 
 `RUN_MAX` resets to 4. At one read in eight, every value from 2 to 15 gave the same figures on both mixes. At one read in two on the GUPS trace, a value of 1 brought the critical mean to 0.44 to 0.46 of the ordinary mean, close to its limit, and 4 and 8 gave figures within the spread that the start time of the run alone causes (ordinary 99th percentile 890 to 926 cycles at 4 and 842 to 888 at 8). The lower value keeps the bound on ordinary reads tighter, so 4 was kept. `PRIO_EN` resets to 1, because with no critical read queued it changes nothing, as the runs that compare the command schedule with and without classes show (`top_rand_mixed_*_schedule`).
 
