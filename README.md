@@ -131,7 +131,7 @@ Measured on every channel at once with refresh on, at the reset settings (`PRIO_
 | the same trace with priority off and 25% critical reads, and with priority on and no critical read | the same command stream on the DFI | one digest over 182,335 DFI commands and 35,840 read beats | | `top_qos_pick_schedule_off` |
 | the four performance figures of the first release with priority on and no critical traffic | each met | streaming 98.4%, GUPS 62.5%, SPMV 100.2%, latency 10 cycles, as in the table above | | `top_perf_*` (priority is on at reset) |
 
-`RUN_MAX` resets to 4. At one read in eight, every value from 2 to 15 gave the same figures on both mixes. At one read in two on the GUPS trace, a value of 1 brought the critical mean to 0.44 to 0.46 of the ordinary mean, close to its limit, and 4 and 8 gave figures within the spread that the start time of the run alone causes (ordinary 99th percentile 890 to 926 cycles at 4 and 842 to 888 at 8). The lower value keeps the bound on ordinary reads tighter, so 4 was kept. `PRIO_EN` resets to 1, because with no critical read queued it changes nothing, as the runs that compare the command schedule with and without classes show (`top_rand_mixed_*_schedule`).
+`RUN_MAX` resets to 4. The value was chosen in release 1.3 on a GUPS trace whose reads were confined to rows 0 to 63 of each bank. At one read in eight, every value from 2 to 15 gave the same figures on both mixes. At one read in two on that trace, a value of 1 brought the critical mean to 0.44 to 0.46 of the ordinary mean, close to its limit, and 4 and 8 gave figures within the spread that the start time of the run alone causes (ordinary 99th percentile 890 to 926 cycles at 4 and 842 to 888 at 8). The lower value keeps the bound on ordinary reads tighter, so 4 was kept. `PRIO_EN` resets to 1, because with no critical read queued it changes nothing, as the runs that compare the command schedule with and without classes show (`top_rand_mixed_*_schedule`).
 
 The particle mix misses both latency targets of the critical class. Release 1.3 missed them with the classes in the read queue, at the reset settings and with the shorter drains that software is meant to use (`DRAIN_MAX` 2 and 4, `HIGH_MARK` 16). This release carries the class to the line start, first with a second age pick over the critical heads and then with the ordinary heads left out of one age pick, and the critical reads still take 0.96 of the ordinary mean and 1.04 of its 99th percentile. `top_qos_particle` now prints where a read's time goes. A critical read spends 22.9 cycles before it enters its bank queue, 15.4 of them while that bank queue holds a line (under the guard a row miss enters only an empty bank queue) and 7.7 while it is full, then 4.7 cycles behind lines in its own bank queue, 16.1 cycles as head, of which 8.0 from its own ACT to its line (tRCD is 8), and 15.3 cycles to its data. The line pick holds almost none of it, and the admission to the bank queue and the row commands treat both classes alike by design (review rows DR44 and DR45). The utilization of this run falls just over 2 points below priority off (40.5% against 42.5%), so that target is missed as well. The sweep runs of the same trace give 40.5% with priority off and on at one read in eight, and moving the start of the run moves the priority-off figure between 39.2% and 42.5%, so the start time of a run alone moves this figure by as much. At the settings tried (`RUN_MAX` 1 and 15, `TURN_MAX` 1 and 31, shorter drains and lower watermarks, `AGE_MAX` 16, `STREAK_MAX` 0) the mean ratio stayed between 0.90 and 0.98 and the 99th-percentile ratio between 0.94 and 1.12.
 
