@@ -907,11 +907,11 @@ clear (stage 3), with data beats that may arrive any number of cycles late.
 There the bank queue head and the output of forwarded lines act between clock
 edges, each at most once per cycle.
 
-The pipeline model follows the queues with row signatures. While the bank
-queue holds a line, the guard may refuse the push of a granted write, because
-its hit may have been predicted from a signature only. The entry then stays
-queued, and the dependency clear, the granting test of the insert path and the
-newest-for-line update act only on an accepted push. A write that coalesces
+The pipeline model follows the queues with row signatures. The guard may
+refuse the push of a granted write whether or not the bank queue holds a line,
+because its hit may have been predicted from a signature only. The entry then
+stays queued, and the dependency clear, the granting test of the insert path
+and the newest-for-line update act only on an accepted push. A write that coalesces
 into the entry picked in the same cycle makes it fill-pending, which refuses
 its push. As in the queues, a request whose compare finds the write in stage 3
 is held for that cycle, and a read in stage 3 still holds a write to its
@@ -983,7 +983,7 @@ takes the pipeline model's run close to the five-minute limit of
      - 2, 2, 1, 0
    * - refused pushes, signature WAR matches
      - none
-     - any write push while the bank queue holds a line, any read
+     - any write push, any read
    * - states
      - 5,025,671
      - 3,690,001

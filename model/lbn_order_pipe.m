@@ -588,11 +588,11 @@ begin
     | head_busy | output_busy | lines_freed > 0;
 end;
 
--- The guard may refuse a write's push while the bank queue holds a line,
--- because a signature hit can be false.
+-- The guard may refuse a write's push whatever the bank queue holds,
+-- because a signature hit can be false and is refused into an empty queue too.
 function may_refuse(refused: boolean): boolean;
 begin
-  return !refused | (s3_grant.kind = GRANT_WRITE & bq_count > 0);
+  return !refused | s3_grant.kind = GRANT_WRITE;
 end;
 
 ruleset beat: boolean; refused: boolean do
