@@ -100,8 +100,11 @@ module lbn_txq_core #(
   logic  [WqIndexWidth-1:0] grant_write_index_q;
   logic  [   BankWidth-1:0] grant_bank;
   logic  [   NUM_BANKS-1:0] grant_bank_onehot_q;
+  logic                     grant_hit_q;
   logic  [   NUM_BANKS-1:0] read_pick_bank;
   logic  [   NUM_BANKS-1:0] write_pick_bank;
+  logic                     read_pick_hit;
+  logic                     write_pick_hit;
 
   // stage 3 push
   logic                     fill_cancel;
@@ -245,7 +248,12 @@ module lbn_txq_core #(
   assign push_bank_empty = |(granted_bank & bke_txq_bank_empty);
   assign fill_cancel = grant_write_q && |(grant_write_onehot_q & write_fill_pending);
   assign push_try = grant_valid_q && !fill_cancel;
-  assign push_go = !GUARD_EN || push_tail_hit || push_bank_empty;
+
+  // A grant on a predicted hit that misses is cancelled even into an empty
+  // bank queue, because pushed there it would open its row while true hits of
+  // the tail row wait. The bit is taken at the grant, so a hit whose tail row
+  // is dropped in the grant cycle is cancelled as well.
+  assign push_go = !GUARD_EN || push_tail_hit || (push_bank_empty && !grant_hit_q);
   assign guard_cancel = grant_valid_q && !push_go;
   assign push_valid = push_try && push_go;
   assign read_try = push_try && !grant_write_q;
@@ -393,6 +401,7 @@ module lbn_txq_core #(
       .miss_admit        (miss_admit),
       .pick              (read_pick_onehot),
       .pick_bank         (read_pick_bank),
+      .pick_hit          (read_pick_hit),
       .valid             (read_valid),
       .eligible          (read_eligible),
       .fill_pending      (read_fill_pending_unused),
@@ -452,6 +461,7 @@ module lbn_txq_core #(
       .miss_admit        (miss_admit),
       .pick              (write_pick_onehot),
       .pick_bank         (write_pick_bank),
+      .pick_hit          (write_pick_hit),
       .valid             (write_valid_unused),
       .eligible          (write_eligible),
       .fill_pending      (write_fill_pending),
@@ -663,8 +673,10 @@ module lbn_txq_core #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       grant_bank_onehot_q <= '0;
+      grant_hit_q         <= 1'b0;
     end else begin
       grant_bank_onehot_q <= mnt_txq_stop ? '0 : choose_write ? write_pick_bank : read_pick_bank;
+      grant_hit_q         <= choose_write ? write_pick_hit : read_pick_hit;
     end
   end
 

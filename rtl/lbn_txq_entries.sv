@@ -58,6 +58,7 @@ module lbn_txq_entries #(
 
     input  logic [    DEPTH-1:0] pick,
     output logic [NUM_BANKS-1:0] pick_bank,
+    output logic                 pick_hit,
 
     output logic [    DEPTH-1:0] valid,
     output logic [    DEPTH-1:0] eligible,
@@ -353,13 +354,15 @@ module lbn_txq_entries #(
   assign lookup_full = |(lookup_match & full_q);
   assign lookup_granted = |(lookup_match & grant_q);
 
-  // bank of the scan pick, one-hot for the grant register
+  // bank and hit bit of the scan pick, for the grant register
   always_comb begin
     pick_bank = '0;
     for (int unsigned index = 0; index < DEPTH; index++) begin
       pick_bank = pick_bank | (bank_onehot[index] & {NUM_BANKS{pick[index]}});
     end
   end
+
+  assign pick_hit = |(pick & hit_q);
 
   // granted entry
   assign selected_full = |(grant_q & full_q);

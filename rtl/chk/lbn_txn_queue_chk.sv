@@ -439,12 +439,23 @@ module lbn_txn_queue_chk #(
   end
 
   // the guard decides at the push, on the exact row
+  logic granted_hit_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) granted_hit_q <= 1'b0;
+    else granted_hit_q <= |(read_granted & read_hit) || |(write_granted & write_hit);
+  end
+
   push_not_full_a :
   assert property (push_valid |-> !bank_full[push_bank]);
 
   if (GUARD_EN) begin : g_guard_push
     miss_push_empty_a :
     assert property (push_valid && !push_tail_hit |-> bank_empty[push_bank]);
+
+    // an empty bank queue included
+    hit_push_true_a :
+    assert property (push_valid && granted_hit_q |-> push_tail_hit);
   end
 
   // reachability
@@ -487,6 +498,9 @@ module lbn_txn_queue_chk #(
 
   cov_signature_false_hit :
   cover property (grant_valid_q && (read_pushed_hit || write_pushed_hit) && !push_tail_hit);
+
+  cov_false_hit_empty :
+  cover property (grant_valid_q && granted_hit_q && !push_tail_hit && bank_empty[push_bank]);
 
 endmodule
 

@@ -635,6 +635,9 @@ module lbn_txq_formal #(
     if (dut_rst_n && GUARD_EN && txq_bke_push_valid && !push_tail_hit) begin
       miss_push_empty_a : assert (bank_count_q[txq_bke_push_bank] == '0);
     end
+    if (dut_rst_n && GUARD_EN && grant_valid_q) begin
+      hit_push_true_a : assert (!txq_bke_push_valid || granted_miss || push_tail_hit);
+    end
     if (dut_rst_n && GUARD_EN && grant_valid_q && granted_miss && !granted_fill &&
         !admitted_q[txq_bke_push_bank] && !admitted_before_q[txq_bke_push_bank]) begin
       miss_grant_pushed_a : assert (txq_bke_push_valid);

@@ -70,6 +70,7 @@ package txq_model_pkg;
     bit                    grant_q_valid;
     int                    grant_q_queue;
     int                    grant_q_index;
+    bit                    grant_q_hit;
 
     // what the scan sees of the previous cycle
     bit        [Banks-1:0] last_empty;
@@ -140,6 +141,7 @@ package txq_model_pkg;
       grant_q_valid = 0;
       grant_q_queue = 0;
       grant_q_index = 0;
+      grant_q_hit = 0;
     endfunction
 
     // the predicted bit, which the scan and the page policy use
@@ -201,7 +203,9 @@ package txq_model_pkg;
         granted_bank = int'(e.addr.bank);
         push_bank = int'(e.addr.bank);
         push_hit = exact_hit(e.addr);
-        guard_cancel = guard && !push_hit && !in.bank_empty[e.addr.bank];
+        // a grant on a predicted hit that misses waits as a miss, even for an
+        // empty bank queue
+        guard_cancel = guard && !push_hit && (grant_q_hit || !in.bank_empty[e.addr.bank]);
         push_valid = !(grant_q_queue == WriteQueue && e.fill) && !guard_cancel;
         push.addr = e.addr;
         if (grant_q_queue == WriteQueue) begin
@@ -478,6 +482,7 @@ package txq_model_pkg;
       grant_q_valid = grant_valid;
       grant_q_queue = grant_queue;
       grant_q_index = grant_index;
+      grant_q_hit = grant_valid && is_hit(queue[grant_queue][grant_index]);
 
       queue = next;
     endfunction
