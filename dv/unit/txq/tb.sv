@@ -713,6 +713,7 @@ module tb;
             "streak_urgent",
             "cancel",
             "refused",
+            "false_hit_empty",
             "full_empty",
             "drain_marks",
             "age",

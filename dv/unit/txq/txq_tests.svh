@@ -577,6 +577,66 @@
     drain_all(200);
   endtask
 
+  // Rows pushed to a bank since a cycle, one entry per change of row, which
+  // is one activation each.
+  function automatic string row_runs(int bank, int after);
+    string runs = "";
+    int last = -1;
+    foreach (push_log[k]) begin
+      int row = int'(push_log[k].entry.addr.row);
+      if (push_log[k].cycle < after || int'(push_log[k].entry.addr.bank) != bank) continue;
+      if (row != last) runs = {runs, $sformatf(" %0h", row)};
+      last = row;
+    end
+    return runs;
+  endfunction
+
+  // Rows bb9, bbb and bbf, where bbb and bbf share a signature. The push of
+  // bbb gives the queued bbf its false hit while the bank queue is empty, and
+  // bbf must then wait as a miss until the lines of bbb have gone.
+  task automatic test_false_hit_empty();
+    int rows[7] = '{'hbb9, 'hbb9, 'hbbb, 'hbbf, 'hbbb, 'hbbb, 'hbbb};
+    int cols[7] = '{0, 1, 1, 2, 0, 2, 3};
+    int start;
+    string runs;
+
+    // reads offered in consecutive cycles to an idle bank
+    start = cycle;
+    for (int k = 0; k < 7; k++) issue(make_request(1'b0, 7, rows[k], cols[k]));
+    run_script(20);
+    run(60);
+    runs = row_runs(7, start);
+    $display("false_hit_empty: reads to rows%s", runs);
+    expect_equal("cancelled read grants", cancelled, 1);
+    checks++;
+    if (runs != " bb9 bbb bbf") fail({"read rows opened as", runs, ", expected bb9 bbb bbf"});
+    for (int k = 0; k < 7; k++) begin
+      expect_equal($sformatf("pushes of read %0h/%0d", rows[k], cols[k]),
+                   count_pushes(1'b0, 7, rows[k], cols[k]), 1);
+    end
+    drain_all(200);
+
+    // the same lines as writes, all queued before the first grant
+    cancelled = 0;
+    stop_forced = 1;
+    start = cycle;
+    for (int k = 0; k < 7; k++) issue(make_request(1'b1, 6, rows[k], cols[k]));
+    run_script(40);
+    run(4);
+    stop_forced = 0;
+    run(60);
+    runs = row_runs(6, start);
+    $display("false_hit_empty: writes to rows%s", runs);
+    expect_equal("cancelled write grants", cancelled, 1);
+    checks++;
+    if (runs != " bb9 bbb bbf") fail({"write rows opened as", runs, ", expected bb9 bbb bbf"});
+    for (int k = 0; k < 7; k++) begin
+      expect_equal($sformatf("pushes of write %0h/%0d", rows[k], cols[k]),
+                   count_pushes(1'b1, 6, rows[k], cols[k]), 1);
+    end
+    drain_all(200);
+  endtask
+
   // without the guard a miss joins a non-empty bank queue
   task automatic test_no_guard();
     int hold_cycle;
@@ -880,6 +940,7 @@
       "drain_limit": test_drain_limit();
       "cancel": test_cancel();
       "refused": test_refused();
+      "false_hit_empty": test_false_hit_empty();
       "no_guard": test_no_guard();
       "qos_pointers": test_qos_pointers();
       "qos_run": test_qos_run();
