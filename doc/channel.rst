@@ -450,6 +450,8 @@ Five choices keep the scan path, from the entry flops through eligibility and th
 
 The push is decided in two parts. The try (a grant whose write entry is not fill-pending) comes from flops, and the guard result settles after the macro output and the compare. The entries take the two apart and keep the guard result to the last gates of each term. The next age-epoch flag, which is an OR over every entry, is formed for both outcomes of the push and selected by the guard result.
 
+The hit bit of the granted entry is registered with the grant (``grant_hit_q``), beside the granted bank, so the guard reads it from a flop when it refuses a predicted hit that misses into an empty bank queue. A hit granted in the cycle in which its bank's tail row is dropped is therefore refused as well. Reading the entry's bit in the push cycle instead, which lets that grant in as a miss, gave 11,803 to 11,899 cells in the forms tried against 11,527 (``make synth TOP=lbn_txn_queue``).
+
 The signature width ``ROW_SIG_W`` trades entry flops and compare gates against false hits. A false hit costs one grant and leaves the entry to the miss rule, and it never admits a miss. The width was chosen by measurement of the two targets that depend on it. A width of 2 keeps both with margin and costs 0.7 points of random-read utilization against a width of 4, which is about 390 cells larger, so 2 is the default. The cell counts come from ``make synth TOP=lbn_txn_queue PARAMS="ROW_SIG_W=n"`` and the rest from a harness build with ``-GROW_SIG_W=n``, refresh on and seed 1.
 
 .. list-table::
@@ -476,7 +478,7 @@ The signature width ``ROW_SIG_W`` trades entry flops and compare gates against f
      - 98.6%
      - 95.8%
 
-The queues alone were synthesized for ASAP7 at the slow corner and 450 MHz (``make synth TOP=lbn_txn_queue``), with the slot memory in one 64x64 register-file macro. Before the read classes were added they had 11,051 cells and 306.6 ps to spare in the default build.
+The queues alone were synthesized for ASAP7 at the slow corner and 450 MHz (``make synth TOP=lbn_txn_queue``), with the slot memory in one 64x64 register-file macro. Before the read classes were added they had 11,051 cells and 306.6 ps to spare in the default build, and this tree gives 11,527 cells and 302.9 ps.
 
 The queues miss their line of 5,000 cells by about 6,000. The flops that the entries must keep come to 1,632 (about 3,300 cells at two cells a flop), and with the tail rows, counters, grant registers and registered bank view the queues hold about 2,000 flops. The rest is the logic that each of the 64 entries needs every cycle: the lookup compares, the bank-indexed eligibility, broadcast and tail-clear selects, the per-bank summaries and the dependency clear. The write line addresses and read signatures with their compares (about 2,500 cells) were counted with the ingress in the budget, but the port interface between the units keeps them in the queues, and the ingress line of 2,900 would not hold them beside its own 2,380 cells either. The front end (queues and ingress) therefore comes to about 13,500 cells against 7,900.
 

@@ -941,11 +941,12 @@ Both models check:
 The message model has no cycle apart from the restart of the workload after
 quiescence. The pipeline model also cycles through a refused push and a new
 grant of the same entry, which the guard can repeat only while another row
-holds the bank queue. In both models a deadlock shows as a state with no
-enabled rule, which the checker reports. Quiescence was also shown reachable
-from every state, as a liveness property: in the message model at a reduced
-size (three reads and two writes), and in the pipeline model at the size in
-the table below, with refused pushes and signature matches. The property is
+holds the bank queue or after the bank's tail row has changed. In both models
+a deadlock shows as a state with no enabled rule, which the checker reports.
+Quiescence was also shown reachable from every state, as a liveness property:
+in the message model at a reduced size (three reads and two writes), and in
+the pipeline model at the size in the table below, with refused pushes and
+signature matches. The property is
 checked on a copy of the model with a ``liveness`` rule added, because it
 takes the pipeline model's run close to the five-minute limit of
 ``make model``.
@@ -1385,13 +1386,13 @@ A write or scrub correction that waits for its decision in ingress stage 1 is he
 
 While ``qos_en`` is 0 every read is scanned as ordinary, the critical pointer stays where it is and the run counter is cleared. With ``qos_en`` at 1, every read is scanned as ordinary in each cycle in which the flag is clear, which means that no critical read was valid in that cycle or the one before. In both cases the read queue is scanned exactly as it would be without classes, with the ordinary pointer as its one pointer. The entries keep their class while ``qos_en`` is 0. A write of ``QOS_CTRL`` takes effect in the cycle after it is performed, like any other setting.
 
-In stage 3 the granted row is read from the slot memory and compared with its bank's tail row. This is the only row comparator of a grant. The push goes ahead when the row hits, or when it misses and ``bke_txq_bank_empty`` is set for the bank, which counts maintenance admissions as well. Otherwise the push is cancelled. Without the guard every push goes ahead unless it is cancelled for a coalesce.
+In stage 3 the granted row is read from the slot memory and compared with its bank's tail row. This is the only row comparator of a grant. The push goes ahead when the row hits. A row miss is pushed only for an entry whose hit bit was clear when it was granted, and only while ``bke_txq_bank_empty`` is set for the bank, which counts maintenance admissions as well. Otherwise the push is cancelled. Without the guard every push goes ahead unless it is cancelled for a coalesce.
 
 A pushed read goes out as ``TXN_READ`` with its tag and link. A pushed write goes out as ``TXN_WRITE`` with its index as ``wr_line``, or as ``TXN_RMW`` in ECC builds when its full-mask bit is clear. The push frees the entry, clears every dependency that names a pushed write, updates the tail row and, for a read, pulses ``txq_ing_rd_free``.
 
 A push is cancelled in two cases, and nothing is pushed, the entry stays queued and only the pointer of the scan that picked it has moved:
 
-* The guard finds a row miss for a bank queue that is not empty. The entry's hit bit is cleared, and it is eligible again under the miss rule.
+* The guard finds a row miss for an entry granted with its hit bit set, or for a bank queue that is not empty. The entry's hit bit is cleared, and it is eligible again under the miss rule. An entry granted with its hit bit set misses on a false hit, and also when its bank's tail row was dropped in the grant cycle.
 * A coalescing write set fill-pending on the write entry in the cycle in which it was granted. The entry stays fill-pending.
 
 A cancelled grant clears no dependency and changes no newest-for-line bit, and the lookup of that cycle still matches the entry.
@@ -1442,7 +1443,7 @@ Read classes lengthen the time at the head in two ways (see Line start with clas
 
 which is 394 cycles at the default ``qos_run_max`` of 4. Without a critical read in the bank queues :math:`T = T_0`.
 
-A cancelled push costs its entry one grant. An entry granted on a false hit is cancelled once and then waits as a miss, whose grant goes into an empty bank queue and is pushed unless a maintenance admission entered that bank queue in the grant cycle or the cycle before it. Its hit bit is set again only when its bank's tail row changes to a row of the same signature, which takes a miss pushed to the bank, so an entry loses at most one grant to a false hit for each miss pushed to its bank, and one to each admission. A write loses one more grant to each write that coalesces into it in its grant cycle, and each such write holds the ingress until its data is written.
+A cancelled push costs its entry one grant. An entry granted with its hit bit set whose row misses (a false hit, or a tail row dropped in the grant cycle) is cancelled once and then waits as a miss, whose grant goes into an empty bank queue and is pushed unless a maintenance admission entered that bank queue in the grant cycle or the cycle before it. Its hit bit is set again only when its bank's tail row changes to a row of the same signature, which takes a miss pushed to the bank. Each setting of its hit bit, at the insert or by a miss pushed to its bank, therefore costs an entry at most one grant, and each admission at most one more. A write loses one more grant to each write that coalesces into it in its grant cycle, and each such write holds the ingress until its data is written.
 
 While an epoch is urgent, its old entries only leave and no new entry is ready, so each push of an old entry comes within
 

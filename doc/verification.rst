@@ -315,6 +315,8 @@ The narrow-signature tests run the build ``narrow_sig`` (``ROW_SIG_W`` = 1), whe
 
 The random part of the collision test counts the requests that follow another row of the same signature in their bank (749 of 3,000 at seed 1, 508 of 2,000 in ``top_sweep_queue_sig_collision_narrow_sig``). ``top_queue_rand_mixed_four_rows_narrow_sig`` runs ``rand_mixed`` over rows 0 to 3, two pairs with a shared signature, and checks data only. ``top_sweep_rand_mixed_two_rows_narrow_sig`` uses rows 0 and 1, which never share a signature at this width. In the default build the same tests (``top_queue_guard_pattern``, ``top_queue_dr16_sequence``) use rows 40 to 43, whose 2-bit signatures all differ, so they predict no refused push.
 
+The case ``false_hit_empty`` of the ``txq_*`` unit runs sends lines of rows 0xBB9, 0xBBB and 0xBBF, where the last two share a 2-bit signature, to one idle bank. The reads are offered in consecutive cycles and the writes are queued behind a stop. The push of 0xBBB gives the queued 0xBBF a false hit while the bank queue is empty. The case fails unless the rows reach the bank in three runs, 0xBB9, 0xBBB and 0xBBF, with each line pushed once and one grant cancelled.
+
 Planted faults of two top-level tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -906,6 +908,9 @@ The wrapper assertion names are listed with their counterparts in simulation. Na
    * - With the guard, a miss is granted only when its bank queue was empty and not pushed in the previous cycle, and a row miss is pushed only into an empty bank queue.
      - ``*_miss_grant_empty_a``, ``miss_push_empty_a``
      - ``*_miss_to_empty_a`` (``lbn_txn_queue_chk``), ``miss_push_empty_a``
+   * - With the guard, an entry granted with its hit bit set is pushed only on a row hit, into an empty bank queue as well.
+     - ``hit_push_true_a``
+     - ``hit_push_true_a`` (``lbn_txn_queue_chk``)
    * - A write that is eligible at every grant of its queue is passed over at most ``DEPTH`` - 1 times.
      - ``write_passes_a``
      - ``write_passes_a``
@@ -1203,13 +1208,13 @@ Results
      - test
      - outcome
    * - m001
-     - ``lbn_txq_entries.sv:156``
+     - ``lbn_txq_entries.sv:157``
      - ``invert_condition``
      - control
      - ``txq_fourstate``
      - killed
    * - m004
-     - ``lbn_txq_core.sv:720``
+     - ``lbn_txq_core.sv:732``
      - ``off_by_one``
      - control
      - ``txq_fourstate``
@@ -1293,7 +1298,7 @@ Results
      - ``sched_fourstate``
      - equivalent
    * - m020
-     - ``lbn_txq_entries.sv:157``
+     - ``lbn_txq_entries.sv:158``
      - ``swap_constant``
      - control
      - ``txq_fourstate``
@@ -1377,7 +1382,7 @@ Results
      - ``rr_fourstate``
      - killed by ``rr_fourstate``
    * - m038
-     - ``lbn_txq_entries.sv:185``
+     - ``lbn_txq_entries.sv:186``
      - ``off_by_one``
      - control
      - ``txq_fourstate``
@@ -1425,25 +1430,25 @@ Results
      - ``sched_fourstate``
      - killed by ``sched_fourstate``
    * - m046
-     - ``lbn_txq_core.sv:610``
+     - ``lbn_txq_core.sv:620``
      - ``off_by_one``
      - control
      - ``txq_fourstate``
      - killed by ``txq_fourstate``
    * - m047
-     - ``lbn_txq_core.sv:556``
+     - ``lbn_txq_core.sv:566``
      - ``off_by_one``
      - control
      - ``txq_fourstate``
      - killed by ``txq_fourstate``
    * - m048
-     - ``lbn_txq_core.sv:575``
+     - ``lbn_txq_core.sv:585``
      - ``off_by_one``
      - control
      - ``txq_fourstate``
      - killed by ``txq_fourstate``
    * - m049
-     - ``lbn_txq_core.sv:615``
+     - ``lbn_txq_core.sv:625``
      - ``invert_condition``
      - control
      - ``txq_fourstate``

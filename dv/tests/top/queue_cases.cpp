@@ -252,7 +252,7 @@ LBN_TEST(queue_dr17_pick_coalesce) {
 // follow with STREAK_MAX at 15. The hits are all reads, because a write hit
 // does not mask a read miss in read mode. Where X and Y share a signature,
 // the push of X gives Y a false hit, and Y's push is refused when it is
-// granted while the hits hold the bank queue. Either way the bank must see
+// granted on it, whatever the bank queue holds. Either way the bank must see
 // exactly two ACTs, X then Y, because a push of Y behind a hit would open Y
 // between the hits of X. Random part: reads and writes to two banks over
 // four rows, data checked, with the requests that follow another row of the

@@ -74,8 +74,8 @@ Measured in this tree with refresh on at the default rate and the default timing
 | target | required | measured | measured by |
 | --- | --- | --- | --- |
 | data-bus utilization, full-row streaming reads over all banks | at least 88% | 98.4% | `top_perf_streaming` |
-| data-bus utilization, uniform random 128 B reads | at least 60% | 67.4% | `top_perf_gups` |
-| SPMV-like bytes per activate against full-window FR-FCFS | at least 95% | 100.2% | `top_perf_spmv` |
+| data-bus utilization, uniform random 128 B reads | at least 60% | 68.6% | `top_perf_gups` |
+| SPMV-like bytes per activate against full-window FR-FCFS | at least 95% | 99.3% | `top_perf_spmv` |
 | unloaded closed-bank read, first data beat after tRCD + RL | at most 10 cycles | 10 cycles (25 from the request) | `top_perf_latency` |
 | cells per channel, every feature built in, macros excluded | at most 20,000 | 30,411 (missed, see below) | `make synth TOP=lbn_channel` |
 | controller clock on ASAP7, slow corner, one channel, each of the five builds | 450 MHz | worst setup slack +202.5 ps in the default build, +158.7 ps (no ECC) to +232.9 ps (no RFM) in the others | `make synth TOP=lbn_channel BUILD_NAME=<build>` |
@@ -129,7 +129,7 @@ Measured on every channel at once with refresh on, at the reset settings (`PRIO_
 | lone critical read among full-rate whole-row writes to the other seven banks | within the specification's bound (291 cycles) | 139 cycles, 31 from its ACT to its line | | `top_qos_pick_read_in_writes` |
 | lone ordinary read under saturating critical reads to the other banks at `RUN_MAX` 0, 4 and 15 | within the bound (354, 597 and 1,488 cycles) | | 177, 158 and 178 cycles | `top_qos_pick_ordinary_run0`, `_run4`, `_run15` |
 | the same trace with priority off and 25% critical reads, and with priority on and no critical read | the same command stream on the DFI | one digest over 182,335 DFI commands and 35,840 read beats | | `top_qos_pick_schedule_off` |
-| the four performance figures of the first release with priority on and no critical traffic | each met | streaming 98.4%, GUPS 67.4%, SPMV 100.2%, latency 10 cycles, as in the table above | | `top_perf_*` (priority is on at reset) |
+| the four performance figures of the first release with priority on and no critical traffic | each met | streaming 98.4%, GUPS 68.6%, SPMV 99.3%, latency 10 cycles, as in the table above | | `top_perf_*` (priority is on at reset) |
 
 `RUN_MAX` resets to 4. At one read in eight, every value from 2 to 15 gave the same figures on both mixes. At one read in two on the GUPS trace, a value of 1 brought the critical mean to 0.44 to 0.46 of the ordinary mean, close to its limit, and 4 and 8 gave figures within the spread that the start time of the run alone causes (ordinary 99th percentile 890 to 926 cycles at 4 and 842 to 888 at 8). The lower value keeps the bound on ordinary reads tighter, so 4 was kept. `PRIO_EN` resets to 1, because with no critical read queued it changes nothing, as the runs that compare the command schedule with and without classes show (`top_rand_mixed_*_schedule`).
 
