@@ -315,6 +315,29 @@ The narrow-signature tests run the build ``narrow_sig`` (``ROW_SIG_W`` = 1), whe
 
 The random part of the collision test counts the requests that follow another row of the same signature in their bank (749 of 3,000 at seed 1, 508 of 2,000 in ``top_sweep_queue_sig_collision_narrow_sig``). ``top_queue_rand_mixed_four_rows_narrow_sig`` runs ``rand_mixed`` over rows 0 to 3, two pairs with a shared signature, and checks data only. ``top_sweep_rand_mixed_two_rows_narrow_sig`` uses rows 0 and 1, which never share a signature at this width. In the default build the same tests (``top_queue_guard_pattern``, ``top_queue_dr16_sequence``) use rows 40 to 43, whose 2-bit signatures all differ, so they predict no refused push.
 
+False hits at the guard
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The guard tests of ``dv/tests/top/guard_cases.cpp`` take the row commands and line starts of one bank from the DFI and place each line under the ACT that opened its row. They run with ``REF_EN`` at 0. When every line of a row was queued before the row's first line started, the guard must serve them all under one ACT of that row. A predicted hit of another row with the same signature is cancelled at its grant and then waits as a miss, and the miss rule keeps it out while a hit to the open row is ready (Eligibility and admission, Scan and grant and Wait bound in ``interface.rst``). Each test also compares the ACT count of the bank with the FR-FCFS model of ``dv/model/frfcfs.cpp``, given the reads at the cycles they were accepted. The rows lie outside the initialization fill, so read data is not compared.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - traffic
+     - checks
+   * - ``top_guard_false_hit_directed``
+     - after one read to bank 0, seven reads to the closed bank 7 of each channel in consecutive cycles, as (row, column): (0xBB9, 0), (0xBB9, 1), (0xBBB, 1), (0xBBF, 2), (0xBBB, 0), (0xBBB, 2), (0xBBB, 3). Rows 0xBBB and 0xBBF share their 2-bit signature.
+     - rows 0xBB9, 0xBBB and 0xBBF opened once each and in that order, the four lines of 0xBBB under its ACT, and three ACTs, as the FR-FCFS model gives
+   * - ``top_guard_false_hit_stream``
+     - 256 runs to one bank of each channel, each sent as the run's first line, a miss to the same bank and the run's three other lines, with ``RFM_EN`` at 0 and ``AGE_MAX`` at 1023. All rows have the same low ``ROW_SIG_W`` bits, and a miss differs from the run rows in the next bit. A run is sent whole once the miss of the run two before it has started.
+     - one ACT for each run and each miss, and as many ACTs as the FR-FCFS model gives. The test also fails when a run was not queued whole before its first line started or a read took ``AGE_MAX`` cycles or more, because one ACT a run is promised only when neither happens.
+   * - ``top_guard_false_hit_stream_narrow_sig``
+     - the same in build ``narrow_sig`` at seed 2, where a miss shares only bit 0 of its row with the run rows
+     - as above
+
+``+runs`` sets the number of runs and ``+lag`` the number of runs sent past the last miss that has started (2 by default).
+
 Planted faults of two top-level tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
