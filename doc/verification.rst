@@ -356,6 +356,29 @@ The random part of the collision test counts the requests that follow another ro
 
 The case ``false_hit_empty`` of the ``txq_*`` unit runs sends lines of rows 0xBB9, 0xBBB and 0xBBF, where the last two share a 2-bit signature, to one idle bank. The reads are offered in consecutive cycles and the writes are queued behind a stop. The push of 0xBBB gives the queued 0xBBF a false hit while the bank queue is empty. The case fails unless the rows reach the bank in three runs, 0xBB9, 0xBBB and 0xBBF, with each line pushed once and one grant cancelled.
 
+False hits at the guard
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The guard tests of ``dv/tests/top/guard_cases.cpp`` take the row commands and line starts of one bank from the DFI and place each line under the ACT that opened its row. They run with ``REF_EN`` at 0. When every line of a row was queued before the row's first line started, the guard must serve them all under one ACT of that row. A predicted hit of another row with the same signature is cancelled at its grant and then waits as a miss, and the miss rule keeps it out while a hit to the open row is ready (Eligibility and admission, Scan and grant and Wait bound in ``interface.rst``). Each test also compares the ACT count of the bank with the FR-FCFS model of ``dv/model/frfcfs.cpp``, given the reads at the cycles they were accepted. The rows lie outside the initialization fill, so read data is not compared.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - traffic
+     - checks
+   * - ``top_guard_false_hit_directed``
+     - after one read to bank 0, seven reads to the closed bank 7 of each channel in consecutive cycles, as (row, column): (0xBB9, 0), (0xBB9, 1), (0xBBB, 1), (0xBBF, 2), (0xBBB, 0), (0xBBB, 2), (0xBBB, 3). Rows 0xBBB and 0xBBF share their 2-bit signature.
+     - rows 0xBB9, 0xBBB and 0xBBF opened once each and in that order, the four lines of 0xBBB under its ACT, and three ACTs, as the FR-FCFS model gives
+   * - ``top_guard_false_hit_stream``
+     - 256 runs to one bank of each channel, each sent as the run's first line, a miss to the same bank and the run's three other lines, with ``RFM_EN`` at 0 and ``AGE_MAX`` at 1023. All rows have the same low ``ROW_SIG_W`` bits, and a miss differs from the run rows in the next bit. A run is sent whole once the miss of the run two before it has started.
+     - one ACT for each run and each miss, and as many ACTs as the FR-FCFS model gives. The test also fails when a run was not queued whole before its first line started or a read took ``AGE_MAX`` cycles or more, because one ACT a run is promised only when neither happens.
+   * - ``top_guard_false_hit_stream_narrow_sig``
+     - the same in build ``narrow_sig`` at seed 2, where a miss shares only bit 0 of its row with the run rows
+     - as above
+
+``+runs`` sets the number of runs and ``+lag`` the number of runs sent past the last miss that has started (2 by default).
+
 Planted faults of two top-level tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
