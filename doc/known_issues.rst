@@ -49,12 +49,15 @@ Weaknesses
 - The clock-arrival table of the layout section of ``channel.rst`` and the figures of the routed channel's register-file clock in this list come from the layout of release 1.3 and were not taken again.
 - ``top_qos_dr43_pointer`` was not run on a design with one shared pointer. Its bound was worked out from the pattern, and the unit case ``qos_pointers`` was run on such a copy, where the read at entry 2 was never granted.
 - The random-read tests (``top_perf_gups``, ``top_qos_gups``, ``top_qos_sweep_gups_*``) load each line that they read outside rows 0 to 63 into the device model just before the read is offered, because initialization fills only those rows in the tests and a fill of the whole array would take two million cycles. These lines are never written through the controller, and their check bytes come from the encoder of the transaction model. A code that differed from the channel's decoder would show as flagged or wrong data on these reads.
+- The specification says that the idle count of power-down and self-refresh restarts only at upstream activity, but the channel also restarts it while a patrol-scrub line is in a bank queue, because it counts only while every bank is closed and every bank queue is empty. With the scrubber at an interval shorter than ``sr_idle`` a channel therefore never enters self-refresh on idle, with power-down on or off (``rand_maint`` showed it at a short interval). Power-down is still entered between patrol reads, and at intervals longer than ``sr_idle`` self-refresh is entered as specified.
+- The training-window limit of the specification, (postpone limit - 2) x 8 x tREFIpb, is zero or negative at a postpone limit of 1 or 2, so the specification gives no window length that keeps the refresh deadline there. ``top_refresh_prea_temp4x`` runs at a postpone limit of 1 with windows of 100 cycles and holds the deadline, which is the test's own derivation and not a rule of the specification.
+- A predicted hit granted in the cycle in which its bank's tail row is dropped is refused once, because the guard takes the hit bit from the grant register. The specification states this. Only the random traffic of the ``txq_*`` unit runs reaches this case, and no directed test places a grant in that cycle.
+- ``top_guard_false_hit_stream`` runs at ``AGE_MAX`` 1023 and ``RFM_EN`` 0, so that no urgent read or RFM splits a run, and its rows lie outside the initialization fill, so it checks ACTs and completions but not data. ``top_scrub_power_down`` runs with ``REF_EN`` 0, because refresh commands would wake the channel between patrol reads. The case ``scrub_power_down`` of the maintenance testbench (``refresh_scrub_power_down_verilator``) covers the same idle channel with refresh on.
 - The particle runs of the read classes see 2,240 reads per channel, so the 99th percentile of the critical class comes from 280 reads, and the start cycle of a run alone moves the utilization of the mix by about one point.
 
 - ``top_turn_read_in_writes_random_rows`` failed without the turnaround limit at its seed with only 13 of 256 reads above the bound, and three channels had none, because a stream with a new row for every write leaves gaps of its own. At another seed it could pass without the limit. The whole-row tests fail firmly without it.
 - The turnaround hold takes the waiting heads from the previous cycle, so one more line of the other direction can start past a head in its first cycle of waiting. The wait bound counts this line, and ``lbn_cmd_sched_chk`` takes the waiting heads from the previous cycle as well.
 - Mutant m044, the reset value of a turnaround flag that is loaded in every cycle, survives its test and is waived, because nothing waits in the first cycle after reset. Its equivalence proof ended without an answer.
-- With the patrol scrubber at an interval shorter than ``sr_idle``, a channel never enters self-refresh on idle, whether power-down is on or off, because each scrub read ends the idle time that self-refresh waits for. ``rand_maint`` showed this at a short interval.
 - The harness takes the load of a timing-set update from ``grp_chn_tset_load`` and the acknowledges from ``chn_grp_tset_ack`` inside the group, but uses the acknowledges only to record the steps of an apply. The rule that no refresh is decided after the load until the acknowledge falls is checked through the load hold, the update writes and tMRD instead.
 - ``rand_maint`` applies its timing sets without the harness's apply, so the harness leaves its loads alone. It holds the device models to the looser of the two sets until ``BUSY`` falls, and its applies check neither the switch at the load nor the mode-register writes.
 - A PHY whose read latency changes at any time other than a training window or a timing-set update takes one read fault, and the reads outstanding at that moment return with the error flag.

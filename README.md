@@ -73,13 +73,13 @@ Measured in this tree with refresh on at the default rate and the default timing
 
 | target | required | measured | measured by |
 | --- | --- | --- | --- |
-| data-bus utilization, full-row streaming reads over all banks | at least 88% | 98.4% | `top_perf_streaming` |
-| data-bus utilization, uniform random 128 B reads | at least 60% | 62.5%, mean of the eight channels over 28,032 cycles after a warm-up of 14,016, single channels 61.0% to 63.1%, and 62.0% and 62.4% on the streams of seeds 13 and 14 (`gen_traces.py --seed`) | `top_perf_gups` |
-| SPMV-like bytes per activate against full-window FR-FCFS | at least 95% | 99.3% | `top_perf_spmv` |
+| data-bus utilization, full-row streaming reads over all banks | at least 88% | 98.4%, the lowest of the eight channels, each over the whole trace | `top_perf_streaming` |
+| data-bus utilization, uniform random 128 B reads over the whole array | at least 60% | 62.2%, mean of the eight channels over 28,032 cycles after a warm-up of 14,016 cycles, single channels 60.1% to 63.3% | `top_perf_gups` |
+| SPMV-like bytes per activate against full-window FR-FCFS | at least 95% | 99.3%, the lowest of the eight channels, each over the whole trace | `top_perf_spmv` |
 | unloaded closed-bank read, first data beat after tRCD + RL | at most 10 cycles | 10 cycles (25 from the request) | `top_perf_latency` |
-| cells per channel, every feature built in, macros excluded | at most 20,000 | 30,411 (missed, see below) | `make synth TOP=lbn_channel` |
-| controller clock on ASAP7, slow corner, one channel, each of the five builds | 450 MHz | worst setup slack +202.5 ps in the default build, +158.7 ps (no ECC) to +232.9 ps (no RFM) in the others | `make synth TOP=lbn_channel BUILD_NAME=<build>` |
-| controller clock on ASAP7, slow corner, whole group | 450 MHz | worst setup slack +185.9 ps (247,340 cells) | `make synth TOP=lbn_group` |
+| cells per channel, every feature built in, macros excluded | at most 20,000 | 30,515 (missed, see below) | `make synth TOP=lbn_channel` |
+| controller clock on ASAP7, slow corner, one channel, each of the five builds | 450 MHz | worst setup slack +193.8 ps in the default build, +154.4 ps (no ECC) to +247.1 ps (no counters) in the others | `make synth TOP=lbn_channel BUILD_NAME=<build>` |
+| controller clock on ASAP7, slow corner, whole group | 450 MHz | worst setup slack +119.0 ps (251,279 cells) | `make synth TOP=lbn_group` |
 | cells that frequency switching adds to a channel | at most 150 | 239 (missed, see below), from 29,538 at release 1.0 to 29,777, with `lbn_maint` +22 and `lbn_bank_engine` +14 synthesized alone | `make synth TOP=lbn_channel`, `make synth TOP=<unit>` |
 | lone read to one bank among full-rate whole-row writes to the other seven, longest request-to-first-beat latency over 256 reads on eight channels | within the wait bound of the specification (377 cycles at `TURN_MAX` 8) | 155 cycles (4,648 without the limit) | `top_turn_read_in_writes` |
 | the same with a new row for every write | within the bound (377 cycles) | 169 cycles (1,941 without the limit) | `top_turn_read_in_writes_random_rows` |
@@ -92,7 +92,7 @@ Measured in this tree with refresh on at the default rate and the default timing
 | data-bus utilization, full-row streaming reads at set B after a switch | no figure set | 99.3% | `top_freq_switch_perf` |
 | line and branch coverage of the RTL over the test runs | at least 90% each | lines 97.9% (709 of 724 points), branches 99.9% (863 of 864), the four cover points of the class at the line start hit | `make coverage` |
 | time of `.ci/run` on a clean clone, eight cores | aim of 30 minutes | 4,238 s (71 minutes) on a machine shared with test and harness builds of other trees, of which `make test` 3,107 s (304 tests passed and the known failure); coverage, the six proofs and the mutant rows beside it. Release 1.3 took 1,197 s on a quiet machine. In that run three mutant rows (m045, m051, m053) reached the 900 s limit of a mutant run; the scheduler testbench now ends at its own cycle watchdog when no line starts, and the three were then killed in seconds (`make mutants IDS=m045,m051,m053`). The whole `.ci/run` was not repeated after that change | `.ci/run` |
-| layout on ASAP7 at the slow and fast corners, channel and group-level units | every net routed, no router violation, no negative setup or hold slack | met by every unit, the apply sequencer included, the channel (35,689 cells, 129 hold buffers) with setup slack +375.2 ps at WC and +635.7 ps at BC, hold slack +54.8 ps at WC and +20.9 ps at BC | `make pnr-layout` |
+| layout on ASAP7 at the slow and fast corners, channel and group-level units | every net routed, no router violation, no negative setup, hold, recovery or removal slack | met by every unit, the apply sequencer included, the channel (35,635 cells, 34 hold buffers) with setup slack +378.8 ps at WC and +685.0 ps at BC, hold slack +51.4 ps and +20.4 ps, recovery slack +871.6 ps and +1,220.8 ps and removal slack +116.1 ps and +113.9 ps. `pclk` is timed at 1 GHz, the reset inputs of every unit as inputs of their clocks, and every path between `clk` and `pclk` within one period of the capturing clock (see the layout section of `doc/channel.rst`) | `make pnr-layout` |
 
 Synthesis aims at 0.9 of the clock period and reports against the full period (see `tools/synth.tcl` and the synthesis timing section of `doc/channel.rst`).
 
@@ -110,9 +110,9 @@ Measured on every channel at once with refresh on, at the reset settings (`PRIO_
 
 | measure | required | critical reads | ordinary reads | measured by |
 | --- | --- | --- | --- | --- |
-| uniform random reads at full rate, mean latency | critical at most half of ordinary | 50.6 cycles (0.35 of ordinary) | 146.5 cycles | `top_qos_gups` |
-| the same, 99th percentile | critical at most three quarters of ordinary | 163 cycles (0.21) | 793 cycles | `top_qos_gups` |
-| the same, data-bus utilization | at most 2 points below priority off, and at least 60% | 62.2% against 62.5% with priority off, means of the eight channels | | `top_qos_gups` |
+| uniform random reads at full rate, mean latency | critical at most half of ordinary | 50.9 cycles (0.35 of ordinary) | 147.1 cycles | `top_qos_gups` |
+| the same, 99th percentile | critical at most three quarters of ordinary | 168 cycles (0.21) | 810 cycles | `top_qos_gups` |
+| the same, data-bus utilization | at most 2 points below priority off, and at least 60% | 61.9% against 62.3% with priority off, means of the eight channels over a window of 28,032 cycles each | | `top_qos_gups` |
 | 44%-write particle mix, mean latency | critical at most half of ordinary | 57.1 cycles (0.96, missed, see below) | 59.2 cycles | `top_qos_particle` |
 | the same, 99th percentile | critical at most three quarters of ordinary | 169 cycles (1.04, missed) | 163 cycles | `top_qos_particle` |
 | the same, data-bus utilization | at most 2 points below priority off | 40.5% against 42.5% with priority off, just over 2 points (missed) | | `top_qos_particle` |
