@@ -54,7 +54,7 @@ Transaction queues to bank engine
 
 A grant is registered in stage 2. In stage 3 the granted entry is pushed into its bank queue with ``txq_bke_push_valid`` and ``txq_bke_push``, which the bank engine always accepts, unless the queues cancel the push. ``bke_txq_bank_empty`` and ``bke_txq_bank_full`` are registered and include every push and every maintenance admission up to the previous cycle. The queues register all three bank flags again before the scan reads them. They grant bank b only when ``bke_txq_bank_full[b]`` and ``bke_txq_bank_block[b]`` were low in the previous cycle, b was not granted in the previous cycle, and no push to b in the previous cycle found its bank queue holding a line. No grant therefore meets a full bank queue, and a block stops grants one cycle after the flag rises.
 
-The queues keep each bank's tail row. A push sets it to the pushed row. ``bke_txq_tail_clear[b]`` is a pulse when bank b is closed (PRE, PREA, auto-precharge, refresh or RFM) while its bank queue is empty, and it drops the tail row. A push to bank b in the same cycle wins over the clear. The tail row is also dropped in the cycle after ``bke_txq_bank_empty[b]`` falls without a push, which is how the queues see a maintenance admission. In the push cycle the granted row, read from the slot memory, is compared with the bank's tail row. A row miss to a bank queue that is not empty cancels the push in guard builds, so a maintenance line that entered the bank queue first also stops a miss. ``txq_bke_pend_hit[b]`` and ``txq_bke_pend_miss[b]`` are set when a ready entry of either queue for bank b, the one in the grant register included, has its predicted row-hit bit set or clear.
+The queues keep each bank's tail row. A push sets it to the pushed row. ``bke_txq_tail_clear[b]`` is a pulse when bank b is closed (PRE, PREA, auto-precharge, refresh or RFM) while its bank queue is empty, and it drops the tail row. A push to bank b in the same cycle wins over the clear. The tail row is also dropped in the cycle after ``bke_txq_bank_empty[b]`` falls without a push, which is how the queues see a maintenance admission. In the push cycle the granted row, read from the slot memory, is compared with the bank's tail row. In guard builds a row miss cancels the push when its bank queue is not empty or when the entry was granted with its predicted-hit bit set, so a maintenance line that entered the bank queue first also stops a miss. ``txq_bke_pend_hit[b]`` and ``txq_bke_pend_miss[b]`` are set when a ready entry of either queue for bank b, the one in the grant register included, has its predicted row-hit bit set or clear.
 
 The last column command of a bank queue's head line carries auto-precharge when the bank queue holds no further line to the same row, ``txq_bke_pend_miss[b]`` is set and ``txq_bke_pend_hit[b]`` is clear.
 
@@ -269,7 +269,7 @@ The class at the line start adds 16 class flops in the bank queues, eight regist
 Layout
 ------
 
-``make pnr`` places and routes the channel whole and the units that sit beside the channels in the group (``lbn_reset_sync``, ``lbn_apb_bridge``, ``lbn_grp_regs`` and the apply sequencer ``lbn_grp_tset``) one by one. Synthesized alone the apply sequencer has 1,009 cells and +540.4 ps of worst setup slack (``make synth TOP=lbn_grp_tset``), and ``lbn_grp_regs`` has 2,881 cells and +495.8 ps (``make synth TOP=lbn_grp_regs``). The group itself, 238,377 cells after synthesis, is past the 40,000 cells that one layout run takes, so it is synthesized and timed whole by ``make synth TOP=lbn_group`` only. Each unit is synthesized from the default build with the block constraints (``syn/lbn.sdc``), and every unit is laid out from the one configuration in ``syn/pnr/config.mk``. Timing is checked after extraction at the slow corner (WC, SS cells at 0.63 V and 100 °C) and at the fast corner (BC, FF cells at 0.77 V and 25 °C), with clk at 2,222 ps and pclk at 1,000 ps.
+``make pnr`` places and routes the channel whole and the units that sit beside the channels in the group (``lbn_reset_sync``, ``lbn_apb_bridge``, ``lbn_grp_regs`` and the apply sequencer ``lbn_grp_tset``) one by one. Synthesized alone the apply sequencer has 1,009 cells and +540.4 ps of worst setup slack (``make synth TOP=lbn_grp_tset``), and ``lbn_grp_regs`` has 2,937 cells and +453.5 ps (``make synth TOP=lbn_grp_regs``). The group itself, 251,279 cells after synthesis, is past the 40,000 cells that one layout run takes, so it is synthesized and timed whole by ``make synth TOP=lbn_group`` only. Each unit is synthesized from the default build with the block constraints (``syn/lbn.sdc``), and every unit is laid out from the one configuration in ``syn/pnr/config.mk``. Timing is checked after extraction at the slow corner (WC, SS cells at 0.63 V and 100 °C) and at the fast corner (BC, FF cells at 0.77 V and 25 °C), with clk at 2,222 ps and pclk at 1,000 ps.
 
 The channel is laid out whole, with its six units (``lbn_ingress``, ``lbn_txn_queue``, ``lbn_bank_engine``, ``lbn_datapath``, ``lbn_maint`` and ``lbn_chan_regs``) kept as modules through synthesis and layout, so that the routed channel is proved equal to the RTL unit by unit (see ``verification.rst``). Synthesis keeps the ports of the RTL at these borders and optimizes nothing across them. The router keeps the modules, but its buffers may drive a unit's output from the parent and add ports to the unit. The units are listed in ``syn/synth.mk`` (``KEPT_UNITS_lbn_channel``).
 
@@ -294,30 +294,30 @@ Only the APB bridge has paths between clk and pclk. The request and acknowledge 
      - 9.4 to 10.7
    * - ``lbn_apb_bridge``
      - clk
-     - 67.7 to 76.5
-     - 34.5 to 38.9
+     - 74.3 to 81.5
+     - 39.0 to 42.6
    * - ``lbn_apb_bridge``
      - pclk
-     - 75.5 to 83.5
-     - 39.8 to 43.8
+     - 29.4 to 37.9
+     - 17.6 to 23.4
    * - ``lbn_grp_regs``
      - clk
-     - 87.5 to 100.5
-     - 48.0 to 57.8
+     - 73.4 to 92.5
+     - 43.0 to 55.3
    * - ``lbn_grp_tset``
      - clk
-     - 70.4 to 80.5
-     - 38.4 to 45.2
+     - 88.3 to 98.8
+     - 46.1 to 52.4
    * - ``lbn_channel``
      - clk
-     - 231.3 to 505.5
-     - 122.0 to 269.6
+     - 198.1 to 424.4
+     - 108.8 to 233.1
 
 The earliest arrivals of the channel are at its register-file macros, which the tree reaches before its first flip-flop, from which the ports are timed.
 
 A unit passes when the router leaves no violation, every net of two or more pins is routed, the rule check of the finished layout finds no violation, and the worst setup, hold, recovery and removal slack are at least 0 ps at both corners. Every asynchronous set and reset pin that is not tied to a constant must have a recovery and a removal check at both corners, and a unit whose report lacks them fails. The setup and hold figures are the worst of all late and early checks, recovery and removal included. The figures of each unit are written to ``build/pnr/<top>/layout_checks.rpt``, and the routed netlist, SDC, DEF, ODB, GDS and SPEF are kept beside it as ``6_final.*``. Cells are counted after layout without fill and tap cells, so they include the port, clock-tree, repair and hold buffers. Hold buffers are counted by their instance names (``hold`` and a number).
 
-.. list-table:: Layout results (``make pnr``, slack in ps)
+.. list-table:: Layout results (``make pnr``, worst slack in ps, every total negative slack 0)
    :header-rows: 1
 
    * - unit
@@ -325,75 +325,89 @@ A unit passes when the router leaves no violation, every net of two or more pins
      - hold buffers
      - core area
      - utilization
-     - WC setup WNS / TNS
-     - WC hold WNS / TNS
-     - BC setup WNS / TNS
-     - BC hold WNS / TNS
-     - router violations
-     - routed
+     - WC setup
+     - WC hold
+     - WC recovery
+     - WC removal
+     - BC setup
+     - BC hold
+     - BC recovery
+     - BC removal
      - run time
    * - ``lbn_reset_sync``
      - 10
      - 0
      - 138.6 µm²
      - 0.8%
-     - +1,428.5 / 0
-     - +68.5 / 0
-     - +1,498.3 / 0
-     - +31.7 / 0
-     - 0
-     - yes
-     - 35 s
+     - +1,428.5
+     - +68.5
+     - +1,552.2
+     - +95.9
+     - +1,498.3
+     - +31.7
+     - +1,552.6
+     - +101.5
+     - 28 s
    * - ``lbn_apb_bridge``
      - 753
      - 0
-     - 285.7 µm²
-     - 36.0%
-     - +1,326.5 / 0
-     - +62.2 / 0
-     - +1,442.8 / 0
-     - +28.9 / 0
-     - 0
-     - yes
-     - 49 s
+     - 284.7 µm²
+     - 36.2%
+     - +272.7
+     - +52.1
+     - +527.5
+     - +52.1
+     - +334.9
+     - +30.8
+     - +618.8
+     - +50.0
+     - 31 s
    * - ``lbn_grp_regs``
-     - 4,181
+     - 4,170
      - 0
      - 1,560.3 µm²
      - 36.3%
-     - +538.6 / 0
-     - +74.5 / 0
-     - +721.6 / 0
-     - +34.5 / 0
-     - 0
-     - yes
-     - 55 s
+     - +515.6
+     - +76.3
+     - +1,223.4
+     - +141.0
+     - +710.2
+     - +36.5
+     - +1,387.4
+     - +123.3
+     - 34 s
    * - ``lbn_grp_tset``
-     - 1,838
+     - 1,835
      - 0
      - 597.1 µm²
      - 40.8%
-     - +526.3 / 0
-     - +60.8 / 0
-     - +713.8 / 0
-     - +27.5 / 0
-     - 0
-     - yes
-     - 56 s
+     - +518.7
+     - +62.1
+     - +1,372.4
+     - +122.4
+     - +710.0
+     - +28.6
+     - +1,469.0
+     - +116.3
+     - 35 s
    * - ``lbn_channel``
-     - 35,689 and 29 macros
-     - 129
+     - 35,635 and 29 macros
+     - 34
      - 24,828.9 µm²
      - 46.8%
-     - +375.2 / 0
-     - +54.8 / 0
-     - +635.7 / 0
-     - +20.9 / 0
-     - 0
-     - yes
-     - 208 s
+     - +378.8
+     - +51.4
+     - +871.6
+     - +116.1
+     - +685.0
+     - +20.4
+     - +1,220.8
+     - +113.9
+     - 68 s
 
-The figures come from a run of ``make pnr NUM_CORES=4`` on this tree, with four cores for the router and test builds sharing the machine. Every unit passes, and ``make pnr-layout`` took 432 s for the five units and their checks, ``make pnr`` as a whole 870 s. The apply sequencer has 498 input and 243 output bits, and 740 of its 1,838 cells after layout are port buffers. These lift its utilization from the 30% that its core is sized for to 40.8%, and the 597.1 µm² core still takes every pin.
+Every unit has no router violation and every net routed.
+
+The figures come from a run of ``make pnr NUM_CORES=4`` on this tree, with one synthesis run of two threads beside it. Every unit passes, and ``make pnr-layout`` took 206 s for the five units and their checks, ``make pnr-equiv`` 37 s and ``make gls`` 28 s. The apply sequencer has 498 input and 243 output bits, and 740 of its 1,838 cells were port buffers in the layout of release 1.4. These lift its utilization from the 30% that its core is sized for to 40.8%, and the 597.1 µm² core still takes every pin.
 
 Every RAM of the channel is tiled from ``fakeregfile_64x64``, the read buffer (``u_datapath.u_read_return.u_buffer_ram``) as two rows of eight. The platform abstract of ``fakeregfile_128x64`` draws its M4 supply rails to 0.048 µm from the pin edge, and 52 of its signal pins lie on the tracks of those rails and end 0.024 µm short of them, so the router cannot reach these pins without a spacing, end-of-line or short violation. A channel whose read buffer was built of eight of these macros had 1,523 router violations after layout, 1,519 of them at their pin edges. The ``fakeregfile_64x64`` abstract leaves 0.072 µm at the same place and routes clean.
 
@@ -511,25 +525,25 @@ Synthesis aims at 0.9 of the period and every report times the full 2,222 ps. At
      - cells
      - worst setup slack
    * - ``default``
-     - 30,411
-     - +202.5 ps
+     - 30,515
+     - +193.8 ps
    * - ``no_ecc``
-     - 25,843
-     - +158.7 ps
+     - 27,356
+     - +154.4 ps
    * - ``no_guard``
-     - 29,006
-     - +173.9 ps
+     - 29,242
+     - +210.3 ps
    * - ``no_rfm``
-     - 29,408
-     - +232.9 ps
+     - 29,674
+     - +206.6 ps
    * - ``no_counters``
-     - 29,716
-     - +232.0 ps
+     - 29,726
+     - +247.1 ps
    * - group (``make synth TOP=lbn_group``), aim 0.85
-     - 247,340
-     - +185.9 ps
+     - 251,279
+     - +119.0 ps
 
-The table was measured with the read classes in the read queue and at the line start. The class at the line start puts the OR of the free critical heads and one AND level in front of the age pick of the line start. Against the tree before the classes (4be13cd) the four other builds grew by 511 (no ECC), 312 (no guard), 517 (no RFM) and 758 (no counters) cells. The worst path of the default channel runs from a bank queue's head pointer through the line pick into the count of that bank queue, and that of the build without the guard from the read return into the count of the issued-read FIFO. The group is synthesized at an aim of 0.85 of the period, because at 0.9 it missed the clock by 34.6 ps in release 1.1 on a path inside the timing engine of one channel that had over 200 ps in the channel alone, its wires being estimated over the whole die. With the read classes at the line start its worst path runs inside the timing engine of one channel, from one bank's rest counter to another's. A first version of the turnaround hold, which read the heads' requests of the same cycle, left the group 102.4 ps short on the path from a bank queue's head pointer through the head decode and the hold into the line pick, so the hold takes the waiting heads from the previous cycle. The layout places one channel at a time, and the routed channel keeps the setup slack given under Layout.
+The flag that a grant was a predicted hit, the refresh flags of the PREA check and the scrub hold in power-down add 104 cells to the default channel over release 1.4 (30,411). Applied one at a time to the release 1.4 tree, each of the three changes and the new constraints move the build without ECC by less than 50 cells (25,796 to 25,856 against 25,843), but together they move it by 1,513. The units of that build were not synthesized alone, and the same tree gave the same count in a second run. The class at the line start puts the OR of the free critical heads and one AND level in front of the age pick of the line start. Against the tree before the classes (4be13cd) the four other builds grew by 511 (no ECC), 312 (no guard), 517 (no RFM) and 758 (no counters) cells. The worst path of the default channel runs from a bank queue's head pointer through the line pick into the count of that bank queue, and that of the build without the guard from the read return into the count of the issued-read FIFO. The group is synthesized at an aim of 0.85 of the period, because at 0.9 it missed the clock by 34.6 ps in release 1.1 on a path inside the timing engine of one channel that had over 200 ps in the channel alone, its wires being estimated over the whole die. With the read classes at the line start its worst path runs inside the timing engine of one channel, from one bank's rest counter to another's. A first version of the turnaround hold, which read the heads' requests of the same cycle, left the group 102.4 ps short on the path from a bank queue's head pointer through the head decode and the hold into the line pick, so the hold takes the waiting heads from the previous cycle. The layout places one channel at a time, and the routed channel keeps the setup slack given under Layout.
 
 Datapath implementation
 -----------------------

@@ -14,7 +14,7 @@ Missed targets
      - make target
      - reason
    * - at most 20,000 cells per channel with every feature built in, macros excluded
-     - 30,411 cells
+     - 30,515 cells
      - ``make synth TOP=lbn_channel``
      - Every unit but the ingress is over its budget line when synthesized alone: transaction queues 11,051 against 5,000 (11,463 with the read classes), datapath 7,332 against 5,300, bank engine 5,467 against 4,000 at release 1.1 (5,721 with the turnaround limit, 5,899 with the class at the line start), maintenance 2,189 against 1,400, channel registers 1,371 against 1,200 (1,360 in this release). The queues' entry flops alone need about 3,300 cells. The read buffer's two rows of 64x64 macros, which the layout needs, add a 512-bit row multiplexer to the datapath. Two area passes were made on each unit, and the savings not taken are listed in ``channel.rst``.
    * - at most 150 cells added to a channel by frequency switching
@@ -36,7 +36,7 @@ Weaknesses
 ----------
 
 - The read classes add 541 cells to the default channel (294 in the read queue, 247 more at the line start) but 511 (no ECC), 312 (no guard), 517 (no RFM) and 758 (no counters) to the other builds (``make synth TOP=lbn_channel BUILD_NAME=<build>`` on this tree and on commit 4be13cd). The allowance of 600 cells is measured on the default build, and the units alone grew by 400 (transaction queues) and 143 (bank engine), so the spread comes from the flat synthesis of the channel. The build without counters is over the allowance.
-- The group meets the clock with +185.9 ps, against +43.6 ps in release 1.3, with the same structure in the ingress. The worst path of the group moves between units from one version of the RTL to the next, so this margin is not a property of any one path.
+- The group meets the clock with +119.0 ps (``make synth TOP=lbn_group``), against +185.9 ps in release 1.4 and +43.6 ps in release 1.3. The worst path of the group moves between units from one version of the RTL to the next, so this margin is not a property of any one path.
 - The flag that a critical read is queued is registered, so a read that holds a write can be scanned as critical in the one cycle after the last critical read has been pushed. The specification states this, and the checkers follow it.
 - ``top_qos_war_hold`` cannot tell from the ports whether the read that holds the write was granted by the critical scan, because nothing enters the read queue while the write is held. The case ``qos_hold`` of the ``txq_*`` unit runs checks the boost against the testbench's model, and ``lbn_txn_queue_chk`` checks it in every run.
 - No case of the queue testbench checks that the drain count is cleared in read mode when no read is granted there. A planted fault of that kind survived every case and the proof, because it needs a drain that ends at the low mark, a refill to the high mark while the queues are stopped, and reads that become eligible only when they are released. The cycle-by-cycle check of ``drain_marks`` and the step of ``drain_limit`` that blocks the write banks for two cycles catch the other drain faults that were planted.
@@ -46,13 +46,14 @@ Weaknesses
 - A read head counts as critical for the class order from its second cycle at the front of its queue, also in the first cycle in which it asks for its line after a read-fault block or a hold, but it holds younger writes only once it waits. The first version of the scheduler checker took the class only of waiting heads and failed on this, and the specification states the built rule.
 - The wait of a critical read head at the line start is bounded by a count of lines with idle gaps of at most 10 cycles between them, 90 cycles with no urgent bank. The first text of the bound counted two cycles a line (38 cycles), which a read that waited 33 cycles behind seven lines after refreshes showed to be too short.
 - The device model's own refresh deadline is up to seven intervals looser than the controller's postpone limit for a bank that is refreshed late in its round, so in ``top_qos_dr49_*`` the tests' debt count and ``lbn_refresh_chk`` are the checks that fail on the rejected first plan.
-- The clock-arrival table of the layout section of ``channel.rst`` and the figures of the routed channel's register-file clock in this list come from the layout of release 1.3 and were not taken again.
+- The figures of the routed channel's register-file clock in this list come from the layout of release 1.3 and were not taken again.
 - ``top_qos_dr43_pointer`` was not run on a design with one shared pointer. Its bound was worked out from the pattern, and the unit case ``qos_pointers`` was run on such a copy, where the read at entry 2 was never granted.
 - The random-read tests (``top_perf_gups``, ``top_qos_gups``, ``top_qos_sweep_gups_*``) load each line that they read outside rows 0 to 63 into the device model just before the read is offered, because initialization fills only those rows in the tests and a fill of the whole array would take two million cycles. These lines are never written through the controller, and their check bytes come from the encoder of the transaction model. A code that differed from the channel's decoder would show as flagged or wrong data on these reads.
 - The specification says that the idle count of power-down and self-refresh restarts only at upstream activity, but the channel also restarts it while a patrol-scrub line is in a bank queue, because it counts only while every bank is closed and every bank queue is empty. With the scrubber at an interval shorter than ``sr_idle`` a channel therefore never enters self-refresh on idle, with power-down on or off (``rand_maint`` showed it at a short interval). Power-down is still entered between patrol reads, and at intervals longer than ``sr_idle`` self-refresh is entered as specified.
 - The training-window limit of the specification, (postpone limit - 2) x 8 x tREFIpb, is zero or negative at a postpone limit of 1 or 2, so the specification gives no window length that keeps the refresh deadline there. ``top_refresh_prea_temp4x`` runs at a postpone limit of 1 with windows of 100 cycles and holds the deadline, which is the test's own derivation and not a rule of the specification.
 - A predicted hit granted in the cycle in which its bank's tail row is dropped is refused once, because the guard takes the hit bit from the grant register. The specification states this. Only the random traffic of the ``txq_*`` unit runs reaches this case, and no directed test places a grant in that cycle.
 - ``top_guard_false_hit_stream`` runs at ``AGE_MAX`` 1023 and ``RFM_EN`` 0, so that no urgent read or RFM splits a run, and its rows lie outside the initialization fill, so it checks ACTs and completions but not data. ``top_scrub_power_down`` runs with ``REF_EN`` 0, because refresh commands would wake the channel between patrol reads. The case ``scrub_power_down`` of the maintenance testbench (``refresh_scrub_power_down_verilator``) covers the same idle channel with refresh on.
+- The build without ECC grew by 1,513 cells with the three mends of this tree and its constraints (25,843 to 27,356, ``make synth TOP=lbn_channel BUILD_NAME=no_ecc``), although each of them applied alone moves it by less than 50 cells. The cause was not found. The target is measured on the default build, which grew by 104 cells.
 - The particle runs of the read classes see 2,240 reads per channel, so the 99th percentile of the critical class comes from 280 reads, and the start cycle of a run alone moves the utilization of the mix by about one point.
 
 - ``top_turn_read_in_writes_random_rows`` failed without the turnaround limit at its seed with only 13 of 256 reads above the bound, and three channels had none, because a stream with a new row for every write leaves gaps of its own. At another seed it could pass without the limit. The whole-row tests fail firmly without it.

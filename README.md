@@ -100,7 +100,7 @@ The channel misses the 20,000-cell target by about half. Every unit but the ingr
 
 Frequency switching misses its allowance of 150 cells. Synthesized alone, `lbn_maint`, which holds the channel's part of the switch, grew by 22 cells since release 1.0, and the bank engine by 14 for its PREA timing check. The other 203 cells come from the flat synthesis of the channel, which came out 193 cells below the sum of its units synthesized alone at release 1.0 and 10 cells above it in this release. A second run on each tree gave the same counts. The figures of each unit are in `doc/channel.rst`.
 
-Synthesis of the whole group aims at 0.85 of the period, because its wires are estimated over the whole die and at 0.9 its worst path, inside the timing engine of one channel, moved by some 50 ps between small changes of the RTL and fell 34.6 ps short. At 0.85 it met the clock with +165.8 ps in release 1.1. In release 1.2 the turnaround hold first read the heads' requests of the same cycle, and the group fell 102.4 ps short on the path from a bank queue's head pointer through the head decode and the hold into the line pick, while the channel alone had +218.2 ps. The hold then took the waiting heads from the previous cycle, and the group met the clock with +127.9 ps. With the read classes in the read queue the group met it with +43.6 ps, on a path in the ingress, and with the classes also at the line start it meets it with +185.9 ps, its worst path again inside the timing engine of one channel, while the channel alone has +202.5 ps.
+Synthesis of the whole group aims at 0.85 of the period, because its wires are estimated over the whole die and at 0.9 its worst path, inside the timing engine of one channel, moved by some 50 ps between small changes of the RTL and fell 34.6 ps short. At 0.85 it met the clock with +165.8 ps in release 1.1. In release 1.2 the turnaround hold first read the heads' requests of the same cycle, and the group fell 102.4 ps short on the path from a bank queue's head pointer through the head decode and the hold into the line pick, while the channel alone had +218.2 ps. The hold then took the waiting heads from the previous cycle, and the group met the clock with +127.9 ps. With the read classes in the read queue the group met it with +43.6 ps, on a path in the ingress, and with the classes also at the line start it met it with +185.9 ps. This tree, whose constraints time `pclk` at 1 GHz and every path between `clk` and `pclk`, meets it with +119.0 ps, while the channel alone has +193.8 ps.
 
 The read classes add 541 cells to the default channel, within their allowance of 600: 294 for the read queue in release 1.3 and 247 for the line start. Synthesized alone, the transaction queues grew by 400 cells, of which 78 flops (32 class bits, the second pointer, the run counter and the queued-critical flag), and the bank engine by 143 (16 class flops in the bank queues, eight registered head classes, the class hold, the mask of the pick and the run count). A first version of the class order, with a second age pick over the critical heads, came to 726 cells and was replaced. The other four builds grew by 511 (no ECC), 312 (no guard), 517 (no RFM) and 758 (no counters) cells over commit 4be13cd, so the flat synthesis of the channel places the same change anywhere from 312 to 758 cells, and the build without counters is over the allowance.
 
