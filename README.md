@@ -85,11 +85,11 @@ Measured in this tree with refresh on at the default rate and the default timing
 | the same with a new row for every write | within the bound (377 cycles) | 169 cycles (1,941 without the limit) | `top_turn_read_in_writes_random_rows` |
 | lone write among full-rate whole-row reads, longest request-to-WR time over 256 writes, each read back | within the bound (849 cycles, which includes the write-age drain) | 153 cycles (4,366 without the limit) | `top_turn_write_in_reads` |
 | lone read among writes at `TURN_MAX` 0 (acts as 1) and 31 | within the bound (363 and 423 cycles) | 135 and 215 cycles | `top_turn_read_in_writes_limit0`, `top_turn_read_in_writes_limit31` |
-| data-bus utilization of the 44%-write particle mix, slice always ready | no figure set | 41.8% with the turnaround limit at 8, 41.8% without the limit | `top_perf_particle` |
+| data-bus utilization of the 44%-write particle mix, slice always ready | no figure set | 41.8% with the turnaround limit at 8, 41.8% without the limit, the lowest of the eight channels, each over the whole trace | `top_perf_particle` |
 | cells that the turnaround limit adds to a channel | no figure set | 93, from 29,777 at release 1.1 to 29,870 (`lbn_cmd_sched` alone from 3,208 to 3,397) | `make synth TOP=lbn_channel`, `make synth TOP=lbn_cmd_sched` |
 | cells that the read classes add to a channel | at most 600 | 541, from 29,870 at release 1.2 (commit 4be13cd) to 30,411: 294 for the read queue (release 1.3) and 247 for the line start, with the transaction queues alone +400 and the bank engine alone +143. The other builds grew by 312 (no guard) to 758 (no counters), see below | `make synth TOP=lbn_channel`, `make synth TOP=<unit>`, `make synth TOP=lbn_channel BUILD_NAME=<build>` |
 | frequency switch from set A (code 0, 450 MHz) to set B (code 1, 225 MHz) and back, idle channels, APPLY write to BUSY low | no figure set | 2,210 ns and 1,880 ns | `top_freq_switch_perf` |
-| data-bus utilization, full-row streaming reads at set B after a switch | no figure set | 99.3% | `top_freq_switch_perf` |
+| data-bus utilization, full-row streaming reads at set B after a switch | no figure set | 99.3%, the lowest of the eight channels, each over the whole trace | `top_freq_switch_perf` |
 | line and branch coverage of the RTL over the test runs | at least 90% each | lines 97.9% (709 of 724 points), branches 99.9% (863 of 864), the four cover points of the class at the line start hit | `make coverage` |
 | time of `.ci/run` on a clean clone, eight cores | aim of 30 minutes | 4,238 s (71 minutes) on a machine shared with test and harness builds of other trees, of which `make test` 3,107 s (304 tests passed and the known failure); coverage, the six proofs and the mutant rows beside it. Release 1.3 took 1,197 s on a quiet machine. In that run three mutant rows (m045, m051, m053) reached the 900 s limit of a mutant run; the scheduler testbench now ends at its own cycle watchdog when no line starts, and the three were then killed in seconds (`make mutants IDS=m045,m051,m053`). The whole `.ci/run` was not repeated after that change | `.ci/run` |
 | layout on ASAP7 at the slow and fast corners, channel and group-level units | every net routed, no router violation, no negative setup, hold, recovery or removal slack | met by every unit, the apply sequencer included, the channel (35,635 cells, 34 hold buffers) with setup slack +378.8 ps at WC and +685.0 ps at BC, hold slack +51.4 ps and +20.4 ps, recovery slack +871.6 ps and +1,220.8 ps and removal slack +116.1 ps and +113.9 ps. `pclk` is timed at 1 GHz, the reset inputs of every unit as inputs of their clocks, and every path between `clk` and `pclk` within one period of the capturing clock (see the layout section of `doc/channel.rst`) | `make pnr-layout` |
@@ -115,7 +115,7 @@ Measured on every channel at once with refresh on, at the reset settings (`PRIO_
 | the same, data-bus utilization | at most 2 points below priority off, and at least 60% | 61.9% against 62.3% with priority off, means of the eight channels over a window of 28,032 cycles each | | `top_qos_gups` |
 | 44%-write particle mix, mean latency | critical at most half of ordinary | 57.1 cycles (0.96, missed, see below) | 59.2 cycles | `top_qos_particle` |
 | the same, 99th percentile | critical at most three quarters of ordinary | 169 cycles (1.04, missed) | 163 cycles | `top_qos_particle` |
-| the same, data-bus utilization | at most 2 points below priority off | 40.5% against 42.5% with priority off, just over 2 points (missed) | | `top_qos_particle` |
+| the same, data-bus utilization | at most 2 points below priority off | 40.5% against 42.5% with priority off, means of the eight channels over the whole trace, just over 2 points (missed) | | `top_qos_particle` |
 | GUPS, one read in 32 / 8 / 2 / all critical, mean and 99th percentile | no figure set | 49.7 and 153 / 50.8 and 164 / 59.8 and 211 / 134.5 and 739 cycles | 137.2 and 756 / 146.9 and 792 / 212.0 and 985 / none | `top_qos_sweep_gups_32_8`, `top_qos_sweep_gups_2_1` |
 | particle mix, the same shares | no figure set | 53.6 and 190 / 57.1 and 169 / 58.4 and 164 / 58.9 and 164 cycles | 59.0 and 161 / 59.3 and 163 / 59.0 and 159 / none | `top_qos_sweep_particle_32_8`, `top_qos_sweep_particle_2_1` |
 | ordinary reads under a saturating critical stream at `RUN_MAX` 0 (acts as 1), 4 and 15: longest latency and most lines of the bank started ahead | within the specification's bound, and at most `RUN_MAX` + 1 critical lines between ordinary ones | | 22, 28 and 50 cycles, 3, 6 and 17 lines (bounds 372, 381 and 414 cycles, 4, 7 and 18 lines) | `top_qos_run_limit0`, `top_qos_run_limit4`, `top_qos_run_limit15` |
