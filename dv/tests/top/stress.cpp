@@ -88,6 +88,20 @@ LBN_TEST(stress) {
       20000, "training windows to close");
   h.step(static_cast<uint64_t>(options.get("settle", 200)));
 
+  // Write lines outlive their answers, and a backlog of row misses to one bank
+  // drains at one row cycle per line. Every line of the buffer is allowed the
+  // longest time at the head of its bank queue (330 cycles at the default
+  // timing) before the credits are checked.
+  uint64_t credit_limit = static_cast<uint64_t>(options.get("credit_limit", kWriteCredits * 330));
+  h.wait_until(
+      [&] {
+        for (int ch = 0; ch < channels; ++ch) {
+          if (h.up(ch).write_credits() != kWriteCredits || h.up(ch).read_credits() != kReadCredits) return false;
+        }
+        return true;
+      },
+      credit_limit, "credits to come home");
+
   uint64_t windows = 0;
   uint64_t worst_ack = 0;
   for (int ch = 0; ch < channels; ++ch) {
