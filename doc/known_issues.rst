@@ -30,7 +30,11 @@ Missed targets
 Failing tests
 -------------
 
-``top_qos_particle`` fails on the missed latency and utilization targets of the critical class given above, and it is listed in ``dv/known_fail.list``. Every other test of ``dv/tests.list`` passes.
+``top_qos_particle`` fails on the missed latency and utilization targets of the critical class given above, and it is listed in ``dv/known_fail.list``.
+
+``top_freq_switch_temp4x_postpone`` (review row DR38) fails, and it is listed in ``dv/known_fail.list``. Before each switch it waits up to four rounds for a moment at which every bank has had a refresh within the last 1.25 rounds, because it takes every bank to sit at the postpone limit and be refreshed once a round. That holds only while every bank always has row hits waiting. Its traffic leaves banks without a queued line now and then, so a bank takes its refresh early and may then postpone for several rounds, which the specification allows. With the guard refusing false hits into empty bank queues the wait times out at seed 72, and on the tree without that change it times out at 4 of 8 seeds. In every run the device model and ``lbn_refresh_chk`` saw no refresh past its deadline, and the device model's debt was 0 or 1 during the wait. The test's check that a bank reached the postpone limit reads the highest debt of the whole run, so the switches are not taken at the limit that DR38 names. The test needs traffic that keeps every bank loaded, or a precondition taken from an independent count of each bank's debt.
+
+Every other test of ``dv/tests.list`` passes.
 
 Weaknesses
 ----------
