@@ -2,7 +2,7 @@
 
 Leoben-MC is an eight-channel DRAM memory-controller group for fine-grained 3D-stacked DRAM, written in SystemVerilog. Each channel drives one DRAM channel of 32 DQ plus ECC, eight banks and 512 B rows at 28.8 GB/s through a DFI-style PHY interface at a 1:2 clock ratio. The channel follows the minimally sorting controller of *PARE: A Power and Area-Efficient Memory Controller for High-Bandwidth DRAM* (sections V and VI): 32-entry read and write queues whose entries hold only the bank ID and status bits, a round-robin scan that advances on a grant, eight two-entry bank queues and a row-hit guard decided exactly at the push into a bank queue.
 
-This is release 1.4 of the block. It carries the class of a read into its bank queue, so that the line start of the bank engine starts critical reads ahead of ordinary ones, up to a run limit, and holds younger write lines while a critical read waits. Release 1.3 added the two read classes to the read queue, release 1.2 bounded the wait of a head line behind a stream of lines of the other direction with a turnaround limit at the line start, and release 1.1 added frequency switching to release 1.0. Every feature below is built in, the measured results were taken on this tree, and the three missed targets are given with their figures and reasons. The known-issues list (`doc/known_issues.rst`) holds no data corruption or hang, and every item on it has its reason. Its one failing test, `top_qos_particle`, is the missed latency and utilization targets of the read classes on the particle mix.
+This is release 1.4 of the block. It carries the class of a read into its bank queue, so that the line start of the bank engine starts critical reads ahead of ordinary ones, up to a run limit, and holds younger write lines while a critical read waits. Release 1.3 added the two read classes to the read queue, release 1.2 bounded the wait of a head line behind a stream of lines of the other direction with a turnaround limit at the line start, and release 1.1 added frequency switching to release 1.0. Every feature below is built in, the measured results were taken on this tree, and the three missed targets are given with their figures and reasons. The known-issues list (`doc/known_issues.rst`) holds no data corruption or hang, and every item on it has its reason. Two tests fail and are listed there: `top_qos_particle`, the missed latency and utilization targets of the read classes on the particle mix, and `top_freq_switch_temp4x_postpone`, whose wait before each switch assumes a refresh timing that its traffic does not give and the specification does not promise.
 
 ```
             APB (pclk)                     pwr_req, pwr_state, irq     clk_req, clk_ack
