@@ -344,7 +344,7 @@ The narrow-signature tests run the build ``narrow_sig`` (``ROW_SIG_W`` = 1), whe
      - cases with one, of all (seed)
    * - ``top_queue_sig_collision_narrow_sig``
      - Y after X, where rows X and Y share a signature. Y's false hit comes from the push of X, and every pattern must show exactly two ACTs, X then Y.
-     - 12 of 36 (1)
+     - 12 of 35 (1)
    * - ``top_queue_dr16_cancel_narrow_sig``, pinned part
      - W, where rows B and A share a signature. The push of A, which goes first because reads are granted first, gives W its false hit.
      - 8 of 24 (1)
@@ -514,32 +514,32 @@ With the limit built, the five tests are no longer listed in ``dv/known_fail.lis
      - 0 of 256
      - 155
      - 377
-     - 85.0 % to 92.0 %
+     - 85.0 % to 91.7 %
      - 18,868 in 18 s
    * - ``top_turn_read_in_writes_random_rows``
      - 0 of 256
      - 169
      - 377
-     - 49.6 % to 50.1 %
-     - 18,821 in 17 s
+     - 49.1 % to 50.2 %
+     - 18,781 in 17 s
    * - ``top_turn_write_in_reads``
      - 0 of 256
      - 153
      - 849
-     - 92.1 % to 94.2 %
-     - 18,645 in 19 s
+     - 92.1 % to 94.4 %
+     - 18,720 in 19 s
    * - ``top_turn_read_in_writes_limit0``
      - 0 of 256
-     - 135
+     - 123
      - 363
-     - 87.8 % to 91.3 %
-     - 18,820 in 17 s
+     - 86.3 % to 91.8 %
+     - 18,818 in 17 s
    * - ``top_turn_read_in_writes_limit31``
      - 0 of 256
      - 215
      - 423
-     - 86.3 % to 92.8 %
-     - 20,601 in 19 s
+     - 86.3 % to 93.0 %
+     - 20,606 in 19 s
 
 Read classes
 ------------
@@ -628,16 +628,16 @@ The class at the line start has top-level tests of its own in ``dv/tests/top/qos
      - check and worst figure
    * - ``top_qos_dr49_turn8``, ``top_qos_dr49_turn16``
      - a steady stream of critical row hits to banks 0 and 1 and write hits to one row of each of banks 2 to 7, at the 4X refresh rate with no pull-in, so every bank postpones until it is urgent (review row DR49)
-     - every bank's debt within the postpone limit (longest time at the limit 183 of 436 cycles), each critical read within its line bound (9 and 10 lines against 10 and 22, 34 cycles), every write within the wait bound (1,019 and 1,272 cycles)
+     - every bank's debt within the postpone limit (longest time at the limit 190 of 436 cycles), each critical read within its line bound (9 and 10 lines against 10 and 22, 36 cycles), every write within the wait bound (985 and 1,292 cycles)
    * - ``top_qos_dr50_turn{0,1,8}_run{4,15}``
      - 60 rounds per channel of an ordinary read O, a write W and critical reads C1 and C2 sent in that order to the open rows of four banks while whole-row writes stream to the other four (DR50), at ``TURN_MAX`` 0, 1 and 8 and ``RUN_MAX`` 4 and 15
      - every request completes, reads within their line and cycle bounds (waits of 26 to 32 cycles, 7 to 9 lines), writes within the wait bound (128 to 135 cycles)
    * - ``top_qos_pick_read_in_writes``
      - a lone critical read to a closed row of bank 7 while whole-row writes stream to banks 0 to 6 at the column-bus rate
-     - latency 139 cycles (bound 291), wait from the ACT 31 cycles (bound 90), 9 lines
+     - latency 139 cycles (bound 291), wait from the ACT 31 cycles (bound 90), 8 lines
    * - ``top_qos_pick_ordinary_run0``, ``_run4``, ``_run15``
      - a lone ordinary read to bank 7 under saturating critical row hits to banks 0 to 6, at ``RUN_MAX`` 0, 4 and 15
-     - latency 177, 158 and 178 cycles (bounds 354, 597 and 1,488), at most 7, 7 and 18 lines in a wait (bounds 9, 12 and 23)
+     - latency 144, 158 and 174 cycles (bounds 354, 597 and 1,488), at most 7, 7 and 18 lines in a wait (bounds 9, 12 and 23)
    * - ``top_qos_pick_schedule_off``
      - one particle-like trace run with priority off and 25 % critical reads, and again with priority on and no critical read
      - the same digest of every DFI command and read beat with its cycle
@@ -646,7 +646,7 @@ The class at the line start has top-level tests of its own in ``dv/tests/top/qos
      - a digest that differs from the run without critical reads, so the comparison above can fail
    * - ``top_qos_pick_toggle``
      - ``QOS_CTRL`` written 107 times under a mix with critical reads and writes, both values of ``PRIO_EN`` and 16 values of ``RUN_MAX``
-     - every request completes with the reference data, reads within the bound at run limit 15 (longest 710 cycles), writes answered within 239 cycles
+     - every request completes with the reference data, reads within the bound at run limit 15 (longest 827 cycles), writes answered within 321 cycles
    * - ``top_qos_pick_core_reset``, ``top_qos_pick_apb_reset``
      - three core resets and four APB resets, each alone, while critical reads wait at their open rows under a write-heavy mix, an access in the first cycle after each
      - the traffic after each reset completes with its data, and the access after each reset is answered

@@ -84,7 +84,7 @@ Measured in this tree with refresh on at the default rate and the default timing
 | lone read to one bank among full-rate whole-row writes to the other seven, longest request-to-first-beat latency over 256 reads on eight channels | within the wait bound of the specification (377 cycles at `TURN_MAX` 8) | 155 cycles (4,648 without the limit) | `top_turn_read_in_writes` |
 | the same with a new row for every write | within the bound (377 cycles) | 169 cycles (1,941 without the limit) | `top_turn_read_in_writes_random_rows` |
 | lone write among full-rate whole-row reads, longest request-to-WR time over 256 writes, each read back | within the bound (849 cycles, which includes the write-age drain) | 153 cycles (4,366 without the limit) | `top_turn_write_in_reads` |
-| lone read among writes at `TURN_MAX` 0 (acts as 1) and 31 | within the bound (363 and 423 cycles) | 135 and 215 cycles | `top_turn_read_in_writes_limit0`, `top_turn_read_in_writes_limit31` |
+| lone read among writes at `TURN_MAX` 0 (acts as 1) and 31 | within the bound (363 and 423 cycles) | 123 and 215 cycles | `top_turn_read_in_writes_limit0`, `top_turn_read_in_writes_limit31` |
 | data-bus utilization of the 44%-write particle mix, slice always ready | no figure set | 41.8% with the turnaround limit at 8, 41.8% without the limit, the lowest of the eight channels, each over the whole trace | `top_perf_particle` |
 | cells that the turnaround limit adds to a channel | no figure set | 93, from 29,777 at release 1.1 to 29,870 (`lbn_cmd_sched` alone from 3,208 to 3,397) | `make synth TOP=lbn_channel`, `make synth TOP=lbn_cmd_sched` |
 | cells that the read classes add to a channel | at most 600 | 541, from 29,870 at release 1.2 (commit 4be13cd) to 30,411: 294 for the read queue (release 1.3) and 247 for the line start, with the transaction queues alone +400 and the bank engine alone +143. The other builds grew by 312 (no guard) to 758 (no counters), see below | `make synth TOP=lbn_channel`, `make synth TOP=<unit>`, `make synth TOP=lbn_channel BUILD_NAME=<build>` |
@@ -113,27 +113,27 @@ Measured on every channel at once with refresh on, at the reset settings (`PRIO_
 | uniform random reads at full rate, mean latency | critical at most half of ordinary | 50.9 cycles (0.35 of ordinary) | 147.1 cycles | `top_qos_gups` |
 | the same, 99th percentile | critical at most three quarters of ordinary | 168 cycles (0.21) | 810 cycles | `top_qos_gups` |
 | the same, data-bus utilization | at most 2 points below priority off, and at least 60% | 61.9% against 62.3% with priority off, means of the eight channels over a window of 28,032 cycles each | | `top_qos_gups` |
-| 44%-write particle mix, mean latency | critical at most half of ordinary | 57.1 cycles (0.96, missed, see below) | 59.2 cycles | `top_qos_particle` |
+| 44%-write particle mix, mean latency | critical at most half of ordinary | 57.1 cycles (0.96, missed, see below) | 59.3 cycles | `top_qos_particle` |
 | the same, 99th percentile | critical at most three quarters of ordinary | 169 cycles (1.04, missed) | 163 cycles | `top_qos_particle` |
 | the same, data-bus utilization | at most 2 points below priority off | 40.5% against 42.5% with priority off, means of the eight channels over the whole trace, just over 2 points (missed) | | `top_qos_particle` |
-| GUPS, one read in 32 / 8 / 2 / all critical, mean and 99th percentile | no figure set | 49.7 and 153 / 50.8 and 164 / 59.8 and 211 / 134.5 and 739 cycles | 137.2 and 756 / 146.9 and 792 / 212.0 and 985 / none | `top_qos_sweep_gups_32_8`, `top_qos_sweep_gups_2_1` |
-| particle mix, the same shares | no figure set | 53.6 and 190 / 57.1 and 169 / 58.4 and 164 / 58.9 and 164 cycles | 59.0 and 161 / 59.3 and 163 / 59.0 and 159 / none | `top_qos_sweep_particle_32_8`, `top_qos_sweep_particle_2_1` |
+| GUPS, one read in 32 / 8 / 2 / all critical, mean and 99th percentile | no figure set | 49.2 and 151 / 50.5 and 165 / 59.3 and 207 / 134.8 and 752 cycles | 137.3 and 759 / 147.2 and 797 / 213.6 and 986 / none | `top_qos_sweep_gups_32_8`, `top_qos_sweep_gups_2_1` |
+| particle mix, the same shares | no figure set | 53.6 and 190 / 57.1 and 169 / 58.4 and 164 / 58.9 and 164 cycles | 59.0 and 161 / 59.3 and 163 / 58.9 and 159 / none | `top_qos_sweep_particle_32_8`, `top_qos_sweep_particle_2_1` |
 | ordinary reads under a saturating critical stream at `RUN_MAX` 0 (acts as 1), 4 and 15: longest latency and most lines of the bank started ahead | within the specification's bound, and at most `RUN_MAX` + 1 critical lines between ordinary ones | | 22, 28 and 50 cycles, 3, 6 and 17 lines (bounds 372, 381 and 414 cycles, 4, 7 and 18 lines) | `top_qos_run_limit0`, `top_qos_run_limit4`, `top_qos_run_limit15` |
 | the same at `RUN_MAX` 4 over 768 ordinary reads | as above | | 171 cycles, 6 lines (bounds 381, 7) | `top_qos_run_limit4_long` |
 | ordinary read at the third read-queue entry behind a critical read reusing entry 0 (the pointer pattern of review row DR43) | within one round | | 171 cycles, 4 lines ahead (bounds 411, 17) | `top_qos_dr43_pointer` |
 | ordinary miss behind a critical stream of hits to its bank (DR44) | within the streak bound | | 44 cycles, 5 lines ahead (bounds 381, 7) | `top_qos_dr44_streak` |
-| writes under a saturating all-critical read stream (DR46), longest response and request to WR | within the wait bound | 299 and 1,246 cycles over 7,115 writes (bounds 973,574 and 1,460,689) | | `top_qos_dr46_writes` |
+| writes under a saturating all-critical read stream (DR46), longest response and request to WR | within the wait bound | 294 and 1,330 cycles over 7,094 writes (bounds 973,574 and 1,460,689) | | `top_qos_dr46_writes` |
 | write held for an ordinary read under a saturating critical stream, request to response | within one round of the held write's reads | 196 cycles (bound 431) | | `top_qos_war_hold` |
-| a critical read stream to two banks with write hits queued on the other six and every bank postponing to urgent at the 4X refresh rate (DR49), at `TURN_MAX` 8 and 16 | every refresh within the postpone limit, every request within the wait bound | reads at most 34 cycles and 10 lines at the line start (bounds 90 and 10 or 22 lines), writes at most 1,019 and 1,272 cycles; longest time of a bank at the postpone limit 183 of 436 cycles | | `top_qos_dr49_turn8`, `top_qos_dr49_turn16` |
+| a critical read stream to two banks with write hits queued on the other six and every bank postponing to urgent at the 4X refresh rate (DR49), at `TURN_MAX` 8 and 16 | every refresh within the postpone limit, every request within the wait bound | reads at most 36 cycles and 10 lines at the line start (bounds 90 and 10 or 22 lines), writes at most 985 and 1,292 cycles; longest time of a bank at the postpone limit 190 of 436 cycles | | `top_qos_dr49_turn8`, `top_qos_dr49_turn16` |
 | ordinary read, younger write and two younger critical reads at open rows (DR50), `TURN_MAX` 0, 1, 8 and `RUN_MAX` 4, 15 | no hang, every request within its bound | waits of 26 to 32 cycles and 7 to 9 lines at the line start (bound 90 cycles), writes 128 to 135 cycles | | `top_qos_dr50_*` (six runs) |
 | lone critical read among full-rate whole-row writes to the other seven banks | within the specification's bound (291 cycles) | 139 cycles, 31 from its ACT to its line | | `top_qos_pick_read_in_writes` |
-| lone ordinary read under saturating critical reads to the other banks at `RUN_MAX` 0, 4 and 15 | within the bound (354, 597 and 1,488 cycles) | | 177, 158 and 178 cycles | `top_qos_pick_ordinary_run0`, `_run4`, `_run15` |
-| the same trace with priority off and 25% critical reads, and with priority on and no critical read | the same command stream on the DFI | one digest over 182,335 DFI commands and 35,840 read beats | | `top_qos_pick_schedule_off` |
-| the four performance figures of the first release with priority on and no critical traffic | each met | streaming 98.4%, GUPS 62.5%, SPMV 99.3%, latency 10 cycles, as in the table above | | `top_perf_*` (priority is on at reset) |
+| lone ordinary read under saturating critical reads to the other banks at `RUN_MAX` 0, 4 and 15 | within the bound (354, 597 and 1,488 cycles) | | 144, 158 and 174 cycles | `top_qos_pick_ordinary_run0`, `_run4`, `_run15` |
+| the same trace with priority off and 25% critical reads, and with priority on and no critical read | the same command stream on the DFI | one digest over 182,331 DFI commands and 35,840 read beats | | `top_qos_pick_schedule_off` |
+| the four performance figures of the first release with priority on and no critical traffic | each met | streaming 98.4%, GUPS 62.2%, SPMV 99.3%, latency 10 cycles, as in the table above | | `top_perf_*` (priority is on at reset) |
 
 `RUN_MAX` resets to 4. The value was chosen in release 1.3 on a GUPS trace whose reads were confined to rows 0 to 63 of each bank. At one read in eight, every value from 2 to 15 gave the same figures on both mixes. At one read in two on that trace, a value of 1 brought the critical mean to 0.44 to 0.46 of the ordinary mean, close to its limit, and 4 and 8 gave figures within the spread that the start time of the run alone causes (ordinary 99th percentile 890 to 926 cycles at 4 and 842 to 888 at 8). The lower value keeps the bound on ordinary reads tighter, so 4 was kept. `PRIO_EN` resets to 1, because with no critical read queued it changes nothing, as the runs that compare the command schedule with and without classes show (`top_rand_mixed_*_schedule`).
 
-The particle mix misses both latency targets of the critical class. Release 1.3 missed them with the classes in the read queue, at the reset settings and with the shorter drains that software is meant to use (`DRAIN_MAX` 2 and 4, `HIGH_MARK` 16). This release carries the class to the line start, first with a second age pick over the critical heads and then with the ordinary heads left out of one age pick, and the critical reads still take 0.96 of the ordinary mean and 1.04 of its 99th percentile. `top_qos_particle` now prints where a read's time goes. A critical read spends 22.9 cycles before it enters its bank queue, 15.4 of them while that bank queue holds a line (under the guard a row miss enters only an empty bank queue) and 7.7 while it is full, then 4.7 cycles behind lines in its own bank queue, 16.1 cycles as head, of which 8.0 from its own ACT to its line (tRCD is 8), and 15.3 cycles to its data. The line pick holds almost none of it, and the admission to the bank queue and the row commands treat both classes alike by design (review rows DR44 and DR45). The utilization of this run falls just over 2 points below priority off (40.5% against 42.5%), so that target is missed as well. The sweep runs of the same trace give 40.5% with priority off and on at one read in eight, and moving the start of the run moves the priority-off figure between 39.2% and 42.5%, so the start time of a run alone moves this figure by as much. At the settings tried (`RUN_MAX` 1 and 15, `TURN_MAX` 1 and 31, shorter drains and lower watermarks, `AGE_MAX` 16, `STREAK_MAX` 0) the mean ratio stayed between 0.90 and 0.98 and the 99th-percentile ratio between 0.94 and 1.12.
+The particle mix misses both latency targets of the critical class. Release 1.3 missed them with the classes in the read queue, at the reset settings and with the shorter drains that software is meant to use (`DRAIN_MAX` 2 and 4, `HIGH_MARK` 16). This release carries the class to the line start, first with a second age pick over the critical heads and then with the ordinary heads left out of one age pick, and the critical reads still take 0.96 of the ordinary mean and 1.04 of its 99th percentile. `top_qos_particle` now prints where a read's time goes. A critical read spends 22.9 cycles before it enters its bank queue, 15.4 of them while that bank queue holds a line (under the guard a row miss enters only an empty bank queue) and 7.7 while it is full, then 4.6 cycles behind lines in its own bank queue, 16.1 cycles as head, of which 8.0 from its own ACT to its line (tRCD is 8), and 15.3 cycles to its data. The line pick holds almost none of it, and the admission to the bank queue and the row commands treat both classes alike by design (review rows DR44 and DR45). The utilization of this run falls just over 2 points below priority off (40.5% against 42.5%), so that target is missed as well. The sweep runs of the same trace give 40.5% with priority off and on at one read in eight, and moving the start of the run moves the priority-off figure between 39.2% and 42.5%, so the start time of a run alone moves this figure by as much. At the settings tried (`RUN_MAX` 1 and 15, `TURN_MAX` 1 and 31, shorter drains and lower watermarks, `AGE_MAX` 16, `STREAK_MAX` 0) the mean ratio stayed between 0.90 and 0.98 and the 99th-percentile ratio between 0.94 and 1.12.
 
 Formal proofs of the transaction queues at four entries and two banks and of the group's apply sequencer pass unbounded (`make formal`), the Murphi models of the ordering rules and of the frequency-switch handshakes finish without error and each earlier rule of the switch model gives its counterexample (`make model`), and the mutants of `dv/mutants/table.tsv` are killed, proved equivalent or waived with a reason (`make mutants`). `make pnr` lays out the channel and the group-level units and checks every layout (results in `doc/channel.rst`), proves each routed netlist equal to its RTL (`make pnr-equiv`, the channel unit by unit through its synthesized netlist), and runs the synthesized group from X through reset and the smoke test in the four-state simulator (`make gls`). From a clean build on this tree, at four cores with test builds beside it, `make pnr` passed in 870 s, of which the layout and its checks took 432 s (`make pnr-layout`), the five proofs 120 s (`make pnr-equiv`) and the gate-level runs with the synthesis of the group 318 s (`make gls`). The tool that runs each step is named in `tools/README.rst`.
 
