@@ -470,7 +470,7 @@ The push is decided in two parts. The try (a grant whose write entry is not fill
 
 The hit bit of the granted entry is registered with the grant (``grant_hit_q``), beside the granted bank, so the guard reads it from a flop when it refuses a predicted hit that misses into an empty bank queue. A hit granted in the cycle in which its bank's tail row is dropped is therefore refused as well. Reading the entry's bit in the push cycle instead, which lets that grant in as a miss, gave 11,803 to 11,899 cells in the forms tried against 11,527 (``make synth TOP=lbn_txn_queue``).
 
-The signature width ``ROW_SIG_W`` trades entry flops and compare gates against false hits. A false hit costs one grant and leaves the entry to the miss rule, and it never admits a miss. The width was chosen by measurement of the two targets that depend on it. A width of 2 keeps both with margin and gives the random-read utilization of a width of 4, which is about 390 cells larger, so 2 is the default. The cell counts come from ``make synth TOP=lbn_txn_queue PARAMS="ROW_SIG_W=n"`` and the rest from a harness build with ``-GROW_SIG_W=n``, refresh on and seed 1.
+The signature width ``ROW_SIG_W`` trades entry flops and compare gates against false hits. A false hit costs one grant and leaves the entry to the miss rule, and it never admits a miss. The width was chosen by measurement of the two targets that depend on it. A width of 2 keeps both with margin and gives the random-read utilization of a width of 4, which is about 390 cells larger, so 2 is the default. The cell counts come from ``make synth TOP=lbn_txn_queue PARAMS="ROW_SIG_W=n"`` and the rest from a harness build with ``-GROW_SIG_W=n``, refresh on and seed 1. The random-read column was measured on the whole array before the guard refused false hits into empty bank queues, and at a width of 2 this tree gives 62.2% (``top_perf_gups``). The other columns come from earlier releases.
 
 .. list-table::
    :header-rows: 1

@@ -76,7 +76,7 @@ The plan of the channel was reviewed before any RTL by reviewers who had no part
      - Rounded timings and refresh lower the random-read ceiling to about 70%, and RFM at a low threshold to about 62%.
      - moderate
      - Refresh order by load; the RFM default threshold triggers nothing below 80 activations per bank per tREFI.
-     - ``top_perf_gups`` (62.5% on reads over the whole array, with refresh and RFM on), ``refresh_rfm_quiet_verilator``
+     - ``top_perf_gups`` (62.2% on reads over the whole array, with refresh and RFM on), ``refresh_rfm_quiet_verilator``
    * - DR14
      - A hit misses the guard window while the head finishes, and the empty bank queue admits an older miss first.
      - moderate

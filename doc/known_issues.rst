@@ -23,9 +23,9 @@ Missed targets
      - Synthesized alone, ``lbn_maint``, which holds the channel's part of the switch, grew by 22 cells (``lbn_power`` +21, ``lbn_refresh`` +15 and ``lbn_init_seq`` +11 on their own), and ``lbn_bank_engine`` by 14 for the PREA timing check. The other 203 cells are in no unit's own growth. They come from the flat synthesis of the channel, which came out 193 cells below the sum of its units synthesized alone at release 1.0 and 10 cells above it in this release. With the units kept (``KEEP_UNITS=1``) the channel has 225 cells fewer than at release 1.0. A second run on each tree gave the same counts. The figures are in ``channel.rst``.
 
    * - critical reads of the 44%-write particle mix with one read in eight critical: mean latency at most half of the ordinary reads' mean, 99th percentile at most three quarters of theirs, utilization at most 2 points below priority off
-     - 0.96 of the mean (57.1 against 59.2 cycles) and 1.04 of the 99th percentile (169 against 163 cycles) with the class at the line start, at the reset settings. Release 1.3, with the classes in the read queue only, gave 0.97 and 1.03, and 1.00 and 0.99 with shorter drains
+     - 0.96 of the mean (57.1 against 59.3 cycles) and 1.04 of the 99th percentile (169 against 163 cycles) with the class at the line start, at the reset settings. Release 1.3, with the classes in the read queue only, gave 0.97 and 1.03, and 1.00 and 0.99 with shorter drains
      - ``top_qos_particle``
-     - The reads of this mix wait neither in the read scan nor at the line pick. With priority on, a critical read from DRAM spends on average 22.9 cycles before it enters its bank queue (15.4 of them while that bank queue holds a line, which keeps a row miss out under the guard, and 7.7 while it is full), 4.7 cycles behind lines in its own bank queue, 16.1 cycles as head, of which 8.0 after its own ACT, which is tRCD, and 15.3 cycles from its first RD to its first beat. Ordinary reads spend 23.4, 5.4, 16.3 (9.3 after the ACT) and 15.6 cycles. The line pick therefore has almost nothing to take from. Utilization with priority on is just over 2 points below priority off (40.5% against 42.5%), so its target is missed too, although moving the start of the run moves the priority-off figure between 39.2% and 42.5%. Settings do not help: at ``RUN_MAX`` 1 and 15, ``TURN_MAX`` 1 and 31, shorter drains and lower watermarks, ``AGE_MAX`` 16 and ``STREAK_MAX`` 0 the mean ratio stayed between 0.90 and 0.98 and the 99th-percentile ratio between 0.94 and 1.12. Admission to the bank queue and the row commands treat both classes alike by design (review rows DR44 and DR45), so the classes do not reach the part of the wait that this mix has. Only 5.4 reads per channel are in flight on average. The shares are printed by ``top_qos_particle``.
+     - The reads of this mix wait neither in the read scan nor at the line pick. With priority on, a critical read from DRAM spends on average 22.9 cycles before it enters its bank queue (15.4 of them while that bank queue holds a line, which keeps a row miss out under the guard, and 7.7 while it is full), 4.6 cycles behind lines in its own bank queue, 16.1 cycles as head, of which 8.0 after its own ACT, which is tRCD, and 15.3 cycles from its first RD to its first beat. Ordinary reads spend 23.4, 5.4, 16.3 (9.3 after the ACT) and 15.6 cycles. The line pick therefore has almost nothing to take from. Utilization with priority on is just over 2 points below priority off (40.5% against 42.5%), so its target is missed too, although moving the start of the run moves the priority-off figure between 39.2% and 42.5%. Settings do not help: at ``RUN_MAX`` 1 and 15, ``TURN_MAX`` 1 and 31, shorter drains and lower watermarks, ``AGE_MAX`` 16 and ``STREAK_MAX`` 0 the mean ratio stayed between 0.90 and 0.98 and the 99th-percentile ratio between 0.94 and 1.12. Admission to the bank queue and the row commands treat both classes alike by design (review rows DR44 and DR45), so the classes do not reach the part of the wait that this mix has. Only 5.4 reads per channel are in flight on average. The shares are printed by ``top_qos_particle``.
 
 Failing tests
 -------------

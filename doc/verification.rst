@@ -202,7 +202,7 @@ The device model holds every command to the refreshes of the banks it acts on. A
      - default
      - the same with ``PD_EN`` 0, with no PDE or PDX at all
 
-On this tree ``top_device_selftest`` and ``top_scrub_power_down_pd_off`` pass (the patrol reads come 301 cycles apart), and the other three fail. ``top_refresh_prea_temp4x`` stops at cycle 29,291 on ch0 on a PREA 185 tCK after the REFpb of bank 4, and ``_no_ecc`` at cycle 28,921 on ch7 on a PREA 233 tCK after the REFpb of bank 5, both against a tRFCpb of 252. ``top_scrub_power_down`` sees no patrol read on any channel, because the channels sleep from before the write of ``SCRUB_CTRL``. With the model's new check ``top_dr9_train_max``, ``top_stress_training_latency``, ``top_freq_switch_temp4x_postpone`` and both ``top_qos_dr49_*`` tests fail on a PREA inside tRFCpb as well, 7 to 245 tCK after a REFpb. ``top_smoke``, ``top_model_selftest``, ``top_stress``, ``top_stress_no_ecc``, ``top_stress_temp4x``, ``top_stress_training``, the refresh tests of ``dv/tests.list`` and the power and scrub tests ``top_cov_power``, ``top_cov_scrub``, ``top_cov_long_idle``, ``top_pd_ctrl_change``, ``top_spec_pd_requests``, ``top_spec_sr_requests``, ``top_pwr_ack_automatic``, ``top_scrub_addr``, ``top_scrub_admission_training``, ``top_dr9_train_max_all_bank`` and ``top_train_restart_all_channels_mixed`` pass. ``top_stress_temp4x`` issues no REFab.
+All five pass on this tree. On the tree before the PREA and patrol-scrub mends ``top_device_selftest`` and ``top_scrub_power_down_pd_off`` passed (the patrol reads came 301 cycles apart) and the other three failed. ``top_refresh_prea_temp4x`` stopped at cycle 29,291 on ch0 on a PREA 185 tCK after the REFpb of bank 4, and ``_no_ecc`` at cycle 28,921 on ch7 on a PREA 233 tCK after the REFpb of bank 5, both against a tRFCpb of 252. ``top_scrub_power_down`` saw no patrol read on any channel, because the channels slept from before the write of ``SCRUB_CTRL``. With the model's new check ``top_dr9_train_max``, ``top_stress_training_latency``, ``top_freq_switch_temp4x_postpone`` and both ``top_qos_dr49_*`` tests failed there on a PREA inside tRFCpb as well, 7 to 245 tCK after a REFpb. ``top_stress_temp4x`` issues no REFab.
 
 Datapath
 --------
@@ -865,7 +865,7 @@ Results
    * - tests
      - result
    * - ``make test TESTS='top_freq_*'``
-     - all 16 passed in a full run of ``make test`` on this tree, which passed 245 of 246 tests. The one failure, ``top_scrub_admission_training``, was a test that waited for idle channels while the patrol scrubber ran, and it now stops the scrubber with its traffic
+     - 15 of 16 pass in ``.ci/run`` on this tree. ``top_freq_switch_temp4x_postpone`` fails and is listed in ``doc/known_issues.rst`` with its reason
    * - ``top_harness_selftest_*``, ``top_device_selftest``
      - all passed in the same run
    * - ``tset_switch_*``
