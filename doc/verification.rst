@@ -1047,7 +1047,7 @@ Proof runs
      - ``GUARD_EN`` = 1, settings free
      - ``abc pdr``
      - unbounded, every property except the drain run
-     - 217 s
+     - 307 s beside a harness build, 328 s in ``.ci/run``
    * - ``txq_prove_no_guard``
      - ``GUARD_EN`` = 0, settings free
      - ``abc pdr``
