@@ -135,6 +135,6 @@ Measured on every channel at once with refresh on, at the reset settings (`PRIO_
 
 The particle mix misses both latency targets of the critical class. Release 1.3 missed them with the classes in the read queue, at the reset settings and with the shorter drains that software is meant to use (`DRAIN_MAX` 2 and 4, `HIGH_MARK` 16). This release carries the class to the line start, first with a second age pick over the critical heads and then with the ordinary heads left out of one age pick, and the critical reads still take 0.96 of the ordinary mean and 1.04 of its 99th percentile. `top_qos_particle` now prints where a read's time goes. A critical read spends 22.9 cycles before it enters its bank queue, 15.4 of them while that bank queue holds a line (under the guard a row miss enters only an empty bank queue) and 7.7 while it is full, then 4.6 cycles behind lines in its own bank queue, 16.1 cycles as head, of which 8.0 from its own ACT to its line (tRCD is 8), and 15.3 cycles to its data. The line pick holds almost none of it, and the admission to the bank queue and the row commands treat both classes alike by design (review rows DR44 and DR45). The utilization of this run falls just over 2 points below priority off (40.5% against 42.5%), so that target is missed as well. The sweep runs of the same trace give 40.5% with priority off and on at one read in eight, and moving the start of the run moves the priority-off figure between 39.2% and 42.5%, so the start time of a run alone moves this figure by as much. At the settings tried (`RUN_MAX` 1 and 15, `TURN_MAX` 1 and 31, shorter drains and lower watermarks, `AGE_MAX` 16, `STREAK_MAX` 0) the mean ratio stayed between 0.90 and 0.98 and the 99th-percentile ratio between 0.94 and 1.12.
 
-Formal proofs of the transaction queues at four entries and two banks and of the group's apply sequencer pass unbounded (`make formal`), the Murphi models of the ordering rules and of the frequency-switch handshakes finish without error and each earlier rule of the switch model gives its counterexample (`make model`), and the mutants of `dv/mutants/table.tsv` are killed, proved equivalent or waived with a reason (`make mutants`). `make pnr` lays out the channel and the group-level units and checks every layout (results in `doc/channel.rst`), proves each routed netlist equal to its RTL (`make pnr-equiv`, the channel unit by unit through its synthesized netlist), and runs the synthesized group from X through reset and the smoke test in the four-state simulator (`make gls`). From a clean build on this tree, at four cores with test builds beside it, `make pnr` passed in 870 s, of which the layout and its checks took 432 s (`make pnr-layout`), the five proofs 120 s (`make pnr-equiv`) and the gate-level runs with the synthesis of the group 318 s (`make gls`). The tool that runs each step is named in `tools/README.rst`.
+Formal proofs of the transaction queues at four entries and two banks and of the group's apply sequencer pass unbounded (`make formal`), the Murphi models of the ordering rules and of the frequency-switch handshakes finish without error and each earlier rule of the switch model gives its counterexample (`make model`), and the mutants of `dv/mutants/table.tsv` are killed, proved equivalent or waived with a reason (`make mutants`). `make pnr` lays out the channel and the group-level units and checks every layout (results in `doc/channel.rst`), proves each routed netlist equal to its RTL (`make pnr-equiv`, the channel unit by unit through its synthesized netlist), and runs the synthesized group from X through reset and the smoke test in the four-state simulator (`make gls`). On this tree, at four cores with the group synthesized beforehand (`GLS_NETLIST`), `make pnr` passed: the layout and its checks took 206 s (`make pnr-layout`), the five proofs 37 s (`make pnr-equiv`) and the gate-level runs 28 s (`make gls`). The tool that runs each step is named in `tools/README.rst`.
 
 Known issues, missed targets and features not yet complete are listed in `doc/known_issues.rst`.
