@@ -779,6 +779,13 @@ void Harness::finish_init(uint64_t limit) {
   if (!failure_.empty()) fail_now();
 }
 
+bool Harness::training_idle() const {
+  for (int ch = 0; ch < kChannels; ++ch) {
+    if (phy_[ch]->training_busy()) return false;
+  }
+  return true;
+}
+
 bool Harness::all_idle() const {
   for (int ch = 0; ch < kChannels; ++ch) {
     if (!up_[ch]->idle() || phy_[ch]->reads_in_flight()) return false;

@@ -144,6 +144,7 @@ class Harness : public Reporter, public ClockControl {
   void bring_up(uint64_t limit = 200000);
   void finish_init(uint64_t limit = 200000);
   bool all_idle() const;
+  bool training_idle() const;
   void drain(uint64_t limit, const std::string& what);
 
   // state shared with tests

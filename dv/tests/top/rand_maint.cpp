@@ -175,12 +175,7 @@ LBN_TEST(rand_maint) {
   }
 
   h.wait_until(
-      [&] {
-        for (int ch = 0; ch < kChannels; ++ch) {
-          if (h.phy(ch).training_busy()) return false;
-        }
-        return true;
-      },
+      [&] { return h.training_idle(); },
       20000, "training windows to close");
   env.finish();
 

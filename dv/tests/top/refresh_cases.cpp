@@ -244,12 +244,7 @@ LBN_TEST(dr9_train_max) {
     // the PHY's own count leaves the acknowledge high for two cycles more
     for (int ch = 0; ch < kChannels; ++ch) h.phy(ch).request_training(window - 2);
     h.wait_until(
-        [&] {
-          for (int ch = 0; ch < kChannels; ++ch) {
-            if (h.phy(ch).training_busy()) return false;
-          }
-          return true;
-        },
+        [&] { return h.training_idle(); },
         static_cast<uint64_t>(window) + 20000, "training windows to close");
   }
   h.step(saturate);

@@ -234,12 +234,7 @@ LBN_TEST(refresh_prea) {
   count.running = false;
   uint64_t cycles = h.cycle() - start;
   h.wait_until(
-      [&] {
-        for (int ch = 0; ch < kChannels; ++ch) {
-          if (h.phy(ch).training_busy()) return false;
-        }
-        return true;
-      },
+      [&] { return h.training_idle(); },
       20000, "training windows to close");
   env.finish();
 

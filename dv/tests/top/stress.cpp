@@ -79,12 +79,7 @@ LBN_TEST(stress) {
     h.step();
   }
   h.wait_until(
-      [&] {
-        for (int ch = 0; ch < channels; ++ch) {
-          if (h.phy(ch).training_busy()) return false;
-        }
-        return true;
-      },
+      [&] { return h.training_idle(); },
       20000, "training windows to close");
   h.step(static_cast<uint64_t>(options.get("settle", 200)));
 
