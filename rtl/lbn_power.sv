@@ -71,13 +71,15 @@ module lbn_power
 
   // activity
   logic     traffic_idle;
+  logic     channel_empty;
   logic     idle_ok;
   logic     quiet;
   logic     quiesce_seen_q;
   logic     low_power;
 
   assign traffic_idle = txq_mnt_empty && !ing_mnt_busy && !up_req_valid && !dp_mnt_busy;
-  assign idle_ok = traffic_idle && bke_mnt_idle && !dp_mnt_scrub_valid;
+  assign channel_empty = traffic_idle && bke_mnt_idle;
+  assign idle_ok = channel_empty && !dp_mnt_scrub_valid;
   // A line granted in the last cycle before the quiesce is pushed in its first cycle, which
   // therefore never counts as quiet.
   assign quiet = quiesce_seen_q && bke_mnt_idle && !dp_mnt_busy && !ref_pwr_owed;
@@ -91,14 +93,29 @@ module lbn_power
   end
   assign low_power = state_q == PWR_PD_ENTER || state_q == PWR_PD || state_q == PWR_PD_EXIT;
 
-  // Idle time is counted through power-down as well, so that a long idle
-  // period reaches the self-refresh limit. Refresh is not activity.
+  // A request keeps the idle count at zero until the channel is next empty. Patrol reads and
+  // scrub corrections that enter an empty channel leave it running, and refresh is not activity.
+  logic        host_gone_q;
+  logic        upstream_busy;
   logic [15:0] idle_count_q;
+
+  assign upstream_busy = up_req_valid || (!host_gone_q && !channel_empty);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      host_gone_q <= 1'b0;
+    end else if (up_req_valid) begin
+      host_gone_q <= 1'b0;
+    end else if (channel_empty) begin
+      host_gone_q <= 1'b1;
+    end
+  end
+
+  // idle time is counted through power-down as well, so that a long idle period reaches sr_idle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       idle_count_q <= '0;
-    end else if (!(state_q == PWR_RUN || low_power) || !traffic_idle || !bke_mnt_idle) begin
+    end else if (!(state_q == PWR_RUN || low_power) || upstream_busy) begin
       idle_count_q <= '0;
     end else if (idle_count_q != '1) begin
       idle_count_q <= idle_count_q + 16'd1;
