@@ -6,6 +6,9 @@ module lbn_power_chk
 
     input logic bke_mnt_idle,
     input logic dp_mnt_busy,
+    input logic up_req_valid,
+    input logic ing_mnt_busy,
+    input logic txq_mnt_empty,
     input logic ref_pwr_owed,
     input logic dfi_phymstr_req,
     input logic grp_chn_tset_req,
@@ -30,6 +33,8 @@ module lbn_power_chk
     input logic           pwr_dp_scrub_hold,
     input logic           pwr_ini_mrw_en,
     input logic     [9:0] stay_q,
+    input logic    [15:0] idle_count_q,
+    input logic           idle_counting,
     input timing_t        grp_chn_timing,
 
     input pwr_state_e chn_grp_pwr_state
@@ -223,6 +228,35 @@ module lbn_power_chk
   scrub_interval_held_in_self_refresh_a :
   assert property (chn_grp_pwr_state == PWR_SELF_REF |-> pwr_dp_scrub_hold);
 
+  // Idle count. A request holds it at zero until the channel is next empty, and nothing else
+  // but leaving normal operation and power-down stops it.
+  logic channel_empty;
+  logic request_in_q;
+
+  assign channel_empty = !up_req_valid && !ing_mnt_busy && txq_mnt_empty && !dp_mnt_busy
+      && bke_mnt_idle;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request_in_q <= 1'b1;
+    end else if (up_req_valid) begin
+      request_in_q <= 1'b1;
+    end else if (channel_empty) begin
+      request_in_q <= 1'b0;
+    end
+  end
+
+  idle_count_request_a :
+  assert property (up_req_valid || (request_in_q && !channel_empty) || !idle_counting
+      |=> idle_count_q == '0);
+
+  idle_count_runs_a :
+  assert property (!up_req_valid && !(request_in_q && !channel_empty) && idle_counting
+      |=> idle_count_q == ($past(idle_count_q) == '1 ? '1 : $past(idle_count_q) + 16'd1));
+
+  cov_idle_count_patrol :
+  cover property (idle_counting && !request_in_q && !bke_mnt_idle && idle_count_q != '0);
+
   // power commands
   command_kind_a :
   assert property (pwr_bke_cmd_valid |-> pwr_bke_cmd.op inside {ROW_PDE, ROW_PDX, ROW_SRE, ROW_SRX});
@@ -302,6 +336,9 @@ bind lbn_power lbn_power_chk u_power_chk (
     .rst_n              (rst_n),
     .bke_mnt_idle       (bke_mnt_idle),
     .dp_mnt_busy        (dp_mnt_busy),
+    .up_req_valid       (up_req_valid),
+    .ing_mnt_busy       (ing_mnt_busy),
+    .txq_mnt_empty      (txq_mnt_empty),
     .ref_pwr_owed       (ref_pwr_owed),
     .dfi_phymstr_req    (dfi_phymstr_req),
     .grp_chn_tset_req   (grp_chn_tset_req),
@@ -325,6 +362,8 @@ bind lbn_power lbn_power_chk u_power_chk (
     .pwr_dp_scrub_hold  (pwr_dp_scrub_hold),
     .pwr_ini_mrw_en     (pwr_ini_mrw_en),
     .stay_q             (stay_q),
+    .idle_count_q       (idle_count_q),
+    .idle_counting      (state_q == PWR_RUN || low_power),
     .grp_chn_timing     (grp_chn_timing),
     .chn_grp_pwr_state  (chn_grp_pwr_state)
 );
