@@ -74,6 +74,8 @@ Maintenance
 
 ``mnt_txq_stop`` stops new grants and patrol-scrub admissions. ``mnt_dp_scrub_hold`` stops the scrubber's interval in the same states except power-down, where the interval keeps counting so that a due scrub read can wake the channel. ``mnt_ing_busy`` holds every upstream ready low and is high from reset until initialization ends. ``dp_mnt_busy`` is high while reads are outstanding or completions wait.
 
+``lbn_power`` counts idle cycles for power-down and self-refresh in one 16-bit saturating counter. The channel is empty when no request is offered, the ingress and the transaction queues are empty, ``dp_mnt_busy`` is low and ``bke_mnt_idle`` is high. One flop is cleared by every offered request and set in the first empty cycle after it, and while it is clear every cycle in which the channel is not empty restarts the count, as does every cycle with a request offered. A patrol-scrub read that enters an empty channel, and the correction that may follow it through the ingress, therefore leave the count running. The entry itself still waits for an empty channel with no scrub read waiting, so a power-down or self-refresh that falls due during a patrol read comes once its line has returned and its bank is closed. The flop and its gate add 3 cells to the unit (287 to 290, ``make synth TOP=lbn_power``).
+
 The four refresh and RFM requests leave ``lbn_refresh`` from flops, so that no setting, debt or activation count reaches the bank block and the queue scan in the cycle it changes. Each request follows its cause by one cycle. It also stays high for one cycle after the REFpb, REFab or RFMpb that pays it, which the bank engine cannot act on because the bank is then within tRFCpb, tRFCab or tRFM.
 
 The extra cycle is taken from the margin of the deadline rule, and the rule itself is unchanged. A bank at ``ref_postpone_max`` is urgent one cycle later than its debt shows it, and from then it still has the rest of a full round (8 x tREFIpb_eff, 436 cycles at ``TEMP_RATE_4X`` with the default timing set) less that cycle before its next tick would pass the limit. The training-window limit of the specification keeps every bank below the postpone limit when a window ends, so it does not change either.

@@ -53,7 +53,6 @@ Weaknesses
 - The figures of the routed channel's register-file clock in this list come from the layout of release 1.3 and were not taken again.
 - ``top_qos_dr43_pointer`` was not run on a design with one shared pointer. Its bound was worked out from the pattern, and the unit case ``qos_pointers`` was run on such a copy, where the read at entry 2 was never granted.
 - The random-read tests (``top_perf_gups``, ``top_qos_gups``, ``top_qos_sweep_gups_*``) load each line that they read outside rows 0 to 63 into the device model just before the read is offered, because initialization fills only those rows in the tests and a fill of the whole array would take two million cycles. These lines are never written through the controller, and their check bytes come from the encoder of the transaction model. A code that differed from the channel's decoder would show as flagged or wrong data on these reads.
-- The specification says that the idle count of power-down and self-refresh restarts only at upstream activity, but the channel also restarts it while a patrol-scrub line is in a bank queue, because it counts only while every bank is closed and every bank queue is empty. With the scrubber at an interval shorter than ``sr_idle`` a channel therefore never enters self-refresh on idle, with power-down on or off (``rand_maint`` showed it at a short interval). Power-down is still entered between patrol reads, and at intervals longer than ``sr_idle`` self-refresh is entered as specified.
 - The training-window limit of the specification, (postpone limit - 2) x 8 x tREFIpb, is zero or negative at a postpone limit of 1 or 2, so the specification gives no window length that keeps the refresh deadline there. ``top_refresh_prea_temp4x`` runs at a postpone limit of 1 with windows of 100 cycles and holds the deadline, which is the test's own derivation and not a rule of the specification.
 - A predicted hit granted in the cycle in which its bank's tail row is dropped is refused once, because the guard takes the hit bit from the grant register. The specification states this. Only the random traffic of the ``txq_*`` unit runs reaches this case, and no directed test places a grant in that cycle.
 - ``top_guard_false_hit_stream`` runs at ``AGE_MAX`` 1023 and ``RFM_EN`` 0, so that no urgent read or RFM splits a run, and its rows lie outside the initialization fill, so it checks ACTs and completions but not data. ``top_scrub_power_down`` runs with ``REF_EN`` 0, because refresh commands would wake the channel between patrol reads. The case ``scrub_power_down`` of the maintenance testbench (``refresh_scrub_power_down_verilator``) covers the same idle channel with refresh on.
