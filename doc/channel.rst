@@ -74,7 +74,7 @@ Maintenance
 
 ``mnt_txq_stop`` stops new grants and patrol-scrub admissions. ``mnt_dp_scrub_hold`` stops the scrubber's interval in the same states except power-down, where the interval keeps counting so that a due scrub read can wake the channel. ``mnt_ing_busy`` holds every upstream ready low and is high from reset until initialization ends. ``dp_mnt_busy`` is high while reads are outstanding or completions wait.
 
-``lbn_power`` counts idle cycles for power-down and self-refresh in one 16-bit saturating counter. The channel is empty when no request is offered, the ingress and the transaction queues are empty, ``dp_mnt_busy`` is low and ``bke_mnt_idle`` is high. One flop is cleared by every offered request and set in the first empty cycle after it, and while it is clear every cycle in which the channel is not empty restarts the count, as does every cycle with a request offered. A patrol-scrub read that enters an empty channel, and the correction that may follow it through the ingress, therefore leave the count running. The entry itself still waits for an empty channel with no scrub read waiting, so a power-down or self-refresh that falls due during a patrol read comes once its line has returned and its bank is closed. The flop and its gate add 3 cells to the unit (287 to 290, ``make synth TOP=lbn_power``).
+``lbn_power`` counts idle cycles for power-down and self-refresh in one 16-bit saturating counter. The channel is empty when no request is offered, the ingress and the transaction queues are empty, ``dp_mnt_busy`` is low and ``bke_mnt_idle`` is high. An offered request and every state other than normal operation and power-down clear the count, and while it is zero every cycle in which the channel is not empty clears it again. A count above zero therefore means that the channel has been empty since, and a patrol-scrub read that enters it then, or the correction that may follow the read through the ingress, leaves the count running. The entry itself still waits for an empty channel with no scrub read waiting, so a power-down or self-refresh that falls due during a patrol read comes once its line has returned and its bank is closed. The zero test of the count needs no flop of its own.
 
 The four refresh and RFM requests leave ``lbn_refresh`` from flops, so that no setting, debt or activation count reaches the bank block and the queue scan in the cycle it changes. Each request follows its cause by one cycle. It also stays high for one cycle after the REFpb, REFab or RFMpb that pays it, which the bank engine cannot act on because the bank is then within tRFCpb, tRFCab or tRFM.
 

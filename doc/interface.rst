@@ -1753,7 +1753,7 @@ Power states
 
 This holds while ``grp_chn_pwr_req`` still asks for the low-power state. Under a held ``PWR_SELF_REF`` request, a channel in self-refresh that takes a request leaves self-refresh (SRX, tXS and the REFab below), serves it together with every request that arrives meanwhile, and enters self-refresh again through the quiesce as soon as it is idle, without waiting for ``sr_idle``. The other channels stay in self-refresh. A held ``PWR_POWER_DOWN`` request works the same way with PDX and PDE, without waiting for ``pd_idle``. ``pwr_ack`` is low until every channel is back in the requested state.
 
-The channel counts idle cycles in normal operation and in power-down, and restarts the count at upstream activity. That is every cycle in which a request is offered, and every cycle after it until the channel is first empty, with the ingress, the transaction queues and every bank queue empty, every bank closed, no read outstanding and no write data still to go to the DFI. A patrol-scrub read or scrub correction that enters an empty channel is no upstream activity, so the count runs on while it is served. One that is still in the channel when a request is offered is waited for like the request's own lines. Refresh does not restart the count either.
+The channel counts idle cycles in normal operation and in power-down. The count restarts in every cycle in which a request is offered or the channel is in neither state, and after such a cycle it stays at zero until the channel is first empty, with the ingress, the transaction queues and every bank queue empty, every bank closed, no read outstanding and no write data still to go to the DFI. A patrol-scrub read or scrub correction that enters the channel once the count runs is no upstream activity, so the count runs on while it is served. One that is still in the channel when a request is offered is waited for like the request's own lines. Refresh does not restart the count either.
 
 The channel is idle, for entry, when it is idle as defined above, every bank queue is empty, every bank is closed and no patrol-scrub read waits. An entry that is due while a patrol-scrub line is in the channel therefore comes as soon as the line has left and its bank is closed.
 

@@ -93,23 +93,13 @@ module lbn_power
   end
   assign low_power = state_q == PWR_PD_ENTER || state_q == PWR_PD || state_q == PWR_PD_EXIT;
 
-  // A request keeps the idle count at zero until the channel is next empty. Patrol reads and
-  // scrub corrections that enter an empty channel leave it running, and refresh is not activity.
-  logic        host_gone_q;
+  // A request holds the idle count at zero until the channel is next empty, so a count above zero
+  // means that its lines have gone. Patrol reads and scrub corrections that enter the channel
+  // after that leave the count running, and refresh is not activity.
   logic        upstream_busy;
   logic [15:0] idle_count_q;
 
-  assign upstream_busy = up_req_valid || (!host_gone_q && !channel_empty);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      host_gone_q <= 1'b0;
-    end else if (up_req_valid) begin
-      host_gone_q <= 1'b0;
-    end else if (channel_empty) begin
-      host_gone_q <= 1'b1;
-    end
-  end
+  assign upstream_busy = up_req_valid || (idle_count_q == '0 && !channel_empty);
 
   // idle time is counted through power-down as well, so that a long idle period reaches sr_idle
   always_ff @(posedge clk or negedge rst_n) begin

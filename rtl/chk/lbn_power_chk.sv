@@ -228,8 +228,8 @@ module lbn_power_chk
   scrub_interval_held_in_self_refresh_a :
   assert property (chn_grp_pwr_state == PWR_SELF_REF |-> pwr_dp_scrub_hold);
 
-  // Idle count. A request holds it at zero until the channel is next empty, and nothing else
-  // but leaving normal operation and power-down stops it.
+  // Idle count. A request or a state other than normal operation and power-down holds it at zero
+  // until the channel is next empty, and nothing else stops it.
   logic channel_empty;
   logic request_in_q;
 
@@ -239,7 +239,7 @@ module lbn_power_chk
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       request_in_q <= 1'b1;
-    end else if (up_req_valid) begin
+    end else if (up_req_valid || !idle_counting) begin
       request_in_q <= 1'b1;
     end else if (channel_empty) begin
       request_in_q <= 1'b0;
