@@ -170,10 +170,14 @@ The testbench in ``dv/unit/refresh`` runs ``lbn_maint`` with a stand-in for the 
      - power-down on idle, forced and automatic self-refresh, a request right after SRE, forced power-down, a timing-set update that changes the interval, training in power-down
    * - ``scrub_power_down``
      - patrol reads at an interval of 300 cycles on an idle channel with ``pd_idle`` 32 for 3,500 cycles, first with refresh off and then on. With refresh off each read must fall due in power-down, bring PDX within two cycles and be admitted at most tXP + 3 cycles after it, and reads must come at most the interval plus tXP plus 6 cycles apart. In both runs power-down must be entered again between two reads, and 11 or 12 reads must be admitted
+   * - ``scrub_self_refresh``
+     - patrol reads at an interval of 300 cycles on an idle channel with ``sr_en`` 1 and ``pd_idle`` 32, in four runs from reset with ``pd_en`` 0 and 1 and refresh off and on. ``sr_idle`` is drawn so that the count falls due while the eighth read is in the channel. SRE must come no earlier than ``sr_idle`` cycles after the channel is first empty and at most ``sr_idle`` plus a bound after initialization, with no read waiting and no line left in the channel. Once the count is due, SRE must be presented within tXP + 12 cycles of the channel being idle for entry, plus eight tRREFD with refresh on. Reads must come at most the interval plus 2 tXP plus 12 cycles apart, and with ``pd_en`` 1 PDE must be presented within three cycles of the channel being idle for entry, with the count past ``pd_idle`` and no refresh owed. No read may be admitted in the following 900 cycles of self-refresh. After the exit a single request is offered behind a patrol read, while the read's line is still in its bank queue, and SRE must then come at least ``sr_idle`` and at most ``sr_idle`` plus the bound after the channel is next empty
    * - ``all_bank``
      - all-bank mode at 4X under ten load profiles
    * - ``random``
      - 60 phases mixing rates, scrub, training, timing-set updates, power requests, settings and refresh switched off
+
+The bound of ``scrub_self_refresh`` covers one patrol read that is served before the entry: 2 tXP + 12 cycles to its admission, tRFCpb with refresh on for a REFpb pulled in on its bank, tRCD, 16 cycles for the RD and the read return, ``page_idle_close``, and the entry itself. At the default timing this is 76 cycles with refresh off and 234 with it on.
 
 The default test runs all but ``rfm_quiet`` and ``dr15`` in sequence. Run one with ``make sim TB=dv/unit/refresh SIM=verilator SEED=1 PLUSARGS=+test=train``. Define ``MAINT_NO_RFM`` to build the testbench against ``lbn_maint`` without RFM.
 

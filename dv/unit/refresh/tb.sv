@@ -188,6 +188,7 @@ module tb;
   int                      miss_only_bank;
   int                      scrub_period;
   bit                      keep_loaded;
+  bit                      offer_request;
   bit                      txq_full_rows;
 
   // transaction queues, per bank: entries that hit the tail row and the others
@@ -572,7 +573,8 @@ module tb;
       end
     end
 
-    up_req_valid = arrive_pm > 0 && txq_total() < 60 && chance(arrive_pm);
+    up_req_valid = offer_request || (arrive_pm > 0 && txq_total() < 60 && chance(arrive_pm));
+    offer_request = 1'b0;
     // the PHY locks whether or not it has seen dfi_init_start fall
     if (!dfi_init_complete) begin
       if (init_complete_delay > 0) init_complete_delay--;
@@ -1007,6 +1009,7 @@ module tb;
     scrub_valid = 1'b0;
     scrub_addr = '0;
     up_req_valid = 1'b0;
+    offer_request = 1'b0;
     refpb_done = 1'b0;
     refpb_bank = '0;
     refab_done = 1'b0;
@@ -1478,6 +1481,203 @@ module tb;
     cfg.scrub_interval = CTRL_CFG_DEFAULT.scrub_interval;
   endtask
 
+  longint due_waits;
+
+  // An idle channel with patrol reads, watched until SRE. The idle count starts when the channel
+  // is first empty and a request holds it until the channel is next empty. With offer set, one
+  // request follows the admission of a patrol read, while its line is still in the bank queue.
+  task automatic watch_self_refresh(input bit offer, output longint count_start,
+                                    output longint offered_at, output longint sre_at);
+    longint interval = longint'(cfg.scrub_interval);
+    longint sr_idle = longint'(cfg.sr_idle);
+    longint pd_idle = longint'(cfg.pd_idle);
+    longint read_slack = 2 * c_xp + 12;
+    longint entry_bound = c_xp + 12 + (cfg.ref_en ? NUM_BANKS * c_rrefd : 0);
+    longint pd_bound = 3;
+    longint limit = sr_idle + 2 * interval;
+    longint count_from = -1;
+    longint last_read = now;
+    longint ready_run = 0;
+    longint pd_run = 0;
+    longint worst_ready = 0;
+    longint worst_gap = 0;
+    longint due_busy = 0;
+    int owed_hold = 0;
+    int reads = 0;
+    int entries = 1;
+    bit empty;
+    bit ready;
+    bit due;
+    bit pd_ready;
+    bit requested = 1'b0;
+
+    offered_at = -1;
+    sre_at = -1;
+    for (longint cycle = 0; cycle < limit && !in_sr; cycle++) begin
+      step();
+
+      // patrol reads, each admitted soon after it falls due
+      if (grant_cmd && grant_cmd_op == ROW_PDE) entries++;
+      if (scrub_taken) begin
+        reads++;
+        if (now - last_read > worst_gap) worst_gap = now - last_read;
+        if (now - last_read > interval + read_slack) begin
+          fail($sformatf(
+               "patrol reads %0d cycles apart at an interval of %0d", now - last_read, interval));
+        end
+        if (cfg.pd_en && entries == 0) fail("no power-down between two patrol reads");
+        last_read = now;
+        entries = 0;
+        if (offer && !requested) begin
+          offer_request = 1'b1;
+          requested = 1'b1;
+        end
+      end
+      if (up_req_valid && offered_at < 0) begin
+        offered_at = now;
+        if (queues_empty()) fail("patrol line gone from its bank queue when the request came");
+      end
+
+      // idle count
+      empty = txq_empty && !ing_busy && !up_req_valid && !dp_busy && bke_idle;
+      if (up_req_valid) count_from = -1;
+      else if (count_from < 0 && empty) count_from = now;
+      owed_hold = owed_hold > 0 ? owed_hold - 1 : 0;
+      if (refab_req || rfm_req != '0) owed_hold = 3;
+      for (int bank = 0; bank < NUM_BANKS; bank++) if (ref_model.debt[bank] > 0) owed_hold = 3;
+
+      // self-refresh as soon as the channel is idle for entry once the count is due
+      ready = empty && !scrub_valid;
+      due = count_from >= 0 && now - count_from >= sr_idle;
+      if (due && !empty) due_busy++;
+      if (due && ready) ready_run++;
+      else ready_run = 0;
+      if (ready_run > worst_ready) worst_ready = ready_run;
+      if (ready_run == entry_bound + 1) begin
+        fail($sformatf("no SRE %0d cycles after the channel was idle for entry, idle count %0d",
+                       ready_run, now - count_from));
+      end
+
+      // power-down again as soon as the channel is idle for entry
+      pd_ready = cfg.pd_en && ready && owed_hold == 0 && count_from >= 0
+          && now - count_from >= pd_idle + 2 && now - count_from < sr_idle - 2 && !in_pd
+          && !txq_stop;
+      if (pd_ready && !(cmd_valid && cmd.op == ROW_PDE)) pd_run++;
+      else pd_run = 0;
+      if (pd_run == pd_bound + 1) begin
+        fail($sformatf("no PDE %0d cycles after the channel was idle for entry, idle count %0d",
+                       pd_run, now - count_from));
+      end
+    end
+
+    count_start = count_from;
+    due_waits += due_busy;
+    if (in_sr) begin
+      sre_at = sre_cycle;
+      if (scrub_valid) fail("SRE with a patrol read waiting");
+      if (!queues_empty() || !all_closed() || sre_cycle < rd_busy_until)
+        fail("SRE with a line still in the channel");
+      if (count_from < 0 || sre_cycle - count_from < sr_idle) begin
+        fail($sformatf("SRE %0d cycles after the channel was empty, sr_idle %0d",
+                       sre_cycle - count_from, sr_idle));
+      end
+    end
+    $display(
+        "scrub_self_refresh: %0d patrol reads, widest gap %0d, count due for %0d cycles with a line in the channel, idle for entry %0d cycles before SRE",
+        reads, worst_gap, due_busy, worst_ready);
+  endtask
+
+  // Patrol reads at an interval below sr_idle on an idle channel with self-refresh on idle, with
+  // power-down off and on and refresh off and on. The reads do not restart the idle count, so
+  // SRE comes sr_idle after initialization once the last read has left.
+  task automatic scrub_self_refresh_case();
+    longint interval = 300;
+    longint init_end;
+    longint count_start;
+    longint offered_at;
+    longint sre_at;
+    longint bound;
+    int taken;
+
+    set_rate(1);
+    traffic(0, 0);
+    due_waits = 0;
+    for (int pass = 0; pass < 4; pass++) begin
+      cfg.pd_en = pass >= 2;
+      cfg.ref_en = pass % 2 == 1;
+      cfg.pd_idle = 10'd32;
+      cfg.sr_en = 1'b1;
+      // The count falls due while the eighth patrol read is in the channel. With power-down on,
+      // each read comes two cycles later for its wake.
+      cfg.sr_idle = 16'(8 * (interval + (cfg.pd_en ? 2 : 0)) + 2 + pick(16));
+      cfg.scrub_en = 1'b1;
+      cfg.scrub_interval = 16'(interval);
+      scrub_period = int'(interval);
+      reset_and_init(1);
+      init_end = now;
+
+      // A patrol read that falls due as the count reaches sr_idle is served first. It waits for
+      // PDX and tXP, possibly for a REFpb pulled in on its bank, then for tRCD, the read return
+      // of 14 cycles and the page idle close, and the entry follows.
+      bound = 2 * c_xp + 12 + (cfg.ref_en ? c_rfc_pb : 0) + c_rcd + 16 + longint'(cfg.page_idle_close)
+          + c_xp + 12 + (cfg.ref_en ? NUM_BANKS * c_rrefd : 0);
+
+      watch_self_refresh(1'b0, count_start, offered_at, sre_at);
+      if (sre_at < 0) begin
+        fail($sformatf("no SRE %0d cycles after initialization, sr_idle %0d", now - init_end,
+                       cfg.sr_idle));
+      end else begin
+        if (sre_at - init_end > longint'(cfg.sr_idle) + bound) begin
+          fail($sformatf("SRE %0d cycles after initialization, sr_idle %0d and bound %0d",
+                         sre_at - init_end, cfg.sr_idle, bound));
+        end
+        $display(
+            "scrub_self_refresh: power-down %0s, refresh %0s, SRE %0d cycles after initialization, sr_idle %0d, bound %0d",
+            cfg.pd_en ? "on" : "off", cfg.ref_en ? "on" : "off", sre_at - init_end,
+            cfg.sr_idle, bound);
+
+        // self-refresh holds the scrubber
+        taken = stat_scrub;
+        run(3 * int'(interval));
+        if (!in_sr) fail("self-refresh left with no request");
+        if (stat_scrub != taken) fail("patrol read admitted in self-refresh");
+      end
+
+      // back to normal operation, then a request while a patrol line waits in its bank queue
+      cfg.sr_en = 1'b0;
+      for (int wait_cycles = 0; wait_cycles < 4000 && (in_sr || txq_stop); wait_cycles++) step();
+      if (in_sr || txq_stop) fail("self-refresh not left after sr_en fell");
+      cfg.sr_en = 1'b1;
+      watch_self_refresh(1'b1, count_start, offered_at, sre_at);
+      if (offered_at < 0) begin
+        fail("no patrol read to offer a request behind");
+      end else if (sre_at < 0) begin
+        fail($sformatf("no SRE %0d cycles after the request", now - offered_at));
+      end else begin
+        if (sre_at - count_start > longint'(cfg.sr_idle) + bound) begin
+          fail($sformatf("SRE %0d cycles after the channel was empty, sr_idle %0d and bound %0d",
+                         sre_at - count_start, cfg.sr_idle, bound));
+        end
+        $display(
+            "scrub_self_refresh: request %0d cycles before the channel was empty, SRE %0d cycles after it",
+            count_start - offered_at, sre_at - count_start);
+      end
+
+      cfg.sr_en = 1'b0;
+      for (int wait_cycles = 0; wait_cycles < 4000 && (in_sr || txq_stop); wait_cycles++) step();
+    end
+
+    if (due_waits == 0) fail("the idle count never fell due with a line in the channel");
+    scrub_period = 0;
+    cfg.ref_en = CTRL_CFG_DEFAULT.ref_en;
+    cfg.pd_en = CTRL_CFG_DEFAULT.pd_en;
+    cfg.pd_idle = CTRL_CFG_DEFAULT.pd_idle;
+    cfg.sr_en = CTRL_CFG_DEFAULT.sr_en;
+    cfg.sr_idle = CTRL_CFG_DEFAULT.sr_idle;
+    cfg.scrub_en = CTRL_CFG_DEFAULT.scrub_en;
+    cfg.scrub_interval = CTRL_CFG_DEFAULT.scrub_interval;
+  endtask
+
   // all-bank mode
   task automatic all_bank_case();
     cfg.ref_pb_en = 1'b0;
@@ -1611,6 +1811,7 @@ module tb;
       "train": train_case();
       "power": power_case();
       "scrub_power_down": scrub_power_down_case();
+      "scrub_self_refresh": scrub_self_refresh_case();
       "all_bank": all_bank_case();
       "random": random_case(60);
       "reset": reset_case();
@@ -1625,6 +1826,7 @@ module tb;
         train_case();
         power_case();
         scrub_power_down_case();
+        scrub_self_refresh_case();
         all_bank_case();
         random_case(30);
       end
