@@ -204,6 +204,26 @@ The device model holds every command to the refreshes of the banks it acts on. A
 
 All five pass on this tree. On the tree before the PREA and patrol-scrub mends ``top_device_selftest`` and ``top_scrub_power_down_pd_off`` passed (the patrol reads came 301 cycles apart) and the other three failed. ``top_refresh_prea_temp4x`` stopped at cycle 29,291 on ch0 on a PREA 185 tCK after the REFpb of bank 4, and ``_no_ecc`` at cycle 28,921 on ch7 on a PREA 233 tCK after the REFpb of bank 5, both against a tRFCpb of 252. ``top_scrub_power_down`` saw no patrol read on any channel, because the channels slept from before the write of ``SCRUB_CTRL``. With the model's new check ``top_dr9_train_max``, ``top_stress_training_latency``, ``top_freq_switch_temp4x_postpone`` and both ``top_qos_dr49_*`` tests failed there on a PREA inside tRFCpb as well, 7 to 245 tCK after a REFpb. ``top_stress_temp4x`` issues no REFab.
 
+``idle_scrub`` (``dv/tests/top/idle_scrub.cpp``) writes the power and scrub settings while initialization runs, so that they are in force from R, the first cycle with ``up_init_busy`` low on a channel, and then sends no request. Refresh stays on. Patrol reads and refresh do not restart the idle count, so SRE can come no earlier than cycle R + ``SR_IDLE``. The test allows B cycles after that, the waits that can follow one another between the count reaching ``SR_IDLE`` and SRE: two refreshes of one bank of tRFCpb each (one that holds a presented PDE or the patrol line's ACT, and one pulled in after the wake or after the patrol row is closed), the rest of a refresh round of eight REFpb tRREFD apart, PDX and tXP with power-down on, a patrol line from its ACT to its bank closed by the idle timer and tRP after that, the quiesce of a quiet channel (4 cycles) and 8 cycles for registered steps. No bank owes more than one refresh at a time on these idle channels, so the quiesce pays no REFab. At the default timing set B is 338 cycles with power-down on and 332 with it off. With power-down on, each patrol read whose bank is closed more than tRP + tRFCpb + 8 cycles (142) before the entry is due must be followed by PDE within that span, because only the REFpb pulled in for the freed bank can hold the PDE back.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - build
+     - passes when
+   * - ``top_idle_scrub_self_refresh``
+     - default
+     - with ``INTERVAL`` 305, ``PD_EN`` 1, ``SR_EN`` 1, ``PD_IDLE`` 33 and ``SR_IDLE`` 863, every channel has a patrol read before its SRE, SRE comes 863 to 1,201 cycles after R, PDE follows the patrol reads as stated above, and from SRE to the end of a run of five times ``SR_IDLE`` no other command appears on the DFI, the device model stays in self-refresh and ``pwr_state`` and ``PSTATE_STATUS`` report self-refresh
+   * - ``top_idle_scrub_self_refresh_pd_off``
+     - default
+     - the same with ``PD_EN`` 0, SRE 863 to 1,195 cycles after R, and no PDE or PDX at all
+   * - ``top_idle_scrub_self_refresh_reset_values``
+     - default
+     - the same as the first with only ``SCRUB_EN`` and ``SR_EN`` set on top of the reset values (``INTERVAL`` 4,096, ``SR_IDLE`` 8,192, ``PD_EN`` 1, ``PD_IDLE`` 64), SRE 8,192 to 8,530 cycles after R
+
+All three pass on this tree, with SRE 145, 77 and 132 cycles past R + ``SR_IDLE``. In each case SRE follows a pulled-in REFpb by tRFCpb, and with power-down on that REFpb is issued after the wake for the entry. On the tree before the idle-count mend no channel entered self-refresh in any of them, because every patrol read restarted the count.
+
 Datapath
 --------
 The codec test (``dv/unit/ecc``) checks the encoder and decoder against a model built from the column rule above, which decodes by searching for the codeword one flip away. It covers every single-bit error in 64 words, every double-bit error in 40 random words, and poisoned words. The read-return test (``dv/unit/rr``) runs the datapath with a stand-in ingress, bank engine and PHY and checks every upstream beat, DFI write beat, release, log and merge against a model of the write buffer and the DRAM, with random ``up_rdata_ready`` stalls while drains use the write-data RAM. It covers forwarded, linked and plain reads, RMW merges with and without a double-bit error, a dropped, a late, an early and a stray beat, lines one cycle early and late in each start slot, a beat lost inside a saturating stream at ``rd_timeout`` 0 and 64, the first line after a recovery with a saturating stream behind it and beat 0, beat 1 or both lost (``rd_timeout`` 0, 8 and 64) or a stray beat just ahead of it, as a read and as an RMW, a restart for a training window or a timing-set update with nothing outstanding, after which the first line must return alone and a stream must run clean at a PHY latency 8 cycles later or 20 cycles earlier, or at RL raised or lowered by one, a lost line, an RMW and a scrub read caught by a fault, the scrubber with patrol addresses loaded through its register port, and a reset in the middle of traffic followed by writes and reads from the first cycle after it. It runs in both builds and from a random start state, and the fault cases run at RL = 15 and RL = 16. The bound checkers (``lbn_read_capture_chk``, ``lbn_read_output_chk``, ``lbn_dfi_data_chk``, ``lbn_wbuf_chk``, ``lbn_scrub_chk``, ``lbn_ram_fifo_chk``) hold FIFO overflow and underflow, port ownership, output stability under a stall and beat order.
