@@ -1220,6 +1220,10 @@ A share is drawn once ``make test`` passes on the tests of its unit.
      - the lines of ``lbn_txq_core``, ``lbn_grp_regs`` and ``lbn_ingress`` added since release 1.2
      - 4
      - ``txq_fourstate``
+   * - idle count
+     - the lines of ``lbn_power`` that differ from the tree before patrol reads stopped restarting the idle count (``6c0cb75``)
+     - 4
+     - ``refresh_fourstate``
 
 The maintenance files had no data lines in release 1.0, so that share is all control. The frequency-switch share was drawn from the tree in which both of its tests first passed:
 
@@ -1246,6 +1250,13 @@ The read-class share was drawn from the lines that differ from the release 1.2 t
 
    python3 scripts/mutants_draw -n 4 --added-since 4be13cd rtl/lbn_txq_core.sv rtl/lbn_grp_regs.sv \
        rtl/lbn_ingress.sv --test rtl/lbn_txq_core.sv=txq_fourstate --test rtl/lbn_grp_regs.sv=apb_fourstate
+
+The idle-count share has no data line either:
+
+.. code-block:: sh
+
+   python3 scripts/mutants_draw rtl/lbn_power.sv -n 4 --added-since 6c0cb75 \
+       --test rtl/lbn_power.sv=refresh_fourstate
 
 Running
 ~~~~~~~
@@ -1563,10 +1574,36 @@ Results
      - control
      - ``sched_fourstate``
      - killed by ``sched_fourstate``
+   * - m054
+     - ``lbn_power.sv:102``
+     - ``off_by_one``
+     - control
+     - ``refresh_fourstate``
+     - killed by ``refresh_fourstate``
+   * - m055
+     - ``lbn_power.sv:81``
+     - ``drop_enable_term``
+     - control
+     - ``refresh_fourstate``
+     - killed by ``refresh_fourstate``
+   * - m056
+     - ``lbn_power.sv:108``
+     - ``flip_equality``
+     - control
+     - ``refresh_fourstate``
+     - killed by ``refresh_fourstate``
+   * - m057
+     - ``lbn_power.sv:82``
+     - ``flip_logic``
+     - control
+     - ``refresh_fourstate``
+     - killed by ``refresh_fourstate``
 
 The outcomes that name no release are those of the release 1.1 tree. There the rows were last run with ``make mutants IDS=... JOBS=3``, naming the four new rows of that release and every row whose line had moved (m001, m004 to m013, m015 to m018, m020, m022, m025 to m027, m029 to m031, m036 and m039 to m042). Each of these 28 rows was killed but m016 and m018, which were proved equivalent again, and m027, which is waived. The run took 367 s with three jobs while a build of the harness shared the machine. m023, m024, m034, m035, m037 and m038 were not run in that tree. Their lines had not changed since release 1.0, where m023, m024 and m038 were killed, and no run of m034, m035 and m037 is recorded.
 
 In release 1.3 the whole table (41 rows) was run by ``make mutants`` in a clean CI run: 37 killed, m016 and m018 equivalent, m027 and m044 waived, none survived. In this tree the table has 45 rows. m050 to m053 were drawn from the new lines of the class at the line start (``--added-since df7c221``), and all four fell in ``lbn_sched_class``. The class at the line start moved the lines of m005 to m007, m013, m015 to m018 and m043 to m045, and the table gives their current lines. In a ``.ci/run`` of this tree on a loaded machine, 38 rows were killed, m016 and m018 equivalent, m027 and m044 waived, and m045, m051 and m053 reached the 900 s limit of a mutant run, because the four-state scheduler testbench then waited out a drain timeout of 40,000 cycles in every phase after the hang that the fault caused. The testbench now ends a run at its own watchdog once no line has started for 20,000 cycles while lines are queued, and ``make mutants IDS=m045,m051,m053`` then killed all three by ``sched_fourstate``.
+
+m054 to m057 bring the table to 49 rows. They were drawn from the lines of the idle count in ``lbn_power``, and no other row lies in that file, so no row moved. ``make mutants IDS=m054,m055,m056,m057`` killed all four by ``refresh_fourstate`` in 28 s. m054 tests the count against all ones instead of zero, m055 leaves the bank engine out of the empty channel, and m056 counts outside normal operation instead of in it. Each fails ``idle_count_request_a`` or ``idle_count_runs_a`` of ``lbn_power_chk``. m057 lets the channel enter power-down while a patrol read waits, which the testbench's own checks of ``scrub_self_refresh`` report first.
 
 m016 and m018 set the auto-precharge flag on the first and second atom of a line, and the flag is read only on the fourth, so the netlists are equal. m027 fills the unused fields of a scrub admission (tag, write-buffer line and link) with ones. The bank engine is the only reader of ``mnt_bke_adm`` and keeps only the kind and the address of a scrub line, so no output of the channel shows the change, and a proof over the whole channel did not finish within 10 minutes.
 
