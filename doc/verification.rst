@@ -1603,7 +1603,7 @@ The outcomes that name no release are those of the release 1.1 tree. There the r
 
 In release 1.3 the whole table (41 rows) was run by ``make mutants`` in a clean CI run: 37 killed, m016 and m018 equivalent, m027 and m044 waived, none survived. In this tree the table has 45 rows. m050 to m053 were drawn from the new lines of the class at the line start (``--added-since df7c221``), and all four fell in ``lbn_sched_class``. The class at the line start moved the lines of m005 to m007, m013, m015 to m018 and m043 to m045, and the table gives their current lines. In a ``.ci/run`` of this tree on a loaded machine, 38 rows were killed, m016 and m018 equivalent, m027 and m044 waived, and m045, m051 and m053 reached the 900 s limit of a mutant run, because the four-state scheduler testbench then waited out a drain timeout of 40,000 cycles in every phase after the hang that the fault caused. The testbench now ends a run at its own watchdog once no line has started for 20,000 cycles while lines are queued, and ``make mutants IDS=m045,m051,m053`` then killed all three by ``sched_fourstate``.
 
-m054 to m057 bring the table to 49 rows. They were drawn from the lines of the idle count in ``lbn_power``, and no other row lies in that file, so no row moved. ``make mutants IDS=m054,m055,m056,m057`` killed all four by ``refresh_fourstate`` in 28 s. m054 tests the count against all ones instead of zero, m055 leaves the bank engine out of the empty channel, and m056 counts outside normal operation instead of in it. Each fails ``idle_count_request_a`` or ``idle_count_runs_a`` of ``lbn_power_chk``. m057 lets the channel enter power-down while a patrol read waits, which the testbench's own checks of ``scrub_self_refresh`` report first.
+m054 to m057 bring the table to 49 rows. They were drawn from the lines of the idle count in ``lbn_power``, and no other row lies in that file, so no row moved. ``make mutants IDS=m054,m055,m056,m057`` killed all four by ``refresh_fourstate`` in 28 s. m054 tests the count against all ones instead of zero, m055 leaves the bank engine out of the empty channel, and m056 counts outside normal operation instead of in it. Each fails ``idle_count_request_a`` of ``lbn_power_chk``. m057 lets the channel enter power-down while it is not empty whenever no patrol read waits, which the testbench's own checks report first (power-down entry with work queued).
 
 m016 and m018 set the auto-precharge flag on the first and second atom of a line, and the flag is read only on the fourth, so the netlists are equal. m027 fills the unused fields of a scrub admission (tag, write-buffer line and link) with ones. The bank engine is the only reader of ``mnt_bke_adm`` and keeps only the kind and the address of a scrub line, so no output of the channel shows the change, and a proof over the whole channel did not finish within 10 minutes.
 
