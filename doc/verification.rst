@@ -228,6 +228,26 @@ All five pass on this tree. On the tree before the PREA and patrol-scrub mends `
 
 All three pass on this tree, with SRE 145, 77 and 132 cycles past R + ``SR_IDLE``. In each case SRE follows a pulled-in REFpb by tRFCpb, and with power-down on that REFpb is issued after the wake for the entry. On the tree before the idle-count mend no channel entered self-refresh in any of them, because every patrol read restarted the count.
 
+``idle_host`` (``dv/tests/top/idle_host.cpp``) checks the other side of the rule on every channel with refresh on, ``SR_EN`` 1 and patrol reads every 300 cycles, each test once with ``PD_EN`` 1 and once with ``PD_EN`` 0 (``_pd_off``, another seed). The host activity of a line is its request handshake, its last read beat returned upstream or its last write beat on the DFI. F is the first cycle at or after the last host activity in which no bank is open by the DFI's commands, or the end of initialization when there is none. Every SRE must come at least ``SR_IDLE`` cycles after F, so that host lines still restart the count. The upper bounds are derived in the test. A patrol line takes at most P = 179 cycles from its admission to its bank closed (a refresh of its bank of tRFCpb, tXP, tRCD, RL, tRTP, the idle close and 16 cycles of registered steps), and a correction C = 68 more (tRP, tRCD, RL, WL, tWR, a second idle close and 16 cycles). With one line that is waited for and one that is in the channel when the count is due, plus PDX and tXP, a pulled-in REFpb before SRE and 16 cycles of quiesce steps, K = 504 cycles, and K2 = 393 cycles with only the line and correction of the moment the count is due.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - build
+     - passes when
+   * - ``top_idle_host_restart``, ``_pd_off``
+     - default
+     - with ``SR_IDLE`` 2,000, bursts of random reads and full and partial writes come after gaps shorter than ``SR_IDLE`` or longer than ``SR_IDLE`` + K + 64. Every SRE comes at least ``SR_IDLE`` after F, every long gap holds patrol reads, an SRE within ``SR_IDLE`` + K of the last host activity and no SRX before the next burst, every read returns the transaction model's data, and no line is written that the host did not write
+   * - ``top_idle_scrub_correction``, ``_pd_off``
+     - default
+     - with ``SR_IDLE`` 3,000 and single-bit errors planted in 15 of the lines 0 to 18 before the first patrol read, the first SRE comes ``SR_IDLE`` to ``SR_IDLE`` + K2 cycles after the end of initialization, patrol lines are read in address order, every planted line read at least 200 cycles before SRE is corrected before it, at least 5 corrections come before SRE, no clean line is written, and ``SCRUB_FIX`` and the single-bit count of ``ECC_COUNT`` show the corrections
+   * - ``top_idle_host_during_patrol``, ``_pd_off``
+     - default
+     - in six rounds a channel, a read wakes the channel and a request is offered in the cycle after the next patrol ACT (a read, full write or partial write, to the patrol row, another row of its bank or another bank), and it is taken before the patrol bank closes. SRE comes at least ``SR_IDLE`` after the later of F and the close of the patrol bank, and at most ``SR_IDLE`` + K after the request's last activity, and the channel stays in self-refresh until the next round
+
+All six pass on this tree. The closest SRE came 2,007 and 2,005 cycles after F in ``top_idle_host_restart`` and ``_pd_off``, and 5 to 7 cycles above the floor in ``top_idle_host_during_patrol``, and the latest 245 and 225 cycles past ``SR_IDLE`` with power-down on and 144 and 142 with it off. ``top_idle_scrub_correction`` made 7 corrections a channel before SRE, which came 3,135 and 3,045 cycles after initialization. On the tree before the idle-count mend all six failed, each on a missing SRE: in a long gap of ``top_idle_host_restart``, within K2 in ``top_idle_scrub_correction``, and in the first round of ``top_idle_host_during_patrol``. The lower bound of ``top_idle_host_restart`` holds there only because no SRE comes. In ``top_idle_host_during_patrol`` the patrol line outlasts the request in one or two of the six rounds of a channel, and in ``top_idle_scrub_correction`` the eight channels run the same stimulus and behave alike.
+
 Datapath
 --------
 The codec test (``dv/unit/ecc``) checks the encoder and decoder against a model built from the column rule above, which decodes by searching for the codeword one flip away. It covers every single-bit error in 64 words, every double-bit error in 40 random words, and poisoned words. The read-return test (``dv/unit/rr``) runs the datapath with a stand-in ingress, bank engine and PHY and checks every upstream beat, DFI write beat, release, log and merge against a model of the write buffer and the DRAM, with random ``up_rdata_ready`` stalls while drains use the write-data RAM. It covers forwarded, linked and plain reads, RMW merges with and without a double-bit error, a dropped, a late, an early and a stray beat, lines one cycle early and late in each start slot, a beat lost inside a saturating stream at ``rd_timeout`` 0 and 64, the first line after a recovery with a saturating stream behind it and beat 0, beat 1 or both lost (``rd_timeout`` 0, 8 and 64) or a stray beat just ahead of it, as a read and as an RMW, a restart for a training window or a timing-set update with nothing outstanding, after which the first line must return alone and a stream must run clean at a PHY latency 8 cycles later or 20 cycles earlier, or at RL raised or lowered by one, a lost line, an RMW and a scrub read caught by a fault, the scrubber with patrol addresses loaded through its register port, and a reset in the middle of traffic followed by writes and reads from the first cycle after it. It runs in both builds and from a random start state, and the fault cases run at RL = 15 and RL = 16. The bound checkers (``lbn_read_capture_chk``, ``lbn_read_output_chk``, ``lbn_dfi_data_chk``, ``lbn_wbuf_chk``, ``lbn_scrub_chk``, ``lbn_ram_fifo_chk``) hold FIFO overflow and underflow, port ownership, output stability under a stall and beat order.
