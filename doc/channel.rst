@@ -74,7 +74,7 @@ Maintenance
 
 ``mnt_txq_stop`` stops new grants and patrol-scrub admissions. ``mnt_dp_scrub_hold`` stops the scrubber's interval in the same states except power-down, where the interval keeps counting so that a due scrub read can wake the channel. ``mnt_ing_busy`` holds every upstream ready low and is high from reset until initialization ends. ``dp_mnt_busy`` is high while reads are outstanding or completions wait.
 
-``lbn_power`` counts idle cycles for power-down and self-refresh in one 16-bit saturating counter. The channel is empty when no request is offered, the ingress and the transaction queues are empty, ``dp_mnt_busy`` is low and ``bke_mnt_idle`` is high. An offered request and every state other than normal operation and power-down clear the count, and while it is zero every cycle in which the channel is not empty clears it again. A count above zero therefore means that the channel has been empty since, and a patrol-scrub read that enters it then, or the correction that may follow the read through the ingress, leaves the count running. The entry itself still waits for an empty channel with no scrub read waiting, so a power-down or self-refresh that falls due during a patrol read comes once its line has returned and its bank is closed. The zero test of the count needs no flop of its own.
+``lbn_power`` counts idle cycles for power-down and self-refresh in one 16-bit saturating counter. The channel is empty when no request is offered, the ingress and the transaction queues are empty, ``dp_mnt_busy`` is low and ``bke_mnt_idle`` is high. An offered request and every state other than normal operation and power-down clear the count, and while it is zero every cycle in which the channel is not empty clears it again. A count above zero therefore means that the channel has been empty since, and a patrol-scrub read that enters it then, or the correction that may follow the read through the ingress, leaves the count running. The entry itself still waits for an empty channel with no scrub read waiting, so a power-down or self-refresh that falls due during a patrol read comes once its line has returned and its bank is closed. The zero test of the count needs no flop of its own and adds 5 cells to the unit (287 to 292, ``make synth TOP=lbn_power``).
 
 The four refresh and RFM requests leave ``lbn_refresh`` from flops, so that no setting, debt or activation count reaches the bank block and the queue scan in the cycle it changes. Each request follows its cause by one cycle. It also stays high for one cycle after the REFpb, REFab or RFMpb that pays it, which the bank engine cannot act on because the bank is then within tRFCpb, tRFCab or tRFM.
 
@@ -271,7 +271,7 @@ The class at the line start adds 16 class flops in the bank queues, eight regist
 Layout
 ------
 
-``make pnr`` places and routes the channel whole and the units that sit beside the channels in the group (``lbn_reset_sync``, ``lbn_apb_bridge``, ``lbn_grp_regs`` and the apply sequencer ``lbn_grp_tset``) one by one. Synthesized alone the apply sequencer has 1,009 cells and +540.4 ps of worst setup slack (``make synth TOP=lbn_grp_tset``), and ``lbn_grp_regs`` has 2,937 cells and +453.5 ps (``make synth TOP=lbn_grp_regs``). The group itself, 250,826 cells after synthesis, is past the 40,000 cells that one layout run takes, so it is synthesized and timed whole by ``make synth TOP=lbn_group`` only. Each unit is synthesized from the default build with the block constraints (``syn/lbn.sdc``), and every unit is laid out from the one configuration in ``syn/pnr/config.mk``. Timing is checked after extraction at the slow corner (WC, SS cells at 0.63 V and 100 °C) and at the fast corner (BC, FF cells at 0.77 V and 25 °C), with clk at 2,222 ps and pclk at 1,000 ps.
+``make pnr`` places and routes the channel whole and the units that sit beside the channels in the group (``lbn_reset_sync``, ``lbn_apb_bridge``, ``lbn_grp_regs`` and the apply sequencer ``lbn_grp_tset``) one by one. Synthesized alone the apply sequencer has 1,009 cells and +540.4 ps of worst setup slack (``make synth TOP=lbn_grp_tset``), and ``lbn_grp_regs`` has 2,937 cells and +453.5 ps (``make synth TOP=lbn_grp_regs``). The group itself, 251,682 cells after synthesis, is past the 40,000 cells that one layout run takes, so it is synthesized and timed whole by ``make synth TOP=lbn_group`` only. Each unit is synthesized from the default build with the block constraints (``syn/lbn.sdc``), and every unit is laid out from the one configuration in ``syn/pnr/config.mk``. Timing is checked after extraction at the slow corner (WC, SS cells at 0.63 V and 100 °C) and at the fast corner (BC, FF cells at 0.77 V and 25 °C), with clk at 2,222 ps and pclk at 1,000 ps.
 
 The channel is laid out whole, with its six units (``lbn_ingress``, ``lbn_txn_queue``, ``lbn_bank_engine``, ``lbn_datapath``, ``lbn_maint`` and ``lbn_chan_regs``) kept as modules through synthesis and layout, so that the routed channel is proved equal to the RTL unit by unit (see ``verification.rst``). Synthesis keeps the ports of the RTL at these borders and optimizes nothing across them. The router keeps the modules, but its buffers may drive a unit's output from the parent and add ports to the unit. The units are listed in ``syn/synth.mk`` (``KEPT_UNITS_lbn_channel``).
 
@@ -312,8 +312,8 @@ Only the APB bridge has paths between clk and pclk. The request and acknowledge 
      - 46.1 to 52.4
    * - ``lbn_channel``
      - clk
-     - 195.8 to 390.3
-     - 111.6 to 222.9
+     - 187.9 to 442.9
+     - 108.6 to 249.5
 
 The earliest arrivals of the channel are at its register-file macros, which the tree reaches before its first flip-flop, from which the ports are timed.
 
@@ -349,7 +349,7 @@ A unit passes when the router leaves no violation, every net of two or more pins
      - +31.7
      - +1,552.6
      - +101.5
-     - 52 s
+     - 48 s
    * - ``lbn_apb_bridge``
      - 753
      - 0
@@ -363,7 +363,7 @@ A unit passes when the router leaves no violation, every net of two or more pins
      - +30.8
      - +618.8
      - +50.0
-     - 51 s
+     - 47 s
    * - ``lbn_grp_regs``
      - 4,170
      - 0
@@ -377,7 +377,7 @@ A unit passes when the router leaves no violation, every net of two or more pins
      - +36.5
      - +1,387.4
      - +123.3
-     - 60 s
+     - 61 s
    * - ``lbn_grp_tset``
      - 1,835
      - 0
@@ -391,25 +391,25 @@ A unit passes when the router leaves no violation, every net of two or more pins
      - +28.6
      - +1,469.0
      - +116.3
-     - 54 s
+     - 55 s
    * - ``lbn_channel``
-     - 35,524 and 29 macros
-     - 11
-     - 24,820.4 µm²
-     - 46.7%
-     - +302.1
-     - +57.5
-     - +1,070.5
-     - +118.0
-     - +613.1
-     - +23.4
-     - +1,325.1
-     - +111.0
-     - 211 s
+     - 35,698 and 29 macros
+     - 273
+     - 24,880.0 µm²
+     - 46.8%
+     - +367.3
+     - +56.0
+     - +902.3
+     - +137.5
+     - +660.3
+     - +25.2
+     - +1,246.1
+     - +114.1
+     - 198 s
 
 Every unit has no router violation and every net routed.
 
-The figures come from a run of ``make pnr NUM_CORES=4`` on this tree, with the group netlist given by ``GLS_NETLIST`` and four testbench builds and simulations of two jobs each beside it. Every unit passes, and ``make pnr-layout`` took 450 s for the five units and their checks, ``make pnr-equiv`` 80 s and ``make gls`` 78 s. The apply sequencer has 498 input and 243 output bits, and 740 of its 1,838 cells were port buffers in the layout of release 1.4. These lift its utilization from the 30% that its core is sized for to 40.8%, and the 597.1 µm² core still takes every pin.
+The figures come from a run of ``make pnr NUM_CORES=4`` on this tree, with the group netlist given by ``GLS_NETLIST`` and testbench builds and simulations beside it. Every unit passes, and ``make pnr-layout`` took 432 s for the five units and their checks, ``make pnr-equiv`` 92 s and ``make gls`` 74 s. The apply sequencer has 498 input and 243 output bits, and 740 of its 1,838 cells were port buffers in the layout of release 1.4. These lift its utilization from the 30% that its core is sized for to 40.8%, and the 597.1 µm² core still takes every pin.
 
 Every RAM of the channel is tiled from ``fakeregfile_64x64``, the read buffer (``u_datapath.u_read_return.u_buffer_ram``) as two rows of eight. The platform abstract of ``fakeregfile_128x64`` draws its M4 supply rails to 0.048 µm from the pin edge, and 52 of its signal pins lie on the tracks of those rails and end 0.024 µm short of them, so the router cannot reach these pins without a spacing, end-of-line or short violation. A channel whose read buffer was built of eight of these macros had 1,523 router violations after layout, 1,519 of them at their pin edges. The ``fakeregfile_64x64`` abstract leaves 0.072 µm at the same place and routes clean.
 
@@ -527,25 +527,25 @@ Synthesis aims at 0.9 of the period and every report times the full 2,222 ps. At
      - cells
      - worst setup slack
    * - ``default``
-     - 30,493
-     - +252.9 ps
+     - 30,553
+     - +259.7 ps
    * - ``no_ecc``
-     - 25,864
-     - +143.6 ps
+     - 25,822
+     - +184.7 ps
    * - ``no_guard``
-     - 29,218
-     - +217.9 ps
+     - 29,320
+     - +224.5 ps
    * - ``no_rfm``
-     - 29,649
-     - +160.5 ps
+     - 29,387
+     - +218.7 ps
    * - ``no_counters``
-     - 29,726
-     - +212.9 ps
+     - 29,643
+     - +235.1 ps
    * - group (``make synth TOP=lbn_group``), aim 0.85
-     - 250,826
-     - +159.2 ps
+     - 251,682
+     - +100.6 ps
 
-The flag that a grant was a predicted hit, the refresh flags of the PREA check, the scrub hold in power-down and the flag of the idle count add 82 cells to the default channel over release 1.4 (30,411). The flat synthesis of the build without ECC moves by some 1,500 cells on changes of a few cells. Applied one at a time to the release 1.4 tree (25,843 cells), each of the first three changes and the new constraints moved it by less than 50 cells, but together they brought it to 27,356, and the idle-count flag, 3 cells in ``lbn_power`` alone, brought it back to 25,864. Each of these two counts came out the same in a second run on its tree. The class at the line start puts the OR of the free critical heads and one AND level in front of the age pick of the line start. Against the tree before the classes (4be13cd) the four other builds grew by 511 (no ECC), 312 (no guard), 517 (no RFM) and 758 (no counters) cells. The worst path of the default channel runs from a bank queue's head pointer through the line pick into the count of that bank queue, and that of the build without the guard from the read return into the count of the issued-read FIFO. The group is synthesized at an aim of 0.85 of the period, because at 0.9 it missed the clock by 34.6 ps in release 1.1 on a path inside the timing engine of one channel that had over 200 ps in the channel alone, its wires being estimated over the whole die. With the read classes at the line start its worst path runs inside the timing engine of one channel, from one bank's rest counter to another's. A first version of the turnaround hold, which read the heads' requests of the same cycle, left the group 102.4 ps short on the path from a bank queue's head pointer through the head decode and the hold into the line pick, so the hold takes the waiting heads from the previous cycle. The layout places one channel at a time, and the routed channel keeps the setup slack given under Layout.
+The flag that a grant was a predicted hit, the refresh flags of the PREA check, the scrub hold in power-down and the end of host activity taken from the idle count add 142 cells to the default channel over release 1.4 (30,411). The flat synthesis of the build without ECC moves by some 1,500 cells on changes of a few cells. Applied one at a time to the release 1.4 tree (25,843 cells), each of the first three changes and the new constraints moved it by less than 50 cells, but together they brought it to 27,356, and the idle-count mend, 5 cells in ``lbn_power`` alone, brought it back to 25,822. Each of these two counts came out the same in a second run on its tree. The class at the line start puts the OR of the free critical heads and one AND level in front of the age pick of the line start. Against the tree before the classes (4be13cd) the four other builds grew by 511 (no ECC), 312 (no guard), 517 (no RFM) and 758 (no counters) cells. The worst path of the default channel runs from the priority enable of the settings, an input timed from 30% of the period, through the read pick of the transaction queues into the read address of their slot memory, and that of the build without the guard from the same input into the grant register of the queues. The group is synthesized at an aim of 0.85 of the period, because at 0.9 it missed the clock by 34.6 ps in release 1.1 on a path inside the timing engine of one channel that had over 200 ps in the channel alone, its wires being estimated over the whole die. Its worst path runs from the grant register of one channel's transaction queues into a tFAW slot of that channel's timing engine. A first version of the turnaround hold, which read the heads' requests of the same cycle, left the group 102.4 ps short on the path from a bank queue's head pointer through the head decode and the hold into the line pick, so the hold takes the waiting heads from the previous cycle. The layout places one channel at a time, and the routed channel keeps the setup slack given under Layout.
 
 Datapath implementation
 -----------------------

@@ -14,7 +14,7 @@ Missed targets
      - make target
      - reason
    * - at most 20,000 cells per channel with every feature built in, macros excluded
-     - 30,493 cells
+     - 30,553 cells
      - ``make synth TOP=lbn_channel``
      - Every unit but the ingress is over its budget line when synthesized alone: transaction queues 11,051 against 5,000 (11,463 with the read classes), datapath 7,332 against 5,300, bank engine 5,467 against 4,000 at release 1.1 (5,721 with the turnaround limit, 5,899 with the class at the line start), maintenance 2,189 against 1,400, channel registers 1,371 against 1,200 (1,360 in this release). The queues' entry flops alone need about 3,300 cells. The read buffer's two rows of 64x64 macros, which the layout needs, add a 512-bit row multiplexer to the datapath. Two area passes were made on each unit, and the savings not taken are listed in ``channel.rst``.
    * - at most 150 cells added to a channel by frequency switching
@@ -40,7 +40,7 @@ Weaknesses
 ----------
 
 - The read classes add 541 cells to the default channel (294 in the read queue, 247 more at the line start) but 511 (no ECC), 312 (no guard), 517 (no RFM) and 758 (no counters) to the other builds (``make synth TOP=lbn_channel BUILD_NAME=<build>`` on this tree and on commit 4be13cd). The allowance of 600 cells is measured on the default build, and the units alone grew by 400 (transaction queues) and 143 (bank engine), so the spread comes from the flat synthesis of the channel. The build without counters is over the allowance.
-- The group meets the clock with +159.2 ps (``make synth TOP=lbn_group``), against +185.9 ps in release 1.4 and +43.6 ps in release 1.3. The worst path of the group moves between units from one version of the RTL to the next, so this margin is not a property of any one path.
+- The group meets the clock with +100.6 ps (``make synth TOP=lbn_group``), against +185.9 ps in release 1.4 and +43.6 ps in release 1.3. The worst path of the group moves between units from one version of the RTL to the next, so this margin is not a property of any one path.
 - The flag that a critical read is queued is registered, so a read that holds a write can be scanned as critical in the one cycle after the last critical read has been pushed. The specification states this, and the checkers follow it.
 - ``top_qos_war_hold`` cannot tell from the ports whether the read that holds the write was granted by the critical scan, because nothing enters the read queue while the write is held. The case ``qos_hold`` of the ``txq_*`` unit runs checks the boost against the testbench's model, and ``lbn_txn_queue_chk`` checks it in every run.
 - No case of the queue testbench checks that the drain count is cleared in read mode when no read is granted there. A planted fault of that kind survived every case and the proof, because it needs a drain that ends at the low mark, a refill to the high mark while the queues are stopped, and reads that become eligible only when they are released. The cycle-by-cycle check of ``drain_marks`` and the step of ``drain_limit`` that blocks the write banks for two cycles catch the other drain faults that were planted.
@@ -56,7 +56,7 @@ Weaknesses
 - The training-window limit of the specification, (postpone limit - 2) x 8 x tREFIpb, is zero or negative at a postpone limit of 1 or 2, so the specification gives no window length that keeps the refresh deadline there. ``top_refresh_prea_temp4x`` runs at a postpone limit of 1 with windows of 100 cycles and holds the deadline, which is the test's own derivation and not a rule of the specification.
 - A predicted hit granted in the cycle in which its bank's tail row is dropped is refused once, because the guard takes the hit bit from the grant register. The specification states this. Only the random traffic of the ``txq_*`` unit runs reaches this case, and no directed test places a grant in that cycle.
 - ``top_guard_false_hit_stream`` runs at ``AGE_MAX`` 1023 and ``RFM_EN`` 0, so that no urgent read or RFM splits a run, and its rows lie outside the initialization fill, so it checks ACTs and completions but not data. ``top_scrub_power_down`` runs with ``REF_EN`` 0, because refresh commands would wake the channel between patrol reads. The case ``scrub_power_down`` of the maintenance testbench (``refresh_scrub_power_down_verilator``) covers the same idle channel with refresh on.
-- The flat synthesis of the build without ECC moves by some 1,500 cells on changes of a few cells (``make synth TOP=lbn_channel BUILD_NAME=no_ecc``). It rose from 25,843 to 27,356 cells with the guard, PREA and patrol-scrub mends and their constraints, each of which moved it by less than 50 cells alone, and fell to 25,864 with the idle-count flag, which adds 3 cells to ``lbn_power``. The cause was not found. The target is measured on the default build, which grew by 82 cells over release 1.4.
+- The flat synthesis of the build without ECC moves by some 1,500 cells on changes of a few cells (``make synth TOP=lbn_channel BUILD_NAME=no_ecc``). It rose from 25,843 to 27,356 cells with the guard, PREA and patrol-scrub mends and their constraints, each of which moved it by less than 50 cells alone, and fell to 25,822 with the idle-count mend, which adds 5 cells to ``lbn_power``. The cause was not found. The target is measured on the default build, which grew by 142 cells over release 1.4.
 - The particle runs of the read classes see 2,240 reads per channel, so the 99th percentile of the critical class comes from 280 reads, and the start cycle of a run alone moves the utilization of the mix by about one point.
 
 - ``top_turn_read_in_writes_random_rows`` failed without the turnaround limit at its seed with only 13 of 256 reads above the bound, and three channels had none, because a stream with a new row for every write leaves gaps of its own. At another seed it could pass without the limit. The whole-row tests fail firmly without it.

@@ -77,9 +77,9 @@ Measured in this tree with refresh on at the default rate and the default timing
 | data-bus utilization, uniform random 128 B reads over the whole array | at least 60% | 62.2%, mean of the eight channels over 28,032 cycles after a warm-up of 14,016 cycles, single channels 60.1% to 63.3% | `top_perf_gups` |
 | SPMV-like bytes per activate against full-window FR-FCFS | at least 95% | 99.3%, the lowest of the eight channels, each over the whole trace | `top_perf_spmv` |
 | unloaded closed-bank read, first data beat after tRCD + RL | at most 10 cycles | 10 cycles (25 from the request) | `top_perf_latency` |
-| cells per channel, every feature built in, macros excluded | at most 20,000 | 30,493 (missed, see below) | `make synth TOP=lbn_channel` |
-| controller clock on ASAP7, slow corner, one channel, each of the five builds | 450 MHz | worst setup slack +252.9 ps in the default build, +143.6 ps (no ECC) to +217.9 ps (no guard) in the others | `make synth TOP=lbn_channel BUILD_NAME=<build>` |
-| controller clock on ASAP7, slow corner, whole group | 450 MHz | worst setup slack +159.2 ps (250,826 cells) | `make synth TOP=lbn_group` |
+| cells per channel, every feature built in, macros excluded | at most 20,000 | 30,553 (missed, see below) | `make synth TOP=lbn_channel` |
+| controller clock on ASAP7, slow corner, one channel, each of the five builds | 450 MHz | worst setup slack +259.7 ps in the default build, +184.7 ps (no ECC) to +235.1 ps (no counters) in the others | `make synth TOP=lbn_channel BUILD_NAME=<build>` |
+| controller clock on ASAP7, slow corner, whole group | 450 MHz | worst setup slack +100.6 ps (251,682 cells) | `make synth TOP=lbn_group` |
 | cells that frequency switching adds to a channel | at most 150 | 239 (missed, see below), from 29,538 at release 1.0 to 29,777, with `lbn_maint` +22 and `lbn_bank_engine` +14 synthesized alone | `make synth TOP=lbn_channel`, `make synth TOP=<unit>` |
 | lone read to one bank among full-rate whole-row writes to the other seven, longest request-to-first-beat latency over 256 reads on eight channels | within the wait bound of the specification (377 cycles at `TURN_MAX` 8) | 155 cycles (4,648 without the limit) | `top_turn_read_in_writes` |
 | the same with a new row for every write | within the bound (377 cycles) | 169 cycles (1,941 without the limit) | `top_turn_read_in_writes_random_rows` |
@@ -92,7 +92,7 @@ Measured in this tree with refresh on at the default rate and the default timing
 | data-bus utilization, full-row streaming reads at set B after a switch | no figure set | 99.3%, the lowest of the eight channels, each over the whole trace | `top_freq_switch_perf` |
 | line and branch coverage of the RTL over the test runs | at least 90% each | lines 97.9% (711 of 726 points), branches 99.9% (867 of 868), every required cover point hit, the three of the guard, PREA and patrol-scrub mends included | `make coverage` |
 | time of `.ci/run` on a clean clone, eight cores | aim of 30 minutes | 1,517 s (25 minutes) on an otherwise quiet machine, of which `make test` 1,108 s (311 tests passed and the two known failures); coverage, the six proofs (the guard proof 328 s) and the 45 mutant rows (41 killed, 2 equivalent, 2 waived) beside it | `.ci/run` |
-| layout on ASAP7 at the slow and fast corners, channel and group-level units | every net routed, no router violation, no negative setup, hold, recovery or removal slack | met by every unit, the apply sequencer included, the channel (35,524 cells, 11 hold buffers) with setup slack +302.1 ps at WC and +613.1 ps at BC, hold slack +57.5 ps and +23.4 ps, recovery slack +1,070.5 ps and +1,325.1 ps and removal slack +118.0 ps and +111.0 ps. Every unit was laid out again from this RTL. No ECO or metal change has been made to any layout, so the tree holds no such script or patch. `pclk` is timed at 1 GHz, the reset inputs of every unit as inputs of their clocks, and every path between `clk` and `pclk` within one period of the capturing clock (see the layout section of `doc/channel.rst`) | `make pnr-layout` |
+| layout on ASAP7 at the slow and fast corners, channel and group-level units | every net routed, no router violation, no negative setup, hold, recovery or removal slack | met by every unit, the apply sequencer included, the channel (35,698 cells, 273 hold buffers) with setup slack +367.3 ps at WC and +660.3 ps at BC, hold slack +56.0 ps and +25.2 ps, recovery slack +902.3 ps and +1,246.1 ps and removal slack +137.5 ps and +114.1 ps. Every unit was laid out again from this RTL. No ECO or metal change has been made to any layout, so the tree holds no such script or patch. `pclk` is timed at 1 GHz, the reset inputs of every unit as inputs of their clocks, and every path between `clk` and `pclk` within one period of the capturing clock (see the layout section of `doc/channel.rst`) | `make pnr-layout` |
 
 Synthesis aims at 0.9 of the clock period and reports against the full period (see `tools/synth.tcl` and the synthesis timing section of `doc/channel.rst`).
 
@@ -100,7 +100,7 @@ The channel misses the 20,000-cell target by about half. Every unit but the ingr
 
 Frequency switching misses its allowance of 150 cells. Synthesized alone, `lbn_maint`, which holds the channel's part of the switch, grew by 22 cells since release 1.0, and the bank engine by 14 for its PREA timing check. The other 203 cells come from the flat synthesis of the channel, which came out 193 cells below the sum of its units synthesized alone at release 1.0 and 10 cells above it in this release. A second run on each tree gave the same counts. The figures of each unit are in `doc/channel.rst`.
 
-Synthesis of the whole group aims at 0.85 of the period, because its wires are estimated over the whole die and at 0.9 its worst path, inside the timing engine of one channel, moved by some 50 ps between small changes of the RTL and fell 34.6 ps short. At 0.85 it met the clock with +165.8 ps in release 1.1. In release 1.2 the turnaround hold first read the heads' requests of the same cycle, and the group fell 102.4 ps short on the path from a bank queue's head pointer through the head decode and the hold into the line pick, while the channel alone had +218.2 ps. The hold then took the waiting heads from the previous cycle, and the group met the clock with +127.9 ps. With the read classes in the read queue the group met it with +43.6 ps, on a path in the ingress, and with the classes also at the line start it met it with +185.9 ps. This tree, whose constraints time `pclk` at 1 GHz and every path between `clk` and `pclk`, meets it with +159.2 ps, while the channel alone has +252.9 ps.
+Synthesis of the whole group aims at 0.85 of the period, because its wires are estimated over the whole die and at 0.9 its worst path, inside the timing engine of one channel, moved by some 50 ps between small changes of the RTL and fell 34.6 ps short. At 0.85 it met the clock with +165.8 ps in release 1.1. In release 1.2 the turnaround hold first read the heads' requests of the same cycle, and the group fell 102.4 ps short on the path from a bank queue's head pointer through the head decode and the hold into the line pick, while the channel alone had +218.2 ps. The hold then took the waiting heads from the previous cycle, and the group met the clock with +127.9 ps. With the read classes in the read queue the group met it with +43.6 ps, on a path in the ingress, and with the classes also at the line start it met it with +185.9 ps. This tree, whose constraints time `pclk` at 1 GHz and every path between `clk` and `pclk`, meets it with +100.6 ps, while the channel alone has +259.7 ps.
 
 The read classes add 541 cells to the default channel, within their allowance of 600: 294 for the read queue in release 1.3 and 247 for the line start. Synthesized alone, the transaction queues grew by 400 cells, of which 78 flops (32 class bits, the second pointer, the run counter and the queued-critical flag), and the bank engine by 143 (16 class flops in the bank queues, eight registered head classes, the class hold, the mask of the pick and the run count). A first version of the class order, with a second age pick over the critical heads, came to 726 cells and was replaced. The other four builds grew by 511 (no ECC), 312 (no guard), 517 (no RFM) and 758 (no counters) cells over commit 4be13cd, so the flat synthesis of the channel places the same change anywhere from 312 to 758 cells, and the build without counters is over the allowance.
 
@@ -135,6 +135,6 @@ Measured on every channel at once with refresh on, at the reset settings (`PRIO_
 
 The particle mix misses both latency targets of the critical class. Release 1.3 missed them with the classes in the read queue, at the reset settings and with the shorter drains that software is meant to use (`DRAIN_MAX` 2 and 4, `HIGH_MARK` 16). This release carries the class to the line start, first with a second age pick over the critical heads and then with the ordinary heads left out of one age pick, and the critical reads still take 0.96 of the ordinary mean and 1.04 of its 99th percentile. `top_qos_particle` now prints where a read's time goes. A critical read spends 22.9 cycles before it enters its bank queue, 15.4 of them while that bank queue holds a line (under the guard a row miss enters only an empty bank queue) and 7.7 while it is full, then 4.6 cycles behind lines in its own bank queue, 16.1 cycles as head, of which 8.0 from its own ACT to its line (tRCD is 8), and 15.3 cycles to its data. The line pick holds almost none of it, and the admission to the bank queue and the row commands treat both classes alike by design (review rows DR44 and DR45). The utilization of this run falls just over 2 points below priority off (40.5% against 42.5%), so that target is missed as well. The sweep runs of the same trace give 40.5% with priority off and on at one read in eight, and moving the start of the run moves the priority-off figure between 39.2% and 42.5%, so the start time of a run alone moves this figure by as much. At the settings tried (`RUN_MAX` 1 and 15, `TURN_MAX` 1 and 31, shorter drains and lower watermarks, `AGE_MAX` 16, `STREAK_MAX` 0) the mean ratio stayed between 0.90 and 0.98 and the 99th-percentile ratio between 0.94 and 1.12.
 
-Formal proofs of the transaction queues at four entries and two banks and of the group's apply sequencer pass unbounded (`make formal`), the Murphi models of the ordering rules and of the frequency-switch handshakes finish without error and each earlier rule of the switch model gives its counterexample (`make model`), and the mutants of `dv/mutants/table.tsv` are killed, proved equivalent or waived with a reason (`make mutants`). `make pnr` lays out the channel and the group-level units and checks every layout (results in `doc/channel.rst`), proves each routed netlist equal to its RTL (`make pnr-equiv`, the channel unit by unit through its synthesized netlist), and runs the synthesized group from X through reset and the smoke test in the four-state simulator (`make gls`). On this tree, at four cores with the group synthesized beforehand (`GLS_NETLIST`) and other simulations running beside it, `make pnr` passed: the layout and its checks took 450 s (`make pnr-layout`), the five proofs 80 s (`make pnr-equiv`) and the gate-level runs 78 s (`make gls`). The tool that runs each step is named in `tools/README.rst`.
+Formal proofs of the transaction queues at four entries and two banks and of the group's apply sequencer pass unbounded (`make formal`), the Murphi models of the ordering rules and of the frequency-switch handshakes finish without error and each earlier rule of the switch model gives its counterexample (`make model`), and the mutants of `dv/mutants/table.tsv` are killed, proved equivalent or waived with a reason (`make mutants`). `make pnr` lays out the channel and the group-level units and checks every layout (results in `doc/channel.rst`), proves each routed netlist equal to its RTL (`make pnr-equiv`, the channel unit by unit through its synthesized netlist), and runs the synthesized group from X through reset and the smoke test in the four-state simulator (`make gls`). On this tree, at four cores with the group synthesized beforehand (`GLS_NETLIST`) and other simulations running beside it, `make pnr` passed: the layout and its checks took 432 s (`make pnr-layout`), the five proofs 92 s (`make pnr-equiv`) and the gate-level runs 74 s (`make gls`). The tool that runs each step is named in `tools/README.rst`.
 
 Known issues, missed targets and features not yet complete are listed in `doc/known_issues.rst`.
