@@ -11,20 +11,6 @@ using namespace lbn;
 
 namespace {
 
-// Flips data bits of one word in the device, leaving its check byte.
-void plant_error(DeviceModel& device, uint32_t line, unsigned word, const std::vector<int>& bits) {
-  LineData stored = device.read_line(line);
-  unsigned beat = word / kBeatWords;
-  Beat data;
-  uint64_t check = 0;
-  for (int w = 0; w < kBeatWords; ++w) {
-    data.word[w] = stored.word[beat * kBeatWords + w];
-    check |= static_cast<uint64_t>(stored.check[beat * kBeatWords + w]) << (8 * w);
-  }
-  for (int bit : bits) data.word[word % kBeatWords] ^= 1ull << bit;
-  device.write_beat(line, beat, data, check, 0);
-}
-
 std::string hex(uint32_t value) {
   char text[16];
   std::snprintf(text, sizeof text, "0x%08x", value);

@@ -237,20 +237,6 @@ void check_stray_writes(Harness& h, const IdleWatch& watch, int ch, int64_t from
   }
 }
 
-// Flips one data bit of one word in the device, leaving its check byte.
-void plant_error(DeviceModel& device, uint32_t line, unsigned word, int bit) {
-  LineData stored = device.read_line(line);
-  unsigned beat = word / kBeatWords;
-  Beat data;
-  uint64_t check = 0;
-  for (int w = 0; w < kBeatWords; ++w) {
-    data.word[w] = stored.word[beat * kBeatWords + w];
-    check |= static_cast<uint64_t>(stored.check[beat * kBeatWords + w]) << (8 * w);
-  }
-  data.word[word % kBeatWords] ^= 1ull << bit;
-  device.write_beat(line, beat, data, check, 0);
-}
-
 std::string hex(uint32_t value) {
   char text[16];
   std::snprintf(text, sizeof text, "0x%06x", value);
@@ -469,7 +455,10 @@ LBN_TEST(idle_scrub_correction) {
               " came before the errors were planted");
     }
     for (uint32_t addr = 0; addr < planted_lines; ++addr) {
-      if (planted(addr)) plant_error(h.device(ch), addr, rng() % kLineWords, static_cast<int>(rng() % 64));
+      if (!planted(addr)) continue;
+      unsigned word = rng() % kLineWords;
+      int bit = static_cast<int>(rng() % 64);
+      plant_error(h.device(ch), addr, word, {bit});
     }
   }
   unsigned errors = 0;

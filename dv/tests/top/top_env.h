@@ -593,6 +593,20 @@ inline void run_mixed_traffic(TopEnv& env, uint64_t ops, unsigned rows, int read
   for (int ch = 0; ch < kChannels; ++ch) h.up(ch).generator = nullptr;
 }
 
+// Flips data bits of one word in the device, leaving its check byte.
+inline void plant_error(DeviceModel& device, uint32_t line, unsigned word, const std::vector<int>& bits) {
+  LineData stored = device.read_line(line);
+  unsigned beat = word / kBeatWords;
+  Beat data;
+  uint64_t check = 0;
+  for (int w = 0; w < kBeatWords; ++w) {
+    data.word[w] = stored.word[beat * kBeatWords + w];
+    check |= static_cast<uint64_t>(stored.check[beat * kBeatWords + w]) << (8 * w);
+  }
+  for (int bit : bits) data.word[word % kBeatWords] ^= 1ull << bit;
+  device.write_beat(line, beat, data, check, 0);
+}
+
 inline std::string percent(double value) {
   char text[32];
   std::snprintf(text, sizeof text, "%.1f%%", 100.0 * value);
