@@ -1629,7 +1629,7 @@ m016 and m018 set the auto-precharge flag on the first and second atom of a line
 
 Eight rows were dropped. m002 and m003 lost their lines when the queue entries were moved into the slot memory and the scan was changed to start above its pointer, and m019 and m020 replaced them. m019 lost its line in turn when the lookup stopped leaving out the entry being pushed, and m038 replaced it. m021 (an enum state plus one) does not build, and m027 replaced it. m026 completed the maintenance share after the first draw found no data line in those files. m014, m028, m032 and m033 lost their lines when the timing engine stopped keeping a copy of tXS, the read window started to keep the measured lateness of the stream, RMW merges were written in the arrival cycle and the DFI write lanes lost their register. m034 to m037 were drawn in the same units to replace them. No line was lost with frequency switching, but the lines of m022 and m026 (``lbn_init_seq``) and m027 (``lbn_maint``) moved, and their numbers were corrected together with those of the rows that had moved during release 1.0.
 
-m039 inverts the reset of the registered agreement of channels and PHYs in the apply sequencer, so the acknowledge of the channels is never taken and the apply of the register testbench never finishes. m040 raises the reset value of the frequency code of each timing set by one, which the register testbench finds when it checks the reset values against the register header. m041 adds one to a written ``ACCEPT_MAX``, which it finds when it reads ``FREQ_CTRL`` back. m042 lets the mode-register writes of an update start whenever initialization is done, and the switch testbench finds an MRW presented without the hold of the power unit. m042 counts as a data line because it names the update mask.
+m039 inverts the reset of the registered agreement of channels and PHYs in the apply sequencer, so the acknowledge of the channels is never taken and the apply of the register testbench never finishes. m040 raises the reset value of the frequency code of each timing set by one, which the register testbench finds when it checks the reset values against the register header. Its apply then never finishes. The slow apply of the testbench polls ``BUSY`` at most 1,000 times (34 in a clean run), so the run ends at the error limit within 25 s, where an unbounded poll waited for the testbench's watchdog at 20 ms of simulated time, 479 s on a quiet machine and over the 900 s limit in a loaded ``.ci/run``. m041 adds one to a written ``ACCEPT_MAX``, which it finds when it reads ``FREQ_CTRL`` back. m042 lets the mode-register writes of an update start whenever initialization is done, and the switch testbench finds an MRW presented without the hold of the power unit. m042 counts as a data line because it names the update mask.
 
 m015 survived ``sched_fourstate``, whose random hold windows never end while an all-bank refresh waits with every bank closed, and is killed by ``sched_mut_fourstate``. m038 sets the hit bit of an entry whose push the guard refuses, where it must be cleared. It survived the first run of ``txq_fourstate``, whose traffic seldom makes the guard refuse a false hit, and is killed by the ``refused`` case of the queue testbench. There a push of row 1 marks a queued read of row 5 (same signature) as a hit, and its push is refused while the bank queue is held. The testbench's model then shows a miss for the bank, so the case went into that testbench rather than one of its own.
 

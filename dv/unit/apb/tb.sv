@@ -851,6 +851,7 @@ module tb;
     logic [31:0] status;
     logic [31:0] tim7;
     logic [31:0] select_before;
+    int polls;
     force_stand_ins();
     for (int channel = 0; channel < NUM_CHANNELS; channel++)
       ack_delay[channel] = $urandom_range(1, 40);
@@ -918,12 +919,15 @@ module tb;
     timing_before = dut.grp_chn_timing;
     load_count = 0;
     apply_watch = 1'b1;
-    do
+    polls = 0;
+    do begin
       read_value(addr_of("LBN_TSET_STATUS"), status);
-    while ((status & addr_of(
+      polls++;
+    end while ((status & addr_of(
         "LBN_TSET_STATUS_BUSY_MASK"
-    )) != 0);
+    )) != 0 && polls < 1000);
     apply_watch = 1'b0;
+    check(polls < 1000, "slow apply never finished");
     check(load_count == 1, $sformatf("slow apply: %0d load pulses", load_count));
     check_timing(dut.grp_chn_timing, 0, "slow apply to set A");
     ack_delay[3] = 1;
