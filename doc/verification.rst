@@ -1621,7 +1621,7 @@ Results
 
 The outcomes that name no release are those of the release 1.1 tree. There the rows were last run with ``make mutants IDS=... JOBS=3``, naming the four new rows of that release and every row whose line had moved (m001, m004 to m013, m015 to m018, m020, m022, m025 to m027, m029 to m031, m036 and m039 to m042). Each of these 28 rows was killed but m016 and m018, which were proved equivalent again, and m027, which is waived. The run took 367 s with three jobs while a build of the harness shared the machine. m023, m024, m034, m035, m037 and m038 were not run in that tree. Their lines had not changed since release 1.0, where m023, m024 and m038 were killed, and no run of m034, m035 and m037 is recorded.
 
-In release 1.3 the whole table (41 rows) was run by ``make mutants`` in a clean CI run: 37 killed, m016 and m018 equivalent, m027 and m044 waived, none survived. In this tree the table has 45 rows. m050 to m053 were drawn from the new lines of the class at the line start (``--added-since df7c221``), and all four fell in ``lbn_sched_class``. The class at the line start moved the lines of m005 to m007, m013, m015 to m018 and m043 to m045, and the table gives their current lines. In a ``.ci/run`` of this tree on a loaded machine, 38 rows were killed, m016 and m018 equivalent, m027 and m044 waived, and m045, m051 and m053 reached the 900 s limit of a mutant run, because the four-state scheduler testbench then waited out a drain timeout of 40,000 cycles in every phase after the hang that the fault caused. The testbench now ends a run at its own watchdog once no line has started for 20,000 cycles while lines are queued, and ``make mutants IDS=m045,m051,m053`` then killed all three by ``sched_fourstate``.
+In release 1.3 the whole table (41 rows) was run by ``make mutants`` in a clean CI run: 37 killed, m016 and m018 equivalent, m027 and m044 waived, none survived. In release 1.4 the table had 45 rows. m050 to m053 were drawn from the new lines of the class at the line start (``--added-since df7c221``), and all four fell in ``lbn_sched_class``. The class at the line start moved the lines of m005 to m007, m013, m015 to m018 and m043 to m045, and the table gives their current lines. In a ``.ci/run`` of that tree on a loaded machine, 38 rows were killed, m016 and m018 equivalent, m027 and m044 waived, and m045, m051 and m053 reached the 900 s limit of a mutant run, because the four-state scheduler testbench then waited out a drain timeout of 40,000 cycles in every phase after the hang that the fault caused. The testbench now ends a run at its own watchdog once no line has started for 20,000 cycles while lines are queued, and ``make mutants IDS=m045,m051,m053`` then killed all three by ``sched_fourstate``.
 
 m054 to m057 bring the table to 49 rows. They were drawn from the lines of the idle count in ``lbn_power``, and no other row lies in that file, so no row moved. ``make mutants IDS=m054,m055,m056,m057`` killed all four by ``refresh_fourstate`` in 28 s. m054 tests the count against all ones instead of zero, m055 leaves the bank engine out of the empty channel, and m056 counts outside normal operation instead of in it. Each fails ``idle_count_request_a`` of ``lbn_power_chk``. m057 lets the channel enter power-down while it is not empty whenever no patrol read waits, which the testbench's own checks report first (power-down entry with work queued).
 

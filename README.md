@@ -90,8 +90,8 @@ Measured in this tree with refresh on at the default rate and the default timing
 | cells that the read classes add to a channel | at most 600 | 541, from 29,870 at release 1.2 (commit 4be13cd) to 30,411: 294 for the read queue (release 1.3) and 247 for the line start, with the transaction queues alone +400 and the bank engine alone +143. The other builds grew by 312 (no guard) to 758 (no counters), see below | `make synth TOP=lbn_channel`, `make synth TOP=<unit>`, `make synth TOP=lbn_channel BUILD_NAME=<build>` |
 | frequency switch from set A (code 0, 450 MHz) to set B (code 1, 225 MHz) and back, idle channels, APPLY write to BUSY low | no figure set | 2,210 ns and 1,880 ns | `top_freq_switch_perf` |
 | data-bus utilization, full-row streaming reads at set B after a switch | no figure set | 99.3%, the lowest of the eight channels, each over the whole trace | `top_freq_switch_perf` |
-| line and branch coverage of the RTL over the test runs | at least 90% each | lines 97.9% (711 of 726 points), branches 99.9% (867 of 868), every required cover point hit, the three of the guard, PREA and patrol-scrub mends included | `make coverage` |
-| time of `.ci/run` on a clean clone, eight cores | aim of 30 minutes | 1,517 s (25 minutes) on an otherwise quiet machine, of which `make test` 1,108 s (311 tests passed and the two known failures); coverage, the six proofs (the guard proof 328 s) and the 45 mutant rows (41 killed, 2 equivalent, 2 waived) beside it | `.ci/run` |
+| line and branch coverage of the RTL over the test runs | at least 90% each | lines 97.9% (711 of 726 points), branches 99.9% (867 of 868), every required cover point hit, the idle count running through a patrol read (`cov_idle_count_patrol`) included | `make coverage` |
+| time of `.ci/run` on a clean clone, eight cores | aim of 30 minutes | 3,105 s (52 minutes, over the aim) on an otherwise quiet machine, of which `make test` 1,809 s (321 tests passed and the two known failures); coverage, the six proofs (the guard proof 1,244 s, the longest) and the 49 mutant rows (45 killed, 2 equivalent, 2 waived, 364 s) beside it | `.ci/run` |
 | layout on ASAP7 at the slow and fast corners, channel and group-level units | every net routed, no router violation, no negative setup, hold, recovery or removal slack | met by every unit, the apply sequencer included, the channel (35,698 cells, 273 hold buffers) with setup slack +367.3 ps at WC and +660.3 ps at BC, hold slack +56.0 ps and +25.2 ps, recovery slack +902.3 ps and +1,246.1 ps and removal slack +137.5 ps and +114.1 ps. Every unit was laid out again from this RTL. No ECO or metal change has been made to any layout, so the tree holds no such script or patch. `pclk` is timed at 1 GHz, the reset inputs of every unit as inputs of their clocks, and every path between `clk` and `pclk` within one period of the capturing clock (see the layout section of `doc/channel.rst`) | `make pnr-layout` |
 
 Synthesis aims at 0.9 of the clock period and reports against the full period (see `tools/synth.tcl` and the synthesis timing section of `doc/channel.rst`).
