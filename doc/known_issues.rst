@@ -39,6 +39,7 @@ Every other test of ``dv/tests.list`` passes.
 Weaknesses
 ----------
 
+- ``.ci/run`` took 3,105 s on a clean clone of this tree, over its aim of 30 minutes, with ``make test`` at 1,809 s against 1,108 s in release 1.4 for ten more tests on the same machine, and the guard proof at 1,244 s against 328 s. The cause of the slower runs was not found.
 - The read classes add 541 cells to the default channel (294 in the read queue, 247 more at the line start) but 511 (no ECC), 312 (no guard), 517 (no RFM) and 758 (no counters) to the other builds (``make synth TOP=lbn_channel BUILD_NAME=<build>`` on this tree and on commit 4be13cd). The allowance of 600 cells is measured on the default build, and the units alone grew by 400 (transaction queues) and 143 (bank engine), so the spread comes from the flat synthesis of the channel. The build without counters is over the allowance.
 - The group meets the clock with +100.6 ps (``make synth TOP=lbn_group``), against +185.9 ps in release 1.4 and +43.6 ps in release 1.3. The worst path of the group moves between units from one version of the RTL to the next, so this margin is not a property of any one path.
 - The flag that a critical read is queued is registered, so a read that holds a write can be scanned as critical in the one cycle after the last critical read has been pushed. The specification states this, and the checkers follow it.
