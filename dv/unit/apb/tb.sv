@@ -799,22 +799,25 @@ module tb;
     group_forcing = 1'b0;
   endtask
 
+  // polls BUSY until it falls, at most max_polls times
+  task automatic wait_apply_done(int max_polls, string what, output logic [31:0] status);
+    int polls = 0;
+    do begin
+      read_value(addr_of("LBN_TSET_STATUS"), status);
+      polls++;
+    end while ((status & addr_of("LBN_TSET_STATUS_BUSY_MASK")) != 0 && polls < max_polls);
+    check(polls < max_polls, $sformatf("%s: apply never finished", what));
+  endtask
+
   task automatic apply_set(int set, string what);
     logic [31:0] status;
-    int polls = 0;
     timing_before = dut.grp_chn_timing;
     load_count = 0;
     apply_watch = 1'b1;
     write_ok(addr_of("LBN_TSET_CTRL"), ((set != 0) ? addr_of("LBN_TSET_CTRL_SELECT_MASK"
              ) : 0) | addr_of("LBN_TSET_CTRL_APPLY_MASK"));
-    do begin
-      read_value(addr_of("LBN_TSET_STATUS"), status);
-      polls++;
-    end while ((status & addr_of(
-        "LBN_TSET_STATUS_BUSY_MASK"
-    )) != 0 && polls < 200);
+    wait_apply_done(200, what, status);
     apply_watch = 1'b0;
-    check(polls < 200, $sformatf("%s: apply never finished", what));
     check(((status & addr_of("LBN_TSET_STATUS_ACTIVE_MASK")) != 0) == (set != 0), $sformatf(
           "%s: active set %h", what, status));
     check(load_count == 1, $sformatf("%s: %0d load pulses", what, load_count));
@@ -851,7 +854,6 @@ module tb;
     logic [31:0] status;
     logic [31:0] tim7;
     logic [31:0] select_before;
-    int polls;
     force_stand_ins();
     for (int channel = 0; channel < NUM_CHANNELS; channel++)
       ack_delay[channel] = $urandom_range(1, 40);
@@ -919,15 +921,8 @@ module tb;
     timing_before = dut.grp_chn_timing;
     load_count = 0;
     apply_watch = 1'b1;
-    polls = 0;
-    do begin
-      read_value(addr_of("LBN_TSET_STATUS"), status);
-      polls++;
-    end while ((status & addr_of(
-        "LBN_TSET_STATUS_BUSY_MASK"
-    )) != 0 && polls < 1000);
+    wait_apply_done(1000, "slow apply", status);
     apply_watch = 1'b0;
-    check(polls < 1000, "slow apply never finished");
     check(load_count == 1, $sformatf("slow apply: %0d load pulses", load_count));
     check_timing(dut.grp_chn_timing, 0, "slow apply to set A");
     ack_delay[3] = 1;
